@@ -1,0 +1,559 @@
+bubup-LSU interface specification
+=================================
+
+The block sits between a two-thread core (dispatch and ROB), a data TLB and an
+L1 data cache with an L2 behind it. It takes up to two memory ops per thread per
+cycle, executes loads out of order, returns load values and store completions to
+the ROB, and writes committed stores to the cache in order per thread. This
+document gives everything that is seen at the ports and registers. The types
+named below are those of ``blsu_pkg``.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk_i``, at 400 MHz, and one asynchronous active-low reset,
+``rst_ni``, whose deassertion is synchronous to the clock. Every transfer below
+happens on a rising edge of ``clk_i`` with its valid (or credit) high.
+
+While ``rst_ni`` is low:
+
+* every valid output is low (``load_wb_valid_o``, ``complete_valid_o``,
+  ``replay_valid_o``, ``tlb_req_valid_o``, ``cache_rd_valid_o``,
+  ``cache_wr_valid_o``, ``miss_valid_o``, ``csr_rvalid_o``), every credit in
+  ``credit_o`` is low, ``inval_ready_o`` and ``atomic_busy_o`` are low,
+* every input is ignored, so no port accepts a transfer.
+
+Reset clears every LQ, SQ, CSB and MSHR entry, every wait state, every
+in-flight pipe op, the registers (to the reset values of the register table)
+and the counters. Data arrays are not cleared. Committed stores still in the
+CSB are discarded, so a reset of the block alone loses them, and the core must
+be reset with it. The TLB and cache models need not be reset with the block:
+a TLB wake-up, a cache answer or a fill done that arrives during reset or after
+it for a request made before it is ignored.
+
+The first cycle after reset is the first rising edge with ``rst_ni`` high. In
+that cycle the credits show an empty block in shared mode (every "can take one"
+and "can take two" high), so dispatch is accepted, and late operands, commits,
+register accesses and invalidations are accepted as well.
+
+Ports
+-----
+
+Widths are those of the package parameters: 2 threads, 2 dispatch lanes and 2
+commit lanes per thread, 2 load pipes, 2 late-operand ports, 3 TLB ports.
+
+Dispatch and allocation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``dispatch_valid_i``   in     [thread][lane] valid
+``dispatch_op_i``      in     [thread][lane] ``dispatch_op_t``: ROB ID, op class, AMO function,
+                              fence pred and succ, size, sign, aq, rl, PC, 12-bit immediate,
+                              base operand with valid, store data with valid
+``credit_o``           out    [thread] ``credit_t``: LQ can take one, LQ can take two,
+                              SQ can take one, SQ can take two
+``dispatch_tag_o``     out    [thread][lane] ``alloc_tag_t``: queue (0 LQ, 1 SQ), index,
+                              generation
+=====================  =====  ===============================================================
+
+Loads take an LQ entry. Stores, LR, SC, AMOs, FENCE and FENCE.TSO take an SQ
+entry. The credits are registered and never depend on the dispatch lanes in the
+same cycle. A thread may present:
+
+* lane 0 alone when the credit for its queue says "can take one",
+* lanes 0 and 1 together when the credits cover both (two loads need LQ "can
+  take two", a load and a store need both "can take one", two stores need SQ
+  "can take two").
+
+Lane 1 is never valid without lane 0. Within a thread lane 0 is older. An op
+presented without a covering credit is a protocol error. A lane of a thread
+whose ``flush_valid_i`` is high in the same cycle is not accepted.
+
+``dispatch_tag_o`` is valid in the same cycle as the lane. It names the entry
+and its generation, which toggles on every allocation of that entry. The core
+keeps the tag for late operands and commits.
+
+A thread holding fewer entries than its reserve (16 LQ, 12 SQ) in shared mode
+always gets its credit for one more entry within two cycles of the free that
+took it below. Above the reserve a thread borrows from the pool (32 LQ, 24 SQ
+entries) while pool entries are free. In strict mode each thread has a fixed
+half (32 LQ, 24 SQ entries). A full queue lowers only its own thread's credits.
+While a mode change is pending every credit is low.
+
+Base operand and store data may come with dispatch (``base_valid``,
+``data_valid``) or later on the late-operand ports.
+
+Late operands
+~~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``operand_valid_i``    in     [port] valid, no backpressure
+``operand_i``          in     [port] ``operand_t``: allocation tag, thread, kind (base or store
+                              data), 64-bit value
+=====================  =====  ===============================================================
+
+An operand is written into its entry in the cycle it is presented when the tag's
+entry is live with the same generation and thread and still lacks that operand.
+Otherwise it is dropped and counted in the thread's dropped-operand counter. A
+value in flight across a flush therefore never reaches another op or the other
+thread, under one rule for the core: an operand of an op that a flush killed
+must be presented no later than 32 cycles (the operand drain limit) after the
+flush. The block keeps a killed entry that still lacks an operand out of
+allocation for those 32 cycles. The two ports never name the same entry and kind
+in one cycle.
+
+Load writeback
+~~~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``load_wb_valid_o``    out    [pipe] valid, no backpressure
+``load_wb_o``          out    [pipe] ``load_wb_t``: thread, ROB ID, LQ index, data, cause,
+                              value (tval)
+=====================  =====  ===============================================================
+
+A load is written back exactly once per allocation, on either pipe, unless a
+flush kills it first. Data is the loaded value sign- or zero-extended to 64 bits
+as ``sign`` and ``size`` say. On an exception ``cause`` is not ``ExcNone``,
+``tval`` holds the faulting virtual address, and ``data`` is zero.
+
+Store and atomic completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``complete_valid_o``   out    [thread] valid, no backpressure
+``complete_o``         out    [thread] ``completion_t``: ROB ID, SQ index, data, cause, tval
+=====================  =====  ===============================================================
+
+Every SQ op completes exactly once per allocation unless a flush kills it
+first. Data is zero for stores and fences, the old memory value for an AMO, the
+loaded value for LR, and 0 (success) or 1 (failure) for SC. A store completes
+when its address is translated without a fault and its data is present, and never
+before the cycle after its violation search (S3), so the ROB never commits a
+store before a replay request that the store causes. A fence completes when the
+ROB head names it, and a FENCE with W in its predecessor set and R in its
+successor set only once every older store of its thread has been written to the
+cache.
+
+Replay request
+~~~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``replay_valid_o``     out    [thread] valid, no backpressure
+``replay_o``           out    [thread] ``replay_req_t``: ROB ID, reason (violation, snoop)
+=====================  =====  ===============================================================
+
+A replay request names the oldest op that the ROB must flush and fetch again.
+When several causes meet in one cycle for one thread, the oldest is sent. The
+ROB acts on a request presented in cycle X from cycle X+1. It commits nothing
+that the request names from X+1 on, ignores a request for an op it has already
+committed, and ignores a request whose op a flush of the same thread killed in
+cycle X or earlier. It answers with an ordinary flush, and the block frees
+entries only on that flush.
+
+Commit, ROB head and flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``commit_valid_i``     in     [thread][lane] valid
+``commit_tag_i``       in     [thread][lane] allocation tag of the committed op
+``rob_head_valid_i``   in     [thread] the ROB holds an uncommitted op
+``rob_head_i``         in     [thread] ROB ID of the oldest uncommitted op
+``flush_valid_i``      in     [thread] valid
+``flush_rob_id_i``     in     [thread] ROB ID of the oldest op to kill
+``atomic_busy_o``      out    [thread] an AMO, LR or SC has started its access
+=====================  =====  ===============================================================
+
+The ROB commits in program order, lane 0 older than lane 1, up to two ops per
+thread per cycle. It commits a load only after its writeback and an SQ op only
+after its completion, each presented in an earlier cycle, and never an op with an
+exception. A committed load frees its LQ entry. A committed store stays in the SQ
+until it moves to its thread's CSB and is written to the cache exactly once. A
+committed fence frees its entry.
+
+A flush kills every uncommitted op of the thread whose ROB ID is at or after
+``flush_rob_id_i``: its LQ and SQ entries, its ops in the pipes and its wait
+states. Committed stores, CSB entries and MSHRs are never flushed. ROB IDs are
+compared with a wrap bit, so two live IDs of one thread are less than 128 apart.
+
+``atomic_busy_o`` is asserted from the first cache access of an AMO, LR or SC
+until the block receives its commit. While it is asserted the ROB must not flush
+that op, and the ROB commits a completed atomic before it takes an interrupt, so
+an interrupt lands before or after the atomic and never between its write and
+its commit.
+
+TLB
+~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``tlb_req_valid_o``    out    [port] valid (0, 1 load pipes, 2 store-address pipe)
+``tlb_req_o``          out    [port] ``tlb_req_t``: thread, virtual address, access
+                              (load or store/AMO)
+``tlb_resp_i``         in     [port] ``tlb_resp_t``: status (hit, miss, page fault, access
+                              fault), 48-bit physical address, walk tag
+``tlb_wake_i``         in     [thread] mask of the thread's walk tags that finished
+=====================  =====  ===============================================================
+
+The TLB answers every request in the next cycle, with no backpressure. A miss
+gives a walk tag of the request's thread (4 per thread). The TLB sets that tag's
+bit in ``tlb_wake_i`` for one cycle when the walk finishes, in the cycle of the
+miss answer or later, and the block then repeats the request. A wake-up is never
+lost, whichever cycle of the pipe the waiting op is in.
+
+Cache read
+~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``cache_rd_valid_o``   out    [pipe] valid
+``cache_rd_o``         out    [pipe] ``cache_rd_req_t``: thread, physical address,
+                              need-writable
+``cache_rd_resp_i``    in     [pipe] ``cache_rd_resp_t``: status (hit, miss, busy), writable,
+                              the 8-byte word at PA[47:3]
+=====================  =====  ===============================================================
+
+The cache answers every read in the next cycle, with no backpressure. The two
+reads of one cycle are always on different banks (PA[5:3]). Busy means a bank
+conflict with a fill inside the cache, and the block tries again. A read with
+need-writable set (atomics only) answers miss unless the line is writable.
+
+Cache write
+~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``cache_wr_valid_o``   out    valid
+``cache_wr_o``         out    ``cache_wr_req_t``: thread, line address (PA[47:6]), 64 bytes,
+                              64-bit byte mask
+``cache_wr_resp_i``    in     ``write_status_e``: done or not writable, in the next cycle
+=====================  =====  ===============================================================
+
+A write merges the masked bytes into the line when the line is present and
+writable and answers done. Otherwise it changes nothing and answers not
+writable, and the block takes an MSHR for ownership and writes again after the
+fill. A read and a write to one line in the same cycle return the data from
+before the write.
+
+Miss request and fill
+~~~~~~~~~~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``miss_valid_o``       out    valid, held with its content until ready
+``miss_o``             out    ``miss_req_t``: MSHR index, line address, thread, kind (read or
+                              ownership)
+``miss_ready_i``       in     ready
+``fill_valid_i``       in     fill done, no backpressure
+``fill_mshr_i``        in     MSHR index of the fill
+=====================  =====  ===============================================================
+
+The block allocates the cache's 16 MSHRs. An index has at most one request
+outstanding. The cache presents fill done for an index only after its request
+was accepted, exactly once, and the line's data is visible to reads from the
+next cycle. After an ownership fill the line is writable. A miss request for a
+line that is already present completes with fill done and leaves the line as it
+is. A fill done for an index that the block does not hold (after a reset) is
+ignored.
+
+Invalidation
+~~~~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``inval_valid_i``      in     valid, held with its content until ready
+``inval_ready_o``      out    ready
+``inval_i``            in     ``inval_t``: line address, kind (L2 invalidation or L1
+                              eviction)
+=====================  =====  ===============================================================
+
+The cache reports every line that leaves it, by an L2 invalidation or by its own
+eviction, because a silently evicted line would escape snoop replay. The line is
+gone from the cache from the cycle after the notice is accepted. Ready is low in
+reset, for at most 4 cycles after an ownership fill until the waiting CSB head
+(or atomic) has tried its write once, and during an atomic's read-write window.
+
+Registers
+~~~~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``csr_valid_i``        in     access valid, one per cycle, no backpressure
+``csr_write_i``        in     1 write, 0 read
+``csr_addr_i``         in     12-bit byte address, 8-byte aligned
+``csr_wdata_i``        in     write data
+``csr_rvalid_o``       out    read data valid, in the cycle after a read
+``csr_rdata_o``        out    read data
+=====================  =====  ===============================================================
+
+Status
+~~~~~~
+
+=====================  =====  ===============================================================
+Port                   Dir    Content
+=====================  =====  ===============================================================
+``status_o``           out    [thread] ``status_t``: LQ, SQ, CSB, MSHR and waiting-load
+                              (replay) occupancy, quiet
+=====================  =====  ===============================================================
+
+Occupancy counts the thread's held entries, including entries in the operand
+drain hold. Quiet is high when every count of the thread is zero. Status is
+registered.
+
+Register map
+------------
+
+Registers are 64 bits wide. Unmapped addresses read as zero and ignore writes.
+Read-only fields ignore writes.
+
+======  ================  ======  ========  =============================================
+Offset  Name              Bits    Reset     Meaning
+======  ================  ======  ========  =============================================
+0x000   MODE              0       0         strict mode; a write requests the mode, a read
+                                            returns the active mode
+\                         1       0         pending (read-only): a mode change waits
+0x008   MSHR_QUOTA        4:0     12        thread 0 MSHR quota in shared mode, 1 to 15
+\                         12:8    12        thread 1 MSHR quota in shared mode, 1 to 15
+0x010   REPLAY_CAP        6:0     8         thread 0 replay cap, 1 to 64
+\                         14:8    8         thread 1 replay cap, 1 to 64
+0x018   PREDICTOR         0       1         store-set predictor enable
+\                         1       0         write 1 to clear the predictor, reads 0
+\                         63:32   0         clear interval in cycles, 0 never
+0x100   T0_COUNTERS       \       0         thread 0 counters, 13 registers at 8-byte
+                                            steps, read-only, a write clears one
+0x180   T1_COUNTERS       \       0         thread 1 counters, same layout
+======  ================  ======  ========  =============================================
+
+A written quota or cap outside its range is clamped to the nearest limit. The
+quota limit of 15 keeps at least one MSHR for the other thread. Counters are 32
+bits and wrap. Counter offsets within a thread's block:
+
+======  ====================================================================
+Offset  Counts
+======  ====================================================================
+0x00    loads written back without an exception
+0x08    store completions presented
+0x10    loads written back with forwarded data
+0x18    load waits on a TLB miss
+0x20    load waits on a cache miss
+0x28    load waits for an MSHR within quota
+0x30    load waits for forwarded store data
+0x38    load waits on a partial overlap
+0x40    load waits on a busy cache bank
+0x48    store-load violations
+0x50    snoop replays
+0x58    cycles in which an LQ or SQ "can take one" credit is low
+0x60    dropped late operands
+======  ====================================================================
+
+Mode changes take effect only when the block is empty. A write to MODE that
+changes the mode sets pending and lowers every credit. In the first cycle in
+which both threads are quiet, the new mode becomes active and pending clears.
+The strict-mode slot counter restarts then, with thread 0 owning the next cycle.
+A write that requests the active mode clears a pending change.
+
+Quota and cap writes take effect from the next cycle. A thread above a new quota
+allocates no MSHR until it falls below, and a thread above a new cap gets no
+first-time picks until it falls below. Held entries are never taken back.
+
+Timing at the ports
+-------------------
+
+================================================  =========================================
+Event                                             Timing
+================================================  =========================================
+Load base presented (dispatch or late port)       cycle t
+Load value on ``load_wb_o``, cache hit            t+4
+Load value on ``load_wb_o``, full forward         t+4
+TLB request of that load                          t+2
+Cache read of that load                           t+3
+Store base presented                              cycle s
+Store TLB request                                 s+2
+Earliest store completion (data present)          no earlier than s+5
+Credit after the free that enabled it             within 2 cycles
+Register read data                                cycle after the read
+================================================  =========================================
+
+The four-cycle load-to-use counts from the cycle the address operand is
+presented to the cycle the value is on the writeback port. It holds when the
+load is picked at once, which needs its older same-thread stores to have
+resolved addresses, the pipe free of older ready loads, and the thread below its
+replay cap.
+
+Load values and ordering
+------------------------
+
+A load of thread t returns, for each of its bytes, the value of the youngest
+older store of thread t to that byte, or the value in memory when no older store
+of thread t that is not yet in the cache writes it. No forwarding crosses
+threads. When the youngest older overlapping store holds only some of the load's
+bytes, the load waits until that store has been written to the cache, and then
+reads memory. An AMO or SC is never a forwarding source, and a load whose
+youngest older overlapping op is one waits until it completes.
+
+Each thread's stores reach the cache in program order, each exactly once.
+Committed stores of one thread that fall in the same line may merge into one
+line write. Between the threads the write port alternates, and a thread with a
+ready write is granted within two cycles in shared mode.
+
+Loads of one thread keep load-load order towards other harts: a load that has
+executed and is not committed when its line is invalidated, evicted or written
+by the other thread is replayed, except the oldest uncommitted memory op of its
+thread, which keeps its value. FENCE with W before and R after orders the
+thread's stores before its later loads. Other fences and FENCE.TSO need no
+action, because stores drain in order and loads behave as if performed at
+commit.
+
+Exceptions
+----------
+
+Faults are precise. A faulting op makes no memory access and reports its cause
+and value on its writeback or completion port, and the ROB takes it at the head.
+
+==========================  =====  ============================================
+Cause                       Code   When
+==========================  =====  ============================================
+load address misaligned     4      LR not aligned to its size
+load access fault           5      TLB access fault on a load or LR
+store/AMO misaligned        6      SC or AMO not aligned to its size
+store/AMO access fault      7      TLB access fault on a store, SC or AMO
+load page fault             13     TLB page fault on a load or LR
+store/AMO page fault        15     TLB page fault on a store, SC or AMO
+==========================  =====  ============================================
+
+``tval`` is the virtual address of the access. A plain load or store that
+crosses an 8-byte boundary is split in two aligned halves, each translated on
+its own. A fault on the second half reports the second half's address, which is
+the first byte of the next 8-byte word. When both halves fault, the first half's
+fault is reported.
+
+Meeting requests
+----------------
+
+Where requests meet on one entry, address or resource in one cycle, the outcome
+is as follows. Where the table says the order is free, a test must accept either
+outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Requests in one cycle
+     - Outcome
+   * - Dispatch, commit, replay request and flush of one thread
+     - The flush kills the thread's ops at or after its ROB ID. The dispatch
+       lanes of that thread are not accepted. The commits name older ops and
+       take effect. A replay request presented in that cycle for a killed op is
+       ignored by the ROB, and the block drops any pending request that the
+       flush kills.
+   * - Flush of one thread and traffic of the other
+     - The other thread is not affected. Its dispatch, commits, completions and
+       CSB drain go on in the same cycles as without the flush.
+   * - Invalidation accepted in cycle c, load on that line in P0 or P1
+     - The load reads the cache after the line is gone and misses. No replay.
+   * - Invalidation accepted in cycle c, load on that line in P2 or P3
+     - The load is cancelled before writeback and picked again.
+   * - Invalidation accepted in cycle c, load written back and not committed
+     - A replay request naming the load is presented in c+1, unless the load
+       is the oldest uncommitted memory op of its thread.
+   * - Invalidation accepted in cycle c, load committing in c or c+1
+     - The load keeps its value and is not named.
+   * - Store address resolving (S3 in cycle s), younger same-thread overlapping
+       load in P0 or P1
+     - The load sees the store's address in its search and forwards or waits.
+   * - Store address resolving (S3 in cycle s), younger load in P2, P3 or
+       written back, that did not take its data from a younger store
+     - A violation: a replay request naming the oldest such load is presented in
+       s+1, in the same cycle as the store's completion at the earliest.
+   * - Fill done in cycle f, load on that line reading the cache in f
+     - The read misses. The load allocates an MSHR again, the request completes
+       at once because the line is present, and the load is read again.
+   * - Fill done in cycle f for the MSHR a load joins in P3 in f
+     - The load is ready again at once.
+   * - Cache read and cache write on one line
+     - The read returns the data from before the write. The writing CSB entry is
+       still visible to the load's forwarding search.
+   * - Two loads missing on one line (both pipes), with or without a CSB write
+       miss on that line
+     - One MSHR, one miss request. Every waiter wakes on its fill done.
+   * - Late operand and a flush that kills its entry
+     - The operand is dropped and counted.
+   * - Late operand with the tag of a freed and reallocated entry
+     - Cannot match within the operand drain limit of 32 cycles. After that the
+       core must not present it.
+   * - Two late operands for different entries
+     - Both are written.
+   * - Mode write during traffic
+     - Pending is set and every credit falls. In-flight ops finish. The mode
+       changes in the first cycle in which both threads are quiet.
+   * - Quota or cap write during traffic
+     - Takes effect from the next cycle for new MSHRs or new first-time picks.
+   * - Register write and read of one register in consecutive cycles
+     - The read returns the written value.
+   * - Atomic read-write window (from its cache read to its write) and a store of
+       the other thread to that line
+     - The other thread's write is held until the window closes.
+   * - Atomic read-write window and an invalidation
+     - ``inval_ready_o`` is low during the window. The invalidation is accepted
+       after the atomic's write.
+   * - An SC and an invalidation of its reserved line accepted before the SC's
+       read
+     - The SC fails and writes nothing.
+   * - Both threads requesting the write port
+     - Shared mode: the thread not granted last time wins. Strict mode: the
+       owner of the cycle's slot.
+   * - Two completions of one thread ready in one cycle
+     - The older is presented first, the other in a later cycle. The order
+       between threads is free.
+   * - Miss request held and a fill done
+     - Independent. A fill done never names a request that is still held.
+
+Partition modes
+---------------
+
+Shared mode is the reset mode. Each thread has its reserve, the rest of each
+queue is pooled, the MSHR quotas come from the register, and the pipes and the
+write port serve the oldest or the alternating thread.
+
+In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
+slots to thread 1, counted from the cycle after the mode took effect. Picks on
+all three pipes, cache reads, the write port, miss requests and atomic accesses
+of a cycle belong to its owner. The queues and the CSB split in fixed halves and
+each thread has 8 MSHRs. Thread 1's completion cycles then depend only on its
+own traffic, provided that the TLB, cache and L2 models do not couple the
+threads (a cache partitioned by thread and fixed latencies).
+
+Features not yet built
+----------------------
+
+The ports of every feature are present. In the present build the following
+behave differently from the text above, and the README lists them as known
+issues:
+
+* Loads do not execute ahead of older same-thread stores whose address is
+  unknown, so the violation search never fires and ``replay_valid_o`` stays low.
+  Store-set prediction is not built.
+* Invalidations are accepted and have no effect on loads (no snoop replay).
+* AMO, LR and SC are not built. Dispatching one is a protocol error in this
+  build. ``atomic_busy_o`` stays low.
+* An access that crosses an 8-byte boundary is not split. It raises
+  address-misaligned (cause 4 for a load, 6 for a store) with ``tval`` the
+  virtual address. An access that is misaligned within one 8-byte word
+  executes normally.

@@ -1,0 +1,380 @@
+// Two-thread load-store unit: unit instances and their wiring.
+module blsu_top
+  import blsu_pkg::*;
+(
+  input  logic                                                 clk_i,
+  input  logic                                                 rst_ni,
+
+  // DISPATCH
+  input  logic         [NumThreads-1:0][LanesPerThread-1:0]    dispatch_valid_i,
+  input  dispatch_op_t [NumThreads-1:0][LanesPerThread-1:0]    dispatch_op_i,
+  output credit_t      [NumThreads-1:0]                        credit_o,
+  output alloc_tag_t   [NumThreads-1:0][LanesPerThread-1:0]    dispatch_tag_o,
+
+  // LATE OPERANDS
+  input  logic         [OperandPorts-1:0]                      operand_valid_i,
+  input  operand_t     [OperandPorts-1:0]                      operand_i,
+
+  // LOAD WRITEBACK
+  output logic         [LoadPipes-1:0]                         load_wb_valid_o,
+  output load_wb_t     [LoadPipes-1:0]                         load_wb_o,
+
+  // STORE AND ATOMIC COMPLETION
+  output logic         [NumThreads-1:0]                        complete_valid_o,
+  output completion_t  [NumThreads-1:0]                        complete_o,
+
+  // REPLAY REQUEST
+  output logic         [NumThreads-1:0]                        replay_valid_o,
+  output replay_req_t  [NumThreads-1:0]                        replay_o,
+
+  // COMMIT, ROB HEAD AND FLUSH
+  input  logic         [NumThreads-1:0][CommitLanes-1:0]       commit_valid_i,
+  input  alloc_tag_t   [NumThreads-1:0][CommitLanes-1:0]       commit_tag_i,
+  input  logic         [NumThreads-1:0]                        rob_head_valid_i,
+  input  rob_id_t      [NumThreads-1:0]                        rob_head_i,
+  input  logic         [NumThreads-1:0]                        flush_valid_i,
+  input  rob_id_t      [NumThreads-1:0]                        flush_rob_id_i,
+  output logic         [NumThreads-1:0]                        atomic_busy_o,
+
+  // TLB
+  output logic         [TlbPorts-1:0]                          tlb_req_valid_o,
+  output tlb_req_t     [TlbPorts-1:0]                          tlb_req_o,
+  input  tlb_resp_t    [TlbPorts-1:0]                          tlb_resp_i,
+  input  walk_mask_t   [NumThreads-1:0]                        tlb_wake_i,
+
+  // CACHE READ
+  output logic         [LoadPipes-1:0]                         cache_rd_valid_o,
+  output cache_rd_req_t [LoadPipes-1:0]                        cache_rd_o,
+  input  cache_rd_resp_t [LoadPipes-1:0]                       cache_rd_resp_i,
+
+  // CACHE WRITE
+  output logic                                                 cache_wr_valid_o,
+  output cache_wr_req_t                                        cache_wr_o,
+  input  write_status_e                                        cache_wr_resp_i,
+
+  // MISS REQUEST AND FILL
+  output logic                                                 miss_valid_o,
+  output miss_req_t                                            miss_o,
+  input  logic                                                 miss_ready_i,
+  input  logic                                                 fill_valid_i,
+  input  mshr_idx_t                                            fill_mshr_i,
+
+  // INVALIDATION
+  input  logic                                                 inval_valid_i,
+  output logic                                                 inval_ready_o,
+  input  inval_t                                               inval_i,
+
+  // REGISTERS
+  input  logic                                                 csr_valid_i,
+  input  logic                                                 csr_write_i,
+  input  logic         [CsrAddrW-1:0]                          csr_addr_i,
+  input  xdata_t                                               csr_wdata_i,
+  output logic                                                 csr_rvalid_o,
+  output xdata_t                                               csr_rdata_o,
+
+  // STATUS
+  output status_t      [NumThreads-1:0]                        status_o
+);
+
+  localparam int unsigned MshrRequesters = LoadPipes + 1;
+  localparam int unsigned MshrCsbPort = LoadPipes;
+
+  // EVENT SOURCES
+  localparam int unsigned EventAlloc = 0;
+  localparam int unsigned EventLq = 1;
+  localparam int unsigned EventSq = 2;
+  localparam int unsigned EventPipe0 = 3;
+  localparam int unsigned EventSources = EventPipe0 + LoadPipes;
+
+  // CONFIGURATION
+  config_t                                              config_q;
+  thread_t                                              slot_thread;
+  events_t [EventSources-1:0][NumThreads-1:0]           events;
+
+  // ALLOCATION
+  lane_alloc_t [NumThreads-1:0][LanesPerThread-1:0]     lane_alloc;
+  lq_vec_t                                              lq_release;
+  sq_vec_t                                              sq_release;
+
+  // LOAD QUEUE TO ISSUE
+  lq_vec_t                                              lq_ready;
+  lq_vec_t                                              lq_replay;
+  lq_vec_t                                              lq_thread;
+  logic [LqEntries-1:0][BankW-1:0]                      lq_bank;
+  lq_vec_t                                              lq_pending;
+  lq_vec_t                                              lq_capped;
+  logic [NumThreads-1:0]                                miss_waiting;
+  logic [LqEntries-1:0][LqEntries-1:0]                  lq_older;
+
+  // STORE QUEUE STATE
+  sq_vec_t                                              sta_ready;
+  sq_vec_t                                              sq_thread;
+  sq_vec_t                                              sq_valid;
+  sq_vec_t                                              sq_addr_ready;
+  sq_vec_t                                              sq_data_arrive;
+  logic [SqEntries-1:0][SqEntries-1:0]                  sq_older;
+
+  // PIPES
+  lq_pick_t     [LoadPipes-1:0]                         load_pick;
+  lq_read_t     [LoadPipes-1:0]                         load_read;
+  load_result_t [LoadPipes-1:0]                         load_result;
+  sq_search_t   [LoadPipes-1:0]                         sq_search;
+  sq_found_t    [LoadPipes-1:0]                         sq_found;
+  csb_search_t  [LoadPipes-1:0]                         csb_search;
+  csb_found_t   [LoadPipes-1:0]                         csb_found;
+  sq_pick_t                                             sta_pick;
+  sq_read_t                                             sta_read;
+  sta_write_t                                           sta_write;
+  sq_pick_t                                             sta_done;
+
+  // MISS TRACKING
+  mshr_req_t    [MshrRequesters-1:0]                    mshr_req;
+  mshr_resp_t   [MshrRequesters-1:0]                    mshr_resp;
+
+  // COMMITTED-STORE BUFFER
+  csb_xfer_t    [NumThreads-1:0]                        csb_xfer;
+  logic         [NumThreads-1:0]                        csb_xfer_ready;
+  logic         [NumThreads-1:0]                        csb_write_done;
+  logic         [NumThreads-1:0]                        csb_empty;
+
+  // OCCUPANCY
+  logic [NumThreads-1:0][LqCountW-1:0]                  lq_count;
+  logic [NumThreads-1:0][LqCountW-1:0]                  rq_count;
+  logic [NumThreads-1:0][SqCountW-1:0]                  sq_count;
+  logic [NumThreads-1:0][CsbCountW-1:0]                 csb_count;
+  logic [NumThreads-1:0][MshrCountW-1:0]                mshr_count;
+
+  // REGISTERS
+  blsu_csr #(
+    .EventSources (EventSources)
+  ) u_csr (
+    .clk_i,
+    .rst_ni,
+    .csr_valid_i,
+    .csr_write_i,
+    .csr_addr_i,
+    .csr_wdata_i,
+    .csr_rvalid_o,
+    .csr_rdata_o,
+    .events_i      (events),
+    .lq_count_i    (lq_count),
+    .rq_count_i    (rq_count),
+    .sq_count_i    (sq_count),
+    .csb_count_i   (csb_count),
+    .mshr_count_i  (mshr_count),
+    .config_o      (config_q),
+    .slot_thread_o (slot_thread),
+    .status_o
+  );
+
+  // ALLOCATION
+  blsu_alloc u_alloc (
+    .clk_i,
+    .rst_ni,
+    .config_i       (config_q),
+    .dispatch_valid_i,
+    .dispatch_op_i,
+    .flush_valid_i,
+    .lq_release_i   (lq_release),
+    .sq_release_i   (sq_release),
+    .credit_o,
+    .dispatch_tag_o,
+    .lane_alloc_o   (lane_alloc),
+    .events_o       (events[EventAlloc])
+  );
+
+  // ISSUE
+  blsu_issue u_issue (
+    .clk_i,
+    .rst_ni,
+    .config_i       (config_q),
+    .slot_thread_i  (slot_thread),
+    .lane_alloc_i   (lane_alloc),
+    .lq_ready_i     (lq_ready),
+    .lq_replay_i    (lq_replay),
+    .lq_thread_i    (lq_thread),
+    .lq_bank_i      (lq_bank),
+    .lq_pending_i   (lq_pending),
+    .lq_capped_i    (lq_capped),
+    .miss_waiting_i (miss_waiting),
+    .sta_ready_i    (sta_ready),
+    .sq_thread_i    (sq_thread),
+    .load_pick_o    (load_pick),
+    .sta_pick_o     (sta_pick),
+    .lq_older_o     (lq_older),
+    .sq_older_o     (sq_older)
+  );
+
+  // LOAD QUEUE
+  blsu_lq u_lq (
+    .clk_i,
+    .rst_ni,
+    .config_i         (config_q),
+    .dispatch_valid_i,
+    .dispatch_op_i,
+    .lane_alloc_i     (lane_alloc),
+    .operand_valid_i,
+    .operand_i,
+    .flush_valid_i,
+    .flush_rob_id_i,
+    .commit_valid_i,
+    .commit_tag_i,
+    .sq_valid_i       (sq_valid),
+    .sq_thread_i      (sq_thread),
+    .sq_addr_ready_i  (sq_addr_ready),
+    .sq_release_i     (sq_release),
+    .sq_data_arrive_i (sq_data_arrive),
+    .lq_older_i       (lq_older),
+    .lq_ready_o       (lq_ready),
+    .lq_replay_o      (lq_replay),
+    .lq_thread_o      (lq_thread),
+    .lq_bank_o        (lq_bank),
+    .lq_pending_o     (lq_pending),
+    .lq_capped_o      (lq_capped),
+    .miss_waiting_o   (miss_waiting),
+    .pick_i           (load_pick),
+    .read_o           (load_read),
+    .result_i         (load_result),
+    .tlb_wake_i,
+    .fill_valid_i,
+    .fill_mshr_i,
+    .csb_write_done_i (csb_write_done),
+    .replay_valid_o,
+    .replay_o,
+    .lq_release_o     (lq_release),
+    .lq_count_o       (lq_count),
+    .rq_count_o       (rq_count),
+    .events_o         (events[EventLq])
+  );
+
+  // STORE QUEUE
+  blsu_sq u_sq (
+    .clk_i,
+    .rst_ni,
+    .config_i         (config_q),
+    .dispatch_valid_i,
+    .dispatch_op_i,
+    .lane_alloc_i     (lane_alloc),
+    .operand_valid_i,
+    .operand_i,
+    .flush_valid_i,
+    .flush_rob_id_i,
+    .commit_valid_i,
+    .commit_tag_i,
+    .rob_head_valid_i,
+    .rob_head_i,
+    .sq_older_i       (sq_older),
+    .sta_ready_o      (sta_ready),
+    .sq_thread_o      (sq_thread),
+    .sta_pick_i       (sta_pick),
+    .sta_read_o       (sta_read),
+    .sta_write_i      (sta_write),
+    .sta_done_i       (sta_done),
+    .tlb_wake_i,
+    .search_i         (sq_search),
+    .found_o          (sq_found),
+    .xfer_o           (csb_xfer),
+    .xfer_ready_i     (csb_xfer_ready),
+    .csb_empty_i      (csb_empty),
+    .complete_valid_o,
+    .complete_o,
+    .atomic_busy_o,
+    .sq_valid_o       (sq_valid),
+    .sq_addr_ready_o  (sq_addr_ready),
+    .sq_release_o     (sq_release),
+    .sq_data_arrive_o (sq_data_arrive),
+    .sq_count_o       (sq_count),
+    .events_o         (events[EventSq])
+  );
+
+  // LOAD PIPES
+  for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_load_pipe
+    blsu_load_pipe #(
+      .PipeIndex (pipe)
+    ) u_load_pipe (
+      .clk_i,
+      .rst_ni,
+      .pick_i          (load_pick[pipe]),
+      .read_i          (load_read[pipe]),
+      .flush_valid_i,
+      .flush_rob_id_i,
+      .sq_release_i    (sq_release),
+      .tlb_req_valid_o (tlb_req_valid_o[pipe]),
+      .tlb_req_o       (tlb_req_o[pipe]),
+      .tlb_resp_i      (tlb_resp_i[pipe]),
+      .tlb_wake_i,
+      .cache_rd_valid_o (cache_rd_valid_o[pipe]),
+      .cache_rd_o      (cache_rd_o[pipe]),
+      .cache_rd_resp_i (cache_rd_resp_i[pipe]),
+      .sq_search_o     (sq_search[pipe]),
+      .sq_found_i      (sq_found[pipe]),
+      .csb_search_o    (csb_search[pipe]),
+      .csb_found_i     (csb_found[pipe]),
+      .mshr_req_o      (mshr_req[pipe]),
+      .mshr_resp_i     (mshr_resp[pipe]),
+      .load_wb_valid_o (load_wb_valid_o[pipe]),
+      .load_wb_o       (load_wb_o[pipe]),
+      .result_o        (load_result[pipe]),
+      .events_o        (events[EventPipe0+pipe])
+    );
+  end
+
+  // STORE-ADDRESS PIPE
+  blsu_sta_pipe u_sta_pipe (
+    .clk_i,
+    .rst_ni,
+    .pick_i          (sta_pick),
+    .read_i          (sta_read),
+    .flush_valid_i,
+    .flush_rob_id_i,
+    .tlb_req_valid_o (tlb_req_valid_o[TlbStaPort]),
+    .tlb_req_o       (tlb_req_o[TlbStaPort]),
+    .tlb_resp_i      (tlb_resp_i[TlbStaPort]),
+    .tlb_wake_i,
+    .write_o         (sta_write),
+    .done_o          (sta_done)
+  );
+
+  // COMMITTED-STORE BUFFER
+  blsu_csb u_csb (
+    .clk_i,
+    .rst_ni,
+    .config_i         (config_q),
+    .slot_thread_i    (slot_thread),
+    .xfer_i           (csb_xfer),
+    .xfer_ready_o     (csb_xfer_ready),
+    .search_i         (csb_search),
+    .found_o          (csb_found),
+    .cache_wr_valid_o,
+    .cache_wr_o,
+    .cache_wr_resp_i,
+    .mshr_req_o       (mshr_req[MshrCsbPort]),
+    .mshr_resp_i      (mshr_resp[MshrCsbPort]),
+    .fill_valid_i,
+    .fill_mshr_i,
+    .inval_valid_i,
+    .inval_ready_o,
+    .write_done_o     (csb_write_done),
+    .empty_o          (csb_empty),
+    .csb_count_o      (csb_count)
+  );
+
+  // MISS TRACKING
+  blsu_miss #(
+    .Requesters (MshrRequesters)
+  ) u_miss (
+    .clk_i,
+    .rst_ni,
+    .config_i      (config_q),
+    .slot_thread_i (slot_thread),
+    .req_i         (mshr_req),
+    .resp_o        (mshr_resp),
+    .miss_valid_o,
+    .miss_o,
+    .miss_ready_i,
+    .fill_valid_i,
+    .fill_mshr_i,
+    .mshr_count_o  (mshr_count)
+  );
+
+endmodule
