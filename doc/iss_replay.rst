@@ -1,0 +1,23 @@
+Program replay traces
+=====================
+
+We check load values against real single-thread programs by replaying their memory operations through the LSU with random delays. The requirements ask for Spike with commit logging as the reference. Spike is not served by the package registries reachable from our build hosts, so QEMU's user-mode emulator (``qemu-riscv64``) stands in for it and runs the same static ELF files.
+
+The programs are in ``dv/tests/cases``. They are built for RV64IMC and the LP64 ABI without a C library, check their own results, and end with the Linux exit call. The ``iss-traces`` make target runs each one under QEMU with one instruction per translation block and the register state logged before every instruction. ``dv/scripts/iss_trace.py`` decodes every load and store from the instruction bits, takes the address from the base register before the instruction and the load value from rd after it, and writes ``build/iss/<name>.trace``. The converter fails on a nonzero exit status, a log line it cannot parse, a gap in the program counter sequence and any access that crosses a doubleword. It then replays its own trace on a byte memory and fails if any load value differs.
+
+Trace format
+------------
+
+A trace is text with one record per line and fields separated by single spaces. Addresses and values are hexadecimal without a prefix. Every ``M`` record comes before the first operation, and operations are in program order.
+
+==========================================  ==================================================
+Record                                      Meaning
+==========================================  ==================================================
+``M <addr> <value>``                        Initial doubleword at an 8-byte aligned address
+``L <pc> <addr> <size> <signed> <value>``   Load of 1, 2, 4 or 8 bytes, value as written to rd
+``S <pc> <addr> <size> <data>``             Store, data is the full source register
+==========================================  ==================================================
+
+Initial doublewords are derived from the loads of bytes the program has not yet written. Bytes that are never read are given as zero. A load into x0 still appears, and its value is taken from the memory rebuilt from the trace because QEMU leaves no record of it.
+
+The trace contains no timing, no instruction fetches and no register state other than load values and store data. Fences and non-memory instructions are dropped, and atomics and floating-point accesses are rejected.
