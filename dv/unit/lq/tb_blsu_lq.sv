@@ -1,0 +1,1349 @@
+// Unit testbench of the load queue against a reference model of the entry rules.
+module tb_blsu_lq;
+  import blsu_pkg::*;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n = 1'b0;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  config_t                                             config_in;
+  logic         [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
+  dispatch_op_t [  NumThreads-1:0][LanesPerThread-1:0] dispatch_op;
+  lane_alloc_t  [  NumThreads-1:0][LanesPerThread-1:0] lane_alloc;
+  logic         [OperandPorts-1:0]                     operand_valid;
+  operand_t     [OperandPorts-1:0]                     operand;
+  logic         [  NumThreads-1:0]                     flush_valid;
+  rob_id_t      [  NumThreads-1:0]                     flush_rob_id;
+  logic         [  NumThreads-1:0][   CommitLanes-1:0] commit_valid;
+  alloc_tag_t   [  NumThreads-1:0][   CommitLanes-1:0] commit_tag;
+  sq_vec_t                                             sq_valid;
+  sq_vec_t                                             sq_thread;
+  sq_vec_t                                             sq_addr_ready;
+  sq_vec_t                                             sq_release;
+  sq_vec_t                                             sq_data_arrive;
+  logic         [   LqEntries-1:0][     LqEntries-1:0] lq_older;
+  lq_vec_t                                             lq_ready;
+  lq_vec_t                                             lq_replay;
+  lq_vec_t                                             lq_thread;
+  logic         [   LqEntries-1:0][         BankW-1:0] lq_bank;
+  lq_vec_t                                             lq_pending;
+  lq_vec_t                                             lq_capped;
+  logic         [  NumThreads-1:0]                     miss_waiting;
+  lq_pick_t     [   LoadPipes-1:0]                     pick;
+  lq_read_t     [   LoadPipes-1:0]                     read;
+  load_result_t [   LoadPipes-1:0]                     result;
+  walk_mask_t   [  NumThreads-1:0]                     tlb_wake;
+  logic                                                fill_valid;
+  mshr_idx_t                                           fill_mshr;
+  logic         [  NumThreads-1:0]                     csb_write_done;
+  logic         [  NumThreads-1:0]                     replay_valid;
+  replay_req_t  [  NumThreads-1:0]                     replay;
+  lq_vec_t                                             lq_release;
+  logic         [  NumThreads-1:0][      LqCountW-1:0] lq_count;
+  logic         [  NumThreads-1:0][      LqCountW-1:0] rq_count;
+  events_t      [  NumThreads-1:0]                     events;
+
+  blsu_lq dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .config_i        (config_in),
+      .dispatch_valid_i(dispatch_valid),
+      .dispatch_op_i   (dispatch_op),
+      .lane_alloc_i    (lane_alloc),
+      .operand_valid_i (operand_valid),
+      .operand_i       (operand),
+      .flush_valid_i   (flush_valid),
+      .flush_rob_id_i  (flush_rob_id),
+      .commit_valid_i  (commit_valid),
+      .commit_tag_i    (commit_tag),
+      .sq_valid_i      (sq_valid),
+      .sq_thread_i     (sq_thread),
+      .sq_addr_ready_i (sq_addr_ready),
+      .sq_release_i    (sq_release),
+      .sq_data_arrive_i(sq_data_arrive),
+      .lq_older_i      (lq_older),
+      .lq_ready_o      (lq_ready),
+      .lq_replay_o     (lq_replay),
+      .lq_thread_o     (lq_thread),
+      .lq_bank_o       (lq_bank),
+      .lq_pending_o    (lq_pending),
+      .lq_capped_o     (lq_capped),
+      .miss_waiting_o  (miss_waiting),
+      .pick_i          (pick),
+      .read_o          (read),
+      .result_i        (result),
+      .tlb_wake_i      (tlb_wake),
+      .fill_valid_i    (fill_valid),
+      .fill_mshr_i     (fill_mshr),
+      .csb_write_done_i(csb_write_done),
+      .replay_valid_o  (replay_valid),
+      .replay_o        (replay),
+      .lq_release_o    (lq_release),
+      .lq_count_o      (lq_count),
+      .rq_count_o      (rq_count),
+      .events_o        (events)
+  );
+
+  // RESULTS
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint      cycle = 0;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 40) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // RANDOM NUMBERS (xorshift, fixed seed unless +seed= is given)
+  int unsigned seed = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    seed ^= seed << 13;
+    seed ^= seed >> 17;
+    seed ^= seed << 5;
+    return seed;
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    return rnd() % n;
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  function automatic logic [63:0] rnd64();
+    return {rnd(), rnd()};
+  endfunction
+
+  // REFERENCE MODEL
+  // MHeld is a flushed entry that still waits out the operand drain limit.
+  typedef enum int {
+    MFree,
+    MOperand,
+    MReady,
+    MFlight,
+    MWait,
+    MDone,
+    MHeld
+  } mstate_e;
+
+  mstate_e             ms                                      [ LqEntries];
+  int                  mthread                                 [ LqEntries];
+  bit                  mgen                                    [ LqEntries];
+  rob_id_t             mrob                                    [ LqEntries];
+  mem_size_e           msize                                   [ LqEntries];
+  bit                  msign                                   [ LqEntries];
+  logic         [11:0] mimm                                    [ LqEntries];
+  logic         [63:0] mva                                     [ LqEntries];
+  sq_vec_t             molder                                  [ LqEntries];
+  bit                  mpicked                                 [ LqEntries];
+  wait_reason_e        mreason                                 [ LqEntries];
+  int                  mtag                                    [ LqEntries];
+  longint              mrelease_at                             [ LqEntries];
+  lq_vec_t             m_release;  // pulses visible this cycle
+  int                  m_drop                                  [NumThreads];
+
+  // Coverage of the rules exercised
+  int                  cov_kill                                [         7];
+  int                  cov_wake_now                            [        16];
+  int                  cov_wake_later                          [        16];
+  int                  cov_wake_seen;
+  int                  cov_held_drop;
+  int                  cov_flush_cycle_drop;
+  int                  cov_release_commit;
+  int                  cov_release_kill;
+  int                  cov_release_drain;
+  int                  cov_lane_store_older;
+  int                  cov_blocked;
+
+  function automatic void model_reset();
+    for (int i = 0; i < LqEntries; i++) begin
+      ms[i] = MFree;
+      mpicked[i] = 1'b0;
+    end
+    m_release = '0;
+    m_drop = '{0, 0};
+  endfunction
+
+  // a is older than b when b - a, modulo the ID space, lies in the lower half
+  function automatic bit m_older(rob_id_t a, rob_id_t b);
+    int unsigned distance;
+    distance = (int'(b) - int'(a) + 256) % 256;
+    return distance >= 1 && distance <= 127;
+  endfunction
+
+  function automatic bit m_live(int i);
+    return ms[i] inside {MOperand, MReady, MFlight, MWait, MDone};
+  endfunction
+
+  function automatic bit m_kill(int i);
+    return m_live(i) && flush_valid[mthread[i]] && !m_older(mrob[i], flush_rob_id[mthread[i]]);
+  endfunction
+
+  function automatic bit m_ready(int i);
+    return ms[i] == MReady && ((molder[i] & sq_valid & ~sq_addr_ready) == '0);
+  endfunction
+
+  function automatic bit m_wake(wait_reason_e reason, int tag, int thread);
+    case (reason)
+      WaitTlb:     return tlb_wake[thread][tag%WalkTags] == 1'b1;
+      WaitMiss:    return fill_valid && int'(fill_mshr) == tag;
+      WaitNoMshr:  return fill_valid;
+      WaitFwdData: return tag < SqEntries && (sq_data_arrive[tag] || sq_release[tag]);
+      WaitPartial: return csb_write_done[thread];
+      WaitBusy:    return 1'b1;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic [63:0] m_va(logic [63:0] base, logic [11:0] imm);
+    logic [63:0] offset;
+    offset = {{52{imm[11]}}, imm};
+    return base + offset;
+  endfunction
+
+  function automatic void model_step();
+    bit             taken        [ LqEntries];
+    logic    [63:0] taken_va     [ LqEntries];
+    lq_vec_t        release_next;
+    int             drop_next    [NumThreads];
+    int             i;
+
+    release_next = '0;
+    drop_next = '{0, 0};
+    for (int e = 0; e < LqEntries; e++) taken[e] = 1'b0;
+
+    // late operands against the state at the start of the cycle
+    for (int p = 0; p < OperandPorts; p++) begin
+      if (operand_valid[p] && !operand[p].tag.sq) begin
+        bit ok;
+        i = int'(operand[p].tag.index);
+        ok = operand[p].kind == OperandBase && ms[i] == MOperand
+            && mgen[i] == operand[p].tag.gen && mthread[i] == int'(operand[p].thread)
+            && !m_kill(i) && !taken[i];
+        if (ok) begin
+          taken[i] = 1'b1;
+          taken_va[i] = m_va(operand[p].value, mimm[i]);
+        end else begin
+          drop_next[operand[p].thread]++;
+          if (ms[i] == MHeld && mgen[i] == operand[p].tag.gen) cov_held_drop++;
+          if (m_kill(i) && ms[i] == MOperand && mgen[i] == operand[p].tag.gen)
+            cov_flush_cycle_drop++;
+        end
+      end
+    end
+
+    for (int e = 0; e < LqEntries; e++) begin
+      if (ms[e] == MHeld) begin
+        if (cycle + 1 == mrelease_at[e]) begin
+          ms[e] = MFree;
+          release_next[e] = 1'b1;
+          cov_release_drain++;
+        end
+      end else if (m_live(e)) begin
+        bit committed;
+        bit picked;
+        int port;
+        committed = 1'b0;
+        for (int t = 0; t < NumThreads; t++) begin
+          for (int c = 0; c < CommitLanes; c++) begin
+            if (commit_valid[t][c] && !commit_tag[t][c].sq && int'(commit_tag[t][c].index) == e) begin
+              committed = 1'b1;
+            end
+          end
+        end
+        picked = 1'b0;
+        port   = -1;
+        for (int p = 0; p < LoadPipes; p++) begin
+          if (pick[p].valid && int'(pick[p].index) == e) picked = 1'b1;
+          if (result[p].valid && int'(result[p].index) == e) port = p;
+        end
+
+        if (m_kill(e)) begin
+          cov_kill[int'(ms[e])]++;
+          if (ms[e] == MOperand) begin
+            ms[e] = MHeld;
+            mrelease_at[e] = cycle + longint'(OperandDrainCycles);
+          end else begin
+            ms[e] = MFree;
+            release_next[e] = 1'b1;
+            cov_release_kill++;
+          end
+        end else if (committed) begin
+          ms[e] = MFree;
+          release_next[e] = 1'b1;
+          cov_release_commit++;
+        end else if (taken[e]) begin
+          ms[e]  = MReady;
+          mva[e] = taken_va[e];
+        end else if (picked) begin
+          ms[e] = MFlight;
+          mpicked[e] = 1'b1;
+        end else if (port >= 0) begin
+          if (result[port].outcome == LoadDone) begin
+            ms[e] = MDone;
+          end else if (result[port].wake_seen) begin
+            ms[e] = MReady;
+            cov_wake_seen++;
+          end else if (m_wake(result[port].reason, int'(result[port].wake_tag), mthread[e])) begin
+            ms[e] = MReady;
+            cov_wake_now[int'(result[port].reason)]++;
+          end else begin
+            ms[e] = MWait;
+            mreason[e] = result[port].reason;
+            mtag[e] = int'(result[port].wake_tag);
+          end
+        end else if (ms[e] == MWait && m_wake(mreason[e], mtag[e], mthread[e])) begin
+          ms[e] = MReady;
+          cov_wake_later[int'(mreason[e])]++;
+        end
+      end
+      molder[e] = molder[e] & ~sq_release;
+    end
+
+    // allocation, in lane order
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int l = 0; l < LanesPerThread; l++) begin
+        if (lane_alloc[t][l].valid && !lane_alloc[t][l].tag.sq) begin
+          i = int'(lane_alloc[t][l].tag.index);
+          ms[i] = dispatch_op[t][l].base_valid ? MReady : MOperand;
+          mthread[i] = t;
+          mgen[i] = lane_alloc[t][l].tag.gen;
+          mrob[i] = dispatch_op[t][l].rob_id;
+          msize[i] = dispatch_op[t][l].size;
+          msign[i] = dispatch_op[t][l].sign;
+          mimm[i] = dispatch_op[t][l].imm;
+          mva[i] = m_va(dispatch_op[t][l].base, dispatch_op[t][l].imm);
+          mpicked[i] = 1'b0;
+          molder[i] = '0;
+          for (int j = 0; j < SqEntries; j++) begin
+            if (sq_valid[j] && !sq_release[j] && int'(sq_thread[j]) == t) molder[i][j] = 1'b1;
+          end
+          for (int k = 0; k < l; k++) begin
+            if (lane_alloc[t][k].valid && lane_alloc[t][k].tag.sq) begin
+              molder[i][lane_alloc[t][k].tag.index] = 1'b1;
+              cov_lane_store_older++;
+            end
+          end
+        end
+      end
+    end
+
+    m_release = release_next;
+    m_drop = drop_next;
+  endfunction
+
+  // OUTPUT COMPARISON
+  function automatic void check_outputs();
+    lq_vec_t exp_ready, exp_replay, exp_pending, exp_capped;
+    logic [NumThreads-1:0] exp_miss;
+    int exp_count[NumThreads];
+    int exp_rq[NumThreads];
+    bit thread_ok, bank_ok;
+    exp_ready = '0;
+    exp_replay = '0;
+    exp_pending = '0;
+    exp_capped = '0;
+    exp_miss = '0;
+    exp_count = '{0, 0};
+    exp_rq = '{0, 0};
+    thread_ok = 1'b1;
+    bank_ok = 1'b1;
+    for (int i = 0; i < LqEntries; i++) begin
+      exp_ready[i]   = m_ready(i);
+      exp_replay[i]  = m_live(i) && mpicked[i];
+      exp_pending[i] = m_live(i) && ms[i] != MDone;
+      exp_capped[i]  = ms[i] inside {MFlight, MWait};
+      if (ms[i] == MReady && !exp_ready[i]) cov_blocked++;
+      if (ms[i] != MFree) begin
+        exp_count[mthread[i]]++;
+        if (int'(lq_thread[i]) != mthread[i]) thread_ok = 1'b0;
+      end
+      if (ms[i] == MWait) begin
+        exp_rq[mthread[i]]++;
+        if (mreason[i] inside {WaitMiss, WaitNoMshr}) exp_miss[mthread[i]] = 1'b1;
+      end
+      if (ms[i] inside {MReady, MFlight, MWait, MDone} && lq_bank[i] != mva[i][5:3]) bank_ok = 1'b0;
+    end
+    check(lq_ready === exp_ready, $sformatf("ready %h expected %h", lq_ready, exp_ready));
+    check(lq_replay === exp_replay, $sformatf("replay %h expected %h", lq_replay, exp_replay));
+    check(lq_pending === exp_pending, $sformatf("pending %h expected %h", lq_pending, exp_pending));
+    check(lq_capped === exp_capped, $sformatf("capped %h expected %h", lq_capped, exp_capped));
+    check(miss_waiting === exp_miss, $sformatf("miss_waiting %b expected %b", miss_waiting, exp_miss
+          ));
+    check(thread_ok, "thread vector");
+    check(bank_ok, "bank vector");
+    check(lq_release === m_release, $sformatf("release %h expected %h", lq_release, m_release));
+    for (int t = 0; t < NumThreads; t++) begin
+      events_t exp_events;
+      exp_events = '0;
+      exp_events.dropped_operand = 2'(m_drop[t]);
+      check(int'(lq_count[t]) == exp_count[t], $sformatf(
+            "lq_count[%0d] %0d expected %0d", t, lq_count[t], exp_count[t]));
+      check(int'(rq_count[t]) == exp_rq[t], $sformatf(
+            "rq_count[%0d] %0d expected %0d", t, rq_count[t], exp_rq[t]));
+      check(events[t] === exp_events, $sformatf(
+            "events[%0d] dropped %0d expected %0d", t, events[t].dropped_operand, m_drop[t]));
+    end
+    check(replay_valid === '0 && replay === '0, "replay request driven");
+    for (int p = 0; p < LoadPipes; p++) begin
+      if (pick[p].valid) begin
+        int i;
+        i = int'(pick[p].index);
+        check(
+            int'(read[p].thread) == mthread[i] && read[p].rob_id == mrob[i]
+              && read[p].va == mva[i] && read[p].size == msize[i] && read[p].sign == msign[i]
+              && read[p].older_stores == (molder[i] & ~sq_release),
+            $sformatf("read port %0d entry %0d", p, i));
+      end
+    end
+  endfunction
+
+  // ALLOCATION BOOKKEEPING (independent of the model)
+  lq_vec_t tb_owed = '0;  // allocated and not yet released
+  lq_vec_t tb_free = '1;  // may be allocated
+  bit      tb_gen                                          [LqEntries];
+
+  function automatic void track_releases();
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int l = 0; l < LanesPerThread; l++) begin
+        if (lane_alloc[t][l].valid && !lane_alloc[t][l].tag.sq) begin
+          int i;
+          i = int'(lane_alloc[t][l].tag.index);
+          check(tb_free[i] && !tb_owed[i], $sformatf("stimulus allocates busy entry %0d", i));
+          tb_owed[i] = 1'b1;
+          tb_free[i] = 1'b0;
+          tb_gen[i]  = lane_alloc[t][l].tag.gen;
+        end
+      end
+    end
+    for (int i = 0; i < LqEntries; i++) begin
+      if (lq_release[i] === 1'b1) begin
+        check(tb_owed[i], $sformatf("release of entry %0d without an allocation", i));
+        tb_owed[i] = 1'b0;
+        tb_free[i] = 1'b1;
+      end
+    end
+  endfunction
+
+  // CYCLE
+  task automatic clear_inputs();
+    dispatch_valid = '0;
+    dispatch_op = '0;
+    lane_alloc = '0;
+    operand_valid = '0;
+    operand = '0;
+    flush_valid = '0;
+    flush_rob_id = '0;
+    commit_valid = '0;
+    commit_tag = '0;
+    sq_release = '0;
+    sq_data_arrive = '0;
+    pick = '0;
+    result = '0;
+    tlb_wake = '0;
+    fill_valid = 1'b0;
+    fill_mshr = '0;
+    csb_write_done = '0;
+  endtask
+
+  // Inputs change just after the rising edge; the model and the checks run at the falling edge.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_outputs();
+      track_releases();
+      model_step();
+    end
+  end
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+    cycle++;
+  endtask
+
+  // DIRECTED STIMULUS HELPERS
+  task automatic put_load(int t, int l, int index, rob_id_t rob, bit base_valid, logic [63:0] base,
+                          logic [11:0] imm, mem_size_e size = SizeDouble, bit sign = 1'b0);
+    dispatch_valid[t][l] = 1'b1;
+    dispatch_op[t][l] = '0;
+    dispatch_op[t][l].rob_id = rob;
+    dispatch_op[t][l].op = OpLoad;
+    dispatch_op[t][l].size = size;
+    dispatch_op[t][l].sign = sign;
+    dispatch_op[t][l].pc = 64'h8000_0000 + 64'(index * 4);
+    dispatch_op[t][l].imm = imm;
+    dispatch_op[t][l].base_valid = base_valid;
+    dispatch_op[t][l].base = base;
+    lane_alloc[t][l].valid = 1'b1;
+    lane_alloc[t][l].tag.sq = 1'b0;
+    lane_alloc[t][l].tag.index = QueueIdxW'(index);
+    lane_alloc[t][l].tag.gen = !tb_gen[index];
+  endtask
+
+  task automatic put_store(int t, int l, int index, rob_id_t rob);
+    dispatch_valid[t][l] = 1'b1;
+    dispatch_op[t][l] = '0;
+    dispatch_op[t][l].rob_id = rob;
+    dispatch_op[t][l].op = OpStore;
+    dispatch_op[t][l].size = SizeDouble;
+    lane_alloc[t][l].valid = 1'b1;
+    lane_alloc[t][l].tag.sq = 1'b1;
+    lane_alloc[t][l].tag.index = QueueIdxW'(index);
+    lane_alloc[t][l].tag.gen = 1'b0;
+  endtask
+
+  task automatic put_operand(int p, int index, bit gen, int thread, logic [63:0] value,
+                             operand_kind_e kind = OperandBase, bit to_sq = 1'b0);
+    operand_valid[p] = 1'b1;
+    operand[p].tag.sq = to_sq;
+    operand[p].tag.index = QueueIdxW'(index);
+    operand[p].tag.gen = gen;
+    operand[p].thread = thread_t'(thread);
+    operand[p].kind = kind;
+    operand[p].value = value;
+  endtask
+
+  task automatic put_pick(int p, int index);
+    pick[p].valid = 1'b1;
+    pick[p].index = lq_idx_t'(index);
+  endtask
+
+  task automatic put_result(int p, int index, load_outcome_e outcome,
+                            wait_reason_e reason = WaitNone, int tag = 0, bit wake_seen = 1'b0);
+    result[p].valid = 1'b1;
+    result[p].index = lq_idx_t'(index);
+    result[p].outcome = outcome;
+    result[p].reason = reason;
+    result[p].wake_tag = QueueIdxW'(tag);
+    result[p].wake_seen = wake_seen;
+    result[p].pa = PaW'(64'h1000 + 64'(index * 8));
+    result[p].forwarded = 1'b0;
+  endtask
+
+  task automatic put_commit(int t, int c, int index);
+    commit_valid[t][c] = 1'b1;
+    commit_tag[t][c].sq = 1'b0;
+    commit_tag[t][c].index = QueueIdxW'(index);
+    commit_tag[t][c].gen = tb_gen[index];
+  endtask
+
+  task automatic put_flush(int t, rob_id_t rob);
+    flush_valid[t]  = 1'b1;
+    flush_rob_id[t] = rob;
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) begin
+      clear_inputs();
+      tick();
+    end
+  endtask
+
+  // Run one load from pick to commit: picked now, done three cycles later, then committed.
+  task automatic run_to_commit(int index, int t);
+    clear_inputs();
+    put_pick(0, index);
+    tick();
+    idle(2);
+    clear_inputs();
+    put_result(0, index, LoadDone);
+    tick();
+    clear_inputs();
+    put_commit(t, 0, index);
+    tick();
+    check(lq_release[index] === 1'b1, $sformatf(
+          "entry %0d released the cycle after its commit", index));
+    idle(1);
+  endtask
+
+  // DIRECTED: CAPTURE FROM DISPATCH AND LATE PORTS
+  task automatic test_capture();
+    bit gen40;
+    $display("directed: capture");
+    clear_inputs();
+    put_load(0, 0, 5, 8'd10, 1'b1, 64'h1000_0000_0000_0FF0, 12'h020);
+    put_load(0, 1, 6, 8'd11, 1'b1, 64'h0000_0000_0000_0100, 12'h800, SizeHalf, 1'b1);
+    put_load(1, 0, 40, 8'd50, 1'b0, 64'hDEAD_BEEF_DEAD_BEEF, 12'hFFC, SizeWord, 1'b1);
+    tick();
+    check(lq_ready[5] && lq_ready[6] && !lq_ready[40], "dispatch with base ready next cycle");
+    check(lq_bank[5] == 3'd2 && lq_bank[6] == 3'd0, "bank from VA[5:3]");
+    check(lq_count[0] == 2 && lq_count[1] == 1, "counts after dispatch");
+    check(lq_pending[40] && !lq_capped[40], "entry without base pending, not capped");
+    clear_inputs();
+    put_pick(0, 5);
+    put_pick(1, 6);
+    #1;
+    check(read[0].va == 64'h1000_0000_0000_1010, "VA with carry out of the immediate field");
+    check(read[1].va == 64'hFFFF_FFFF_FFFF_F900, "VA with a negative immediate");
+    check(read[1].rob_id == 8'd11 && read[1].size == SizeHalf && read[1].sign, "read payload");
+    tick();
+    check(!lq_ready[5] && lq_capped[5] && lq_replay[5], "picked entry in flight");
+
+    // late base: stale generation, wrong thread, data kind, then the right tag
+    gen40 = tb_gen[40];
+    clear_inputs();
+    put_operand(0, 40, !gen40, 1, 64'h1);
+    put_operand(1, 41, 1'b0, 1, 64'h1);
+    tick();
+    check(!lq_ready[40], "stale generation dropped");
+    check(events[1].dropped_operand == 2'd2, "two drops counted for thread 1");
+    clear_inputs();
+    put_operand(0, 40, gen40, 0, 64'h1);
+    put_operand(1, 40, gen40, 1, 64'h1, OperandBase, 1'b1);
+    tick();
+    check(!lq_ready[40] && events[0].dropped_operand == 2'd1 && events[1].dropped_operand == 2'd0,
+          "wrong thread dropped, SQ tag ignored");
+    clear_inputs();
+    put_operand(1, 40, gen40, 1, 64'h1, OperandData);
+    tick();
+    check(!lq_ready[40] && events[1].dropped_operand == 2'd1, "data operand for a load dropped");
+    clear_inputs();
+    put_operand(1, 40, gen40, 1, 64'h8000_0000_0000_0002);
+    tick();
+    check(lq_ready[40] && events[1].dropped_operand == 2'd0, "late base captured");
+    clear_inputs();
+    put_operand(0, 40, gen40, 1, 64'h5);
+    put_pick(0, 40);
+    #1;
+    check(read[0].va == 64'h7FFF_FFFF_FFFF_FFFE, "late VA = base + sign-extended immediate");
+    tick();
+    check(events[1].dropped_operand == 2'd1, "second base for one entry dropped");
+
+    // results and commits
+    idle(1);
+    clear_inputs();
+    put_result(0, 5, LoadDone);
+    put_result(1, 6, LoadDone);
+    tick();
+    check(lq_pending[5] == 1'b0 && lq_pending[6] == 1'b0, "done entries not pending");
+    clear_inputs();
+    put_result(0, 40, LoadDone);
+    put_commit(0, 0, 5);
+    put_commit(0, 1, 6);
+    commit_valid[1][0] = 1'b1;
+    commit_tag[1][0].sq = 1'b1;
+    commit_tag[1][0].index = QueueIdxW'(40);
+    tick();
+    check(lq_release[5] && lq_release[6] && !lq_release[40], "commit releases, SQ commit ignored");
+    clear_inputs();
+    put_commit(1, 0, 40);
+    tick();
+    check(!lq_release[5] && lq_release[40] && lq_count[0] == 0, "release is a single pulse");
+    idle(1);
+    check(lq_count[1] == 0, "queue empty");
+  endtask
+
+  // DIRECTED: OLDER STORES
+  task automatic test_older_stores();
+    $display("directed: older stores");
+    sq_valid = '0;
+    sq_thread = '0;
+    sq_addr_ready = '0;
+    sq_valid[3] = 1'b1;
+    sq_valid[7] = 1'b1;
+    sq_thread[7] = 1'b1;
+    sq_addr_ready[7] = 1'b1;
+    sq_valid[9] = 1'b1;
+    sq_addr_ready[9] = 1'b1;
+    sq_valid[11] = 1'b1;
+    clear_inputs();
+    sq_release[11] = 1'b1;
+    put_store(0, 0, 20, 8'd30);
+    put_load(0, 1, 10, 8'd31, 1'b1, 64'h4000, 12'h0);
+    put_load(1, 0, 11, 8'd60, 1'b1, 64'h4008, 12'h0);
+    put_store(1, 1, 21, 8'd61);
+    tick();
+    sq_valid[11]  = 1'b0;
+    sq_valid[20]  = 1'b1;
+    sq_valid[21]  = 1'b1;
+    sq_thread[21] = 1'b1;
+    clear_inputs();
+    put_pick(0, 11);
+    #1;
+    check(!lq_ready[10], "load waits for older unresolved stores");
+    check(read[0].older_stores == sq_vec_t'(1) << 7,
+          "thread 1 mask: its own store, not the younger one");
+    tick();
+    sq_addr_ready[3] = 1'b1;
+    clear_inputs();
+    tick();
+    check(!lq_ready[10], "same-cycle store of an earlier lane still blocks");
+    sq_valid[20] = 1'b0;
+    clear_inputs();
+    sq_release[20] = 1'b1;
+    #1;
+    check(lq_ready[10], "released store no longer blocks");
+    tick();
+    clear_inputs();
+    put_pick(0, 10);
+    #1;
+    begin
+      sq_vec_t expected;
+      expected = '0;
+      expected[3] = 1'b1;
+      expected[9] = 1'b1;
+      check(read[0].older_stores == expected, "older mask: same-thread stores, release cleared");
+    end
+    tick();
+    idle(2);
+    clear_inputs();
+    put_result(0, 10, LoadDone);
+    put_result(1, 11, LoadDone);
+    tick();
+    clear_inputs();
+    put_commit(0, 0, 10);
+    put_commit(1, 0, 11);
+    tick();
+    sq_valid = '0;
+    sq_addr_ready = '0;
+    idle(2);
+  endtask
+
+  // DIRECTED: WAIT REASONS AND WAKE-UPS
+  // mode 0 wakes in a later cycle, 1 at the result, 2 through wake_seen
+  task automatic test_wake(wait_reason_e reason, int tag, int mode, int t);
+    int index;
+    index = 20 + t;
+    clear_inputs();
+    put_load(t, 0, index, 8'd70, 1'b1, 64'h8000, 12'h10);
+    tick();
+    clear_inputs();
+    put_pick(0, index);
+    tick();
+    idle(2);
+    clear_inputs();
+    put_result(0, index, LoadWait, reason, tag, mode == 2);
+    if (mode == 1) begin
+      case (reason)
+        WaitTlb:     tlb_wake[t][tag] = 1'b1;
+        WaitMiss: begin
+          fill_valid = 1'b1;
+          fill_mshr  = mshr_idx_t'(tag);
+        end
+        WaitNoMshr: begin
+          fill_valid = 1'b1;
+          fill_mshr  = 4'd9;
+        end
+        WaitFwdData: sq_data_arrive[tag] = 1'b1;
+        WaitPartial: csb_write_done[t] = 1'b1;
+        default:     ;
+      endcase
+    end
+    tick();
+    if (mode != 0 || reason == WaitBusy) begin
+      check(lq_ready[index] && lq_replay[index] && rq_count[t] == 0, $sformatf(
+            "%s ready at once (mode %0d)", reason.name(), mode));
+    end else begin
+      check(!lq_ready[index] && lq_capped[index] && rq_count[t] == 1, $sformatf(
+            "%s waits", reason.name()));
+      check(miss_waiting[t] == (reason inside {WaitMiss, WaitNoMshr}) && !miss_waiting[1-t],
+            $sformatf("%s miss_waiting", reason.name()));
+      // events that must not wake it
+      clear_inputs();
+      case (reason)
+        WaitTlb: begin
+          tlb_wake[t] = ~(walk_mask_t'(1) << tag);
+          tlb_wake[1-t][tag] = 1'b1;
+        end
+        WaitMiss: begin
+          fill_valid = 1'b1;
+          fill_mshr  = mshr_idx_t'(tag + 1);
+        end
+        WaitNoMshr: csb_write_done = '1;
+        WaitFwdData: begin
+          sq_data_arrive[tag+1] = 1'b1;
+          sq_release[tag-1] = 1'b1;
+        end
+        WaitPartial: csb_write_done[1-t] = 1'b1;
+        default: ;
+      endcase
+      tick();
+      check(!lq_ready[index] && rq_count[t] == 1, $sformatf("%s ignores other events", reason.name()
+            ));
+      clear_inputs();
+      case (reason)
+        WaitTlb:     tlb_wake[t][tag] = 1'b1;
+        WaitMiss: begin
+          fill_valid = 1'b1;
+          fill_mshr  = mshr_idx_t'(tag);
+        end
+        WaitNoMshr: begin
+          fill_valid = 1'b1;
+          fill_mshr  = 4'd2;
+        end
+        WaitFwdData: sq_release[tag] = 1'b1;
+        WaitPartial: csb_write_done[t] = 1'b1;
+        default:     ;
+      endcase
+      tick();
+      check(lq_ready[index] && lq_replay[index] && rq_count[t] == 0, $sformatf(
+            "%s woken", reason.name()));
+    end
+    run_to_commit(index, t);
+  endtask
+
+  task automatic test_wakes();
+    wait_reason_e reasons[6] = '{WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial, WaitBusy};
+    int tags[6] = '{2, 5, 0, 30, 0, 0};
+    $display("directed: wake-ups");
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int r = 0; r < 6; r++) begin
+        for (int mode = 0; mode < 3; mode++) begin
+          test_wake(reasons[r], tags[r], mode, t);
+        end
+      end
+    end
+    // store data arriving also ends a forwarding wait
+    clear_inputs();
+    put_load(0, 0, 25, 8'd80, 1'b1, 64'h8000, 12'h10);
+    tick();
+    clear_inputs();
+    put_pick(0, 25);
+    tick();
+    clear_inputs();
+    put_result(0, 25, LoadWait, WaitFwdData, 47);
+    tick();
+    clear_inputs();
+    sq_data_arrive[47] = 1'b1;
+    tick();
+    check(lq_ready[25], "forwarding wait ends on data arrival");
+    run_to_commit(25, 0);
+  endtask
+
+  // DIRECTED: FLUSH IN EVERY STATE AND THE DRAIN HOLD
+  task automatic test_flush();
+    int flush_cycle;
+    $display("directed: flush");
+    clear_inputs();
+    put_load(0, 0, 10, 8'd20, 1'b0, 64'h0, 12'h0);  // base missing
+    put_load(0, 1, 11, 8'd21, 1'b1, 64'h1000, 12'h0);  // ready, picked in the flush cycle
+    put_load(1, 0, 50, 8'd22, 1'b1, 64'h1000, 12'h0);  // other thread
+    tick();
+    clear_inputs();
+    put_load(0, 0, 12, 8'd22, 1'b1, 64'h1008, 12'h0);  // in flight
+    put_load(0, 1, 13, 8'd23, 1'b1, 64'h1010, 12'h0);  // waiting
+    tick();
+    clear_inputs();
+    put_load(0, 0, 14, 8'd24, 1'b1, 64'h1018, 12'h0);  // done
+    put_load(0, 1, 15, 8'd25, 1'b0, 64'h0, 12'h0);  // base arrives in the flush cycle
+    put_pick(0, 12);
+    put_pick(1, 13);
+    tick();
+    clear_inputs();
+    put_load(0, 0, 16, 8'd19, 1'b1, 64'h1020, 12'h0);  // older than the flush
+    put_load(0, 1, 17, 8'd26, 1'b1, 64'h1028, 12'h0);  // plain ready
+    put_pick(0, 14);
+    tick();
+    clear_inputs();
+    put_result(1, 13, LoadWait, WaitMiss, 3);
+    tick();
+    clear_inputs();
+    put_result(0, 14, LoadDone);
+    tick();
+    check(lq_capped[12] && rq_count[0] == 1 && !lq_pending[14], "states before the flush");
+
+    clear_inputs();
+    put_flush(0, 8'd20);
+    put_pick(0, 11);
+    put_operand(0, 15, tb_gen[15], 0, 64'h40);
+    flush_cycle = int'(cycle);
+    tick();
+    begin
+      lq_vec_t expected;
+      expected = '0;
+      expected[11] = 1'b1;
+      expected[12] = 1'b1;
+      expected[13] = 1'b1;
+      expected[14] = 1'b1;
+      expected[17] = 1'b1;
+      check(lq_release == expected, "entries with a base released the cycle after the flush");
+    end
+    check(events[0].dropped_operand == 2'd1, "operand in the flush cycle dropped");
+    check(lq_count[0] == 3 && lq_count[1] == 1, "held entries still counted");
+    check(!lq_pending[10] && !lq_pending[15] && lq_ready[16] && lq_ready[50],
+          "survivors untouched");
+    check(rq_count[0] == 0, "waiting entry gone");
+    clear_inputs();
+    put_operand(0, 10, tb_gen[10], 0, 64'h40);
+    tick();
+    check(events[0].dropped_operand == 2'd1, "operand for a held entry dropped");
+    while (int'(cycle) < flush_cycle + OperandDrainCycles) begin
+      check(!lq_release[10] && !lq_release[15], "no release during the drain hold");
+      idle(1);
+    end
+    check(lq_release[10] && lq_release[15], "held entries released 32 cycles after the flush");
+    check(lq_count[0] == 1, "held entries no longer counted");
+    clear_inputs();
+    put_flush(1, 8'd22);
+    tick();
+    check(lq_release[50] && !lq_release[16], "flush of thread 1 leaves thread 0");
+    run_to_commit(16, 0);
+    check(lq_count[0] == 0 && lq_count[1] == 0, "queue empty after the flush test");
+  endtask
+
+  // RANDOM ENVIRONMENT
+  typedef struct {
+    bit      is_load;
+    int      index;
+    rob_id_t rob;
+  } rob_op_t;
+
+  typedef struct {
+    longint      due;
+    int          index;
+    bit          gen;
+    int          thread;
+    rob_id_t     rob;
+    bit          dead;    // its load was flushed
+    logic [63:0] value;
+  } pending_t;
+
+  typedef struct {
+    bit      valid;
+    int      index;
+    int      thread;
+    rob_id_t rob;
+  } slot_t;
+
+  rob_op_t rob_list[NumThreads][$];
+  rob_id_t next_rob[NumThreads];
+  pending_t pending[$];
+  slot_t stage[LoadPipes][1:3];  // P1 to P3 at the start of the cycle
+
+  // store queue stand-in
+  bit sqs_busy[SqEntries];
+  bit sqs_valid[SqEntries];
+  int sqs_thread[SqEntries];
+  bit sqs_ready[SqEntries];
+  bit sqs_keep[SqEntries];  // still valid in its release cycle
+  longint sqs_release_at[SqEntries];
+
+  int flush_percent = 2;
+  bit dispatch_on = 1'b1;
+  bit flush_all = 1'b0;
+
+  function automatic int free_lq();
+    int candidates[$];
+    for (int i = 0; i < LqEntries; i++) if (tb_free[i]) candidates.push_back(i);
+    if (candidates.size() == 0) return -1;
+    return candidates[below(candidates.size())];
+  endfunction
+
+  function automatic int free_sq();
+    int candidates[$];
+    for (int j = 0; j < SqEntries; j++) if (!sqs_busy[j]) candidates.push_back(j);
+    if (candidates.size() == 0) return -1;
+    return candidates[below(candidates.size())];
+  endfunction
+
+  function automatic bit killed_now(int t, rob_id_t rob);
+    return flush_valid[t] && !m_older(rob, flush_rob_id[t]);
+  endfunction
+
+  task automatic random_drive();
+    lq_vec_t used_index;
+    int lq_taken[$];
+    clear_inputs();
+
+    // store queue view
+    for (int j = 0; j < SqEntries; j++) begin
+      sq_release[j] = sqs_busy[j] && sqs_release_at[j] == cycle;
+      sq_valid[j] = sqs_valid[j] && (!sq_release[j] || sqs_keep[j]);
+      sq_thread[j] = sqs_thread[j][0];
+      sq_addr_ready[j] = sqs_ready[j];
+      if (sqs_valid[j] && chance(2)) sq_data_arrive[j] = 1'b1;
+    end
+
+    // flushes name a live op or the next ID
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_all) begin
+        put_flush(t, rob_list[t].size() > 0 ? rob_list[t][0].rob : next_rob[t]);
+      end else if (chance(flush_percent)) begin
+        int pos;
+        pos = below(rob_list[t].size() + 1);
+        put_flush(t, pos < rob_list[t].size() ? rob_list[t][pos].rob : next_rob[t]);
+      end
+    end
+
+    // dispatch
+    for (int t = 0; t < NumThreads; t++) begin
+      if (dispatch_on && !flush_valid[t]) begin
+        for (int l = 0; l < LanesPerThread; l++) begin
+          if ((l == 0 || lane_alloc[t][0].valid) && chance(45) && rob_list[t].size() < 100) begin
+            if (chance(65)) begin
+              int i;
+              i = free_lq();
+              foreach (lq_taken[k]) if (lq_taken[k] == i) i = -1;
+              if (i >= 0) begin
+                bit base_valid;
+                logic [63:0] base;
+                base_valid = chance(50);
+                base = chance(30) ? {rnd(), 20'hFFFFF, 12'(rnd())} : rnd64();
+                put_load(t, l, i, next_rob[t], base_valid, base, 12'(rnd()), mem_size_e'(below(4)),
+                         chance(50));
+                lq_taken.push_back(i);
+                if (!base_valid) begin
+                  pending_t item;
+                  item.due = cycle + 1 + longint'(below(chance(20) ? 60 : 12));
+                  item.index = i;
+                  item.gen = lane_alloc[t][l].tag.gen;
+                  item.thread = t;
+                  item.rob = next_rob[t];
+                  item.dead = 1'b0;
+                  item.value = chance(30) ? {rnd(), 20'hFFFFF, 12'(rnd())} : rnd64();
+                  pending.push_back(item);
+                end
+                begin
+                  rob_op_t op;
+                  op.is_load = 1'b1;
+                  op.index = i;
+                  op.rob = next_rob[t];
+                  rob_list[t].push_back(op);
+                end
+                next_rob[t]++;
+              end
+            end else begin
+              int j;
+              j = free_sq();
+              if (j >= 0) begin
+                put_store(t, l, j, next_rob[t]);
+                sqs_busy[j] = 1'b1;
+                sqs_thread[j] = t;
+                sqs_ready[j] = 1'b0;
+                sqs_release_at[j] = -1;
+                begin
+                  rob_op_t op;
+                  op.is_load = 1'b0;
+                  op.index = j;
+                  op.rob = next_rob[t];
+                  rob_list[t].push_back(op);
+                end
+                next_rob[t]++;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // late operands, due ones first, then strays
+    used_index = '0;
+    for (int p = 0; p < OperandPorts; p++) begin
+      int found;
+      found = -1;
+      foreach (pending[k]) begin
+        if (found < 0 && pending[k].due <= cycle && !used_index[pending[k].index]) found = k;
+      end
+      if (found >= 0) begin
+        put_operand(p, pending[found].index, pending[found].gen, pending[found].thread,
+                    pending[found].value);
+        used_index[pending[found].index] = 1'b1;
+        pending.delete(found);
+      end else if (chance(10)) begin
+        int i;
+        int kind;
+        i = int'(below(LqEntries));
+        kind = int'(below(4));
+        // a stray never lands on an entry still waiting for its own base
+        if (!used_index[i] && ms[i] != MOperand) begin
+          used_index[i] = 1'b1;
+          case (kind)
+            0: put_operand(p, i, 1'(rnd()), int'(below(2)), rnd64());
+            1: put_operand(p, i, mgen[i], mthread[i], rnd64());
+            2: put_operand(p, i, mgen[i], mthread[i], rnd64(), OperandData);
+            default: put_operand(p, i, 1'(rnd()), int'(below(2)), rnd64(), mixed_kind(), 1'b1);
+          endcase
+        end
+      end
+    end
+
+    // results from P3, with the wake event forced into the same cycle now and then
+    for (int p = 0; p < LoadPipes; p++) begin
+      if (stage[p][3].valid && !killed_now(stage[p][3].thread, stage[p][3].rob)) begin
+        int i;
+        i = stage[p][3].index;
+        check(ms[i] == MFlight, $sformatf("stimulus: result for entry %0d not in flight", i));
+        if (chance(45)) begin
+          put_result(p, i, LoadDone);
+        end else begin
+          wait_reason_e reason;
+          int tag;
+          int th;
+          th = stage[p][3].thread;
+          case (below(
+              6
+          ))
+            0: begin
+              reason = WaitTlb;
+              tag = int'(below(WalkTags));
+            end
+            1: begin
+              reason = WaitMiss;
+              tag = int'(below(chance(50) ? 4 : MshrEntries));
+            end
+            2: begin
+              reason = WaitNoMshr;
+              tag = int'(below(64));
+            end
+            3: begin
+              reason = WaitFwdData;
+              tag = int'(below(SqEntries));
+            end
+            4: begin
+              reason = WaitPartial;
+              tag = int'(below(64));
+            end
+            default: begin
+              reason = WaitBusy;
+              tag = int'(below(64));
+            end
+          endcase
+          put_result(p, i, LoadWait, reason, tag, reason == WaitTlb && chance(15));
+          if (chance(25)) begin
+            case (reason)
+              WaitTlb:     tlb_wake[th][tag] = 1'b1;
+              WaitMiss: begin
+                fill_valid = 1'b1;
+                fill_mshr  = mshr_idx_t'(tag);
+              end
+              WaitNoMshr:  fill_valid = 1'b1;
+              WaitFwdData: sq_data_arrive[tag] = 1'b1;
+              WaitPartial: csb_write_done[th] = 1'b1;
+              default:     ;
+            endcase
+          end
+        end
+      end
+    end
+
+    // background wake events
+    for (int t = 0; t < NumThreads; t++) begin
+      if (chance(8)) tlb_wake[t] = tlb_wake[t] | walk_mask_t'(rnd());
+      if (chance(8)) csb_write_done[t] = 1'b1;
+    end
+    if (!fill_valid && chance(15)) begin
+      fill_valid = 1'b1;
+      fill_mshr  = mshr_idx_t'(below(chance(50) ? 4 : MshrEntries));
+    end
+
+    // picks: random ready entries, the second on another bank
+    for (int p = 0; p < LoadPipes; p++) begin
+      int candidates[$];
+      if (chance(85)) begin
+        for (int i = 0; i < LqEntries; i++) begin
+          if (m_ready(
+                  i
+              ) && !(p == 1 && pick[0].valid &&
+                     (int'(pick[0].index) == i || mva[i][5:3] == mva[pick[0].index][5:3]))) begin
+            candidates.push_back(i);
+          end
+        end
+        if (candidates.size() > 0) put_pick(p, candidates[below(candidates.size())]);
+      end
+    end
+
+    // commits in program order from the head
+    for (int t = 0; t < NumThreads; t++) begin
+      int c;
+      int pos;
+      c   = 0;
+      pos = 0;
+      while (c < CommitLanes && pos < rob_list[t].size() && chance(
+          70
+      )) begin
+        rob_op_t head;
+        head = rob_list[t][pos];
+        if (killed_now(t, head.rob)) break;
+        if (head.is_load) begin
+          if (ms[head.index] != MDone) break;
+          put_commit(t, c, head.index);
+        end else begin
+          if (!sqs_ready[head.index]) break;
+          commit_valid[t][c] = 1'b1;
+          commit_tag[t][c].sq = 1'b1;
+          commit_tag[t][c].index = QueueIdxW'(head.index);
+        end
+        c++;
+        pos++;
+      end
+    end
+  endtask
+
+  function automatic operand_kind_e mixed_kind();
+    return chance(50) ? OperandBase : OperandData;
+  endfunction
+
+  // Bookkeeping after the clock edge of the cycle just driven.
+  function automatic void random_update(longint now);
+    // commits leave the ROB, committed stores drain later
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int c = 0; c < CommitLanes; c++) begin
+        if (commit_valid[t][c]) begin
+          rob_op_t head;
+          head = rob_list[t].pop_front();
+          if (!head.is_load) sqs_release_at[head.index] = now + 1 + longint'(below(8));
+        end
+      end
+    end
+
+    // flushes
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_valid[t]) begin
+        while (rob_list[t].size() > 0 && killed_now(
+            t, rob_list[t][$].rob
+        )) begin
+          rob_op_t victim;
+          victim = rob_list[t].pop_back();
+          if (!victim.is_load) sqs_release_at[victim.index] = now + 1 + longint'(below(33));
+        end
+        next_rob[t] = flush_rob_id[t];
+        // the core delivers a stale base no later than the drain limit
+        foreach (pending[k]) begin
+          if (pending[k].thread == t && !pending[k].dead && killed_now(t, pending[k].rob)) begin
+            longint latest;
+            latest = now + longint'(below(OperandDrainCycles + 1));
+            if (pending[k].due > latest) pending[k].due = latest;
+            pending[k].dead = 1'b1;
+          end
+        end
+      end
+    end
+
+    // load pipes
+    for (int p = 0; p < LoadPipes; p++) begin
+      stage[p][3] = stage[p][2];
+      stage[p][2] = stage[p][1];
+      stage[p][1].valid = pick[p].valid;
+      stage[p][1].index = int'(pick[p].index);
+      stage[p][1].thread = mthread[pick[p].index];
+      stage[p][1].rob = mrob[pick[p].index];
+      for (int s = 1; s <= 3; s++) begin
+        if (stage[p][s].valid && killed_now(stage[p][s].thread, stage[p][s].rob))
+          stage[p][s].valid = 1'b0;
+      end
+    end
+
+    // store queue stand-in
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int l = 0; l < LanesPerThread; l++) begin
+        if (lane_alloc[t][l].valid && lane_alloc[t][l].tag.sq) begin
+          sqs_valid[lane_alloc[t][l].tag.index] = 1'b1;
+          sqs_keep[lane_alloc[t][l].tag.index]  = chance(50);
+        end
+      end
+    end
+    for (int j = 0; j < SqEntries; j++) begin
+      if (sq_release[j]) begin
+        sqs_busy[j]  = 1'b0;
+        sqs_valid[j] = 1'b0;
+        sqs_ready[j] = 1'b0;
+      end else if (sqs_valid[j] && !sqs_ready[j] && chance(6)) begin
+        sqs_ready[j] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Random traffic, then no dispatch, then a flush of everything and the drain limit.
+  task automatic random_run(int cycles);
+    int total;
+    total = cycles + 200 + 1 + OperandDrainCycles + 40;
+    for (int n = 0; n < total; n++) begin
+      longint now;
+      now = cycle;
+      if (n < cycles) begin
+        if (n % 4000 == 0) flush_percent = (n / 4000) % 3 == 1 ? 8 : 2;
+      end else begin
+        dispatch_on   = 1'b0;
+        flush_percent = 0;
+      end
+      flush_all = n == cycles + 200;
+      random_drive();
+      tick();
+      random_update(now);
+    end
+    check(lq_count[0] == 0 && lq_count[1] == 0, "queue empty after the final flush");
+    check(tb_owed == '0, $sformatf("every allocation released (outstanding %h)", tb_owed));
+  endtask
+
+  // MAIN
+  int unsigned random_cycles = 60000;
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($value$plusargs("cycles=%d", random_cycles));
+    for (int i = 0; i < LqEntries; i++) tb_gen[i] = 1'b0;
+    for (int j = 0; j < SqEntries; j++) begin
+      sqs_busy[j] = 1'b0;
+      sqs_valid[j] = 1'b0;
+      sqs_ready[j] = 1'b0;
+      sqs_keep[j] = 1'b0;
+      sqs_thread[j] = 0;
+      sqs_release_at[j] = -1;
+    end
+    for (int p = 0; p < LoadPipes; p++) for (int s = 1; s <= 3; s++) stage[p][s].valid = 1'b0;
+    next_rob = '{8'd0, 8'd200};
+    config_in = '0;
+    lq_older = '0;
+    sq_valid = '0;
+    sq_thread = '0;
+    sq_addr_ready = '0;
+    clear_inputs();
+    model_reset();
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    check(lq_ready == '0 && lq_release == '0 && lq_count == '0, "idle after reset");
+
+    test_capture();
+    test_older_stores();
+    test_wakes();
+    test_flush();
+    $display("directed: %0d passed, %0d failed", passed, failed);
+
+    $display("random: %0d cycles", random_cycles);
+    random_run(int'(random_cycles));
+
+    // coverage of the rules: each must have been exercised
+    for (int s = int'(MOperand); s <= int'(MDone); s++) begin
+      mstate_e state;
+      state = mstate_e'(s);
+      $display("kill in %s: %0d", state.name(), cov_kill[s]);
+      check(cov_kill[s] > 0, $sformatf("coverage: flush in %s", state.name()));
+    end
+    for (int r = int'(WaitTlb); r <= int'(WaitPartial); r++) begin
+      wait_reason_e reason;
+      reason = wait_reason_e'(r);
+      $display("wake %s: at result %0d, later %0d", reason.name(), cov_wake_now[r],
+               cov_wake_later[r]);
+      check(cov_wake_now[r] > 0 && cov_wake_later[r] > 0, $sformatf(
+            "coverage: wake %s", reason.name()));
+    end
+    $display("wake_seen %0d, stale drops on held entries %0d, drops in the flush cycle %0d",
+             cov_wake_seen, cov_held_drop, cov_flush_cycle_drop);
+    $display("releases: commit %0d, flush %0d, drain %0d; lane stores %0d; blocked cycles %0d",
+             cov_release_commit, cov_release_kill, cov_release_drain, cov_lane_store_older,
+             cov_blocked);
+    check(cov_wake_seen > 0 && cov_held_drop > 0 && cov_flush_cycle_drop > 0,
+          "coverage: stale operands");
+    check(cov_release_commit > 0 && cov_release_kill > 0 && cov_release_drain > 0,
+          "coverage: every release path");
+    check(cov_lane_store_older > 0 && cov_blocked > 0, "coverage: older stores");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_blsu_lq failed");
+    $finish;
+  end
+
+endmodule

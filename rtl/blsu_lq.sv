@@ -1,0 +1,509 @@
+// Load queue: load entries, operand capture, wait states, flush and release.
+module blsu_lq
+  import blsu_pkg::*;
+(
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // strict mode changes nothing in the queue itself
+    input  config_t                                             config_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic         [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // store, atomic and fence fields belong to the SQ
+    input  dispatch_op_t [  NumThreads-1:0][LanesPerThread-1:0] dispatch_op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lane_alloc_t  [  NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
+    input  logic         [OperandPorts-1:0]                     operand_valid_i,
+    input  operand_t     [OperandPorts-1:0]                     operand_i,
+    input  logic         [  NumThreads-1:0]                     flush_valid_i,
+    input  rob_id_t      [  NumThreads-1:0]                     flush_rob_id_i,
+    input  logic         [  NumThreads-1:0][   CommitLanes-1:0] commit_valid_i,
+    input  alloc_tag_t   [  NumThreads-1:0][   CommitLanes-1:0] commit_tag_i,
+    input  sq_vec_t                                             sq_valid_i,
+    input  sq_vec_t                                             sq_thread_i,
+    input  sq_vec_t                                             sq_addr_ready_i,
+    input  sq_vec_t                                             sq_release_i,
+    input  sq_vec_t                                             sq_data_arrive_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // needed only by the violation search
+    input  logic         [   LqEntries-1:0][     LqEntries-1:0] lq_older_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output lq_vec_t                                             lq_ready_o,
+    output lq_vec_t                                             lq_replay_o,
+    output lq_vec_t                                             lq_thread_o,
+    output logic         [   LqEntries-1:0][         BankW-1:0] lq_bank_o,
+    output lq_vec_t                                             lq_pending_o,
+    output lq_vec_t                                             lq_capped_o,
+    output logic         [  NumThreads-1:0]                     miss_waiting_o,
+    input  lq_pick_t     [   LoadPipes-1:0]                     pick_i,
+    output lq_read_t     [   LoadPipes-1:0]                     read_o,
+    input  load_result_t [   LoadPipes-1:0]                     result_i,
+    input  walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i,
+    input  logic                                                fill_valid_i,
+    input  mshr_idx_t                                           fill_mshr_i,
+    input  logic         [  NumThreads-1:0]                     csb_write_done_i,
+    output logic         [  NumThreads-1:0]                     replay_valid_o,
+    output replay_req_t  [  NumThreads-1:0]                     replay_o,
+    output lq_vec_t                                             lq_release_o,
+    output logic         [  NumThreads-1:0][      LqCountW-1:0] lq_count_o,
+    output logic         [  NumThreads-1:0][      LqCountW-1:0] rq_count_o,
+    output events_t      [  NumThreads-1:0]                     events_o
+);
+
+  `include "blsu_assert.svh"
+
+  // The assertions are disabled by the asynchronous reset, which Verilator reports as a
+  // synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // VA = base + sign-extended immediate. The upper bits are picked from the base and its two
+  // neighbors, which do not depend on the immediate, so a late immediate read only feeds a
+  // 12-bit add.
+  function automatic va_t va_add(xdata_t base, logic [ImmW-1:0] imm);
+    logic [      ImmW:0] low;
+    logic [VaW-ImmW-1:0] high;
+    logic [         1:0] carry_sign;
+    low        = {1'b0, base[ImmW-1:0]} + {1'b0, imm};
+    high       = base[VaW-1:ImmW];
+    carry_sign = {low[ImmW], imm[ImmW-1]};
+    case (carry_sign)
+      2'b10:   high = high + (VaW - ImmW)'(1'b1);
+      2'b01:   high = high - (VaW - ImmW)'(1'b1);
+      default: high = high;
+    endcase
+    return {high, low[ImmW-1:0]};
+  endfunction
+
+  function automatic sq_vec_t sq_onehot(logic [QueueIdxW-1:0] index);
+    sq_vec_t bits;
+    bits = '0;
+    for (int unsigned j = 0; j < SqEntries; j++) begin
+      bits[j] = index == QueueIdxW'(j);
+    end
+    return bits;
+  endfunction
+
+  // ENTRY STATE
+  lq_vec_t                              entry_alloc;
+  lq_vec_t                              entry_valid;
+  lq_vec_t                              entry_live;
+  lq_vec_t                              entry_kill;
+  lq_vec_t                              entry_base_valid;
+  thread_t   [ LqEntries-1:0]           entry_thread;
+  lq_vec_t                              entry_gen;
+  rob_id_t   [ LqEntries-1:0]           entry_rob_id;
+  mem_size_e [ LqEntries-1:0]           entry_size;
+  lq_vec_t                              entry_sign;
+  logic      [ LqEntries-1:0][ImmW-1:0] entry_imm;
+  va_t       [ LqEntries-1:0]           entry_va;
+  sq_vec_t   [ LqEntries-1:0]           entry_older;
+  lq_vec_t                              entry_ready;
+  lq_vec_t                              entry_replay;
+  lq_vec_t                              entry_pending;
+  lq_vec_t                              entry_flight;
+  lq_vec_t                              entry_waiting;
+  lq_vec_t                              entry_done;
+  lq_vec_t                              entry_miss_wait;
+  lq_vec_t                              entry_release;
+
+  // STORE QUEUE VIEW
+  sq_vec_t                              sq_blocking;
+  sq_vec_t   [NumThreads-1:0]           sq_own;
+
+  assign sq_blocking = sq_valid_i & ~sq_addr_ready_i;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned j = 0; j < SqEntries; j++) begin
+        sq_own[t][j] = sq_valid_i[j] && !sq_release_i[j] && sq_thread_i[j] == thread_t'(t);
+      end
+    end
+  end
+
+  // DISPATCH LANES
+  logic    [NumThreads-1:0][LanesPerThread-1:0] lane_lq;
+  lq_idx_t [NumThreads-1:0][LanesPerThread-1:0] lane_index;
+  va_t     [NumThreads-1:0][LanesPerThread-1:0] lane_va;
+  sq_vec_t [NumThreads-1:0][LanesPerThread-1:0] lane_older;
+
+  // Stores of the same thread in earlier lanes of this cycle are older than the load.
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned l = 0; l < LanesPerThread; l++) begin
+        lane_lq[t][l]    = lane_alloc_i[t][l].valid && !lane_alloc_i[t][l].tag.sq;
+        lane_index[t][l] = lane_alloc_i[t][l].tag.index[LqIdxW-1:0];
+        lane_va[t][l]    = va_add(dispatch_op_i[t][l].base, dispatch_op_i[t][l].imm);
+        lane_older[t][l] = sq_own[t];
+        for (int unsigned k = 0; k < l; k++) begin
+          if (lane_alloc_i[t][k].valid && lane_alloc_i[t][k].tag.sq) begin
+            lane_older[t][l] = lane_older[t][l] | sq_onehot(lane_alloc_i[t][k].tag.index);
+          end
+        end
+      end
+    end
+  end
+
+  // LATE BASE OPERANDS
+  logic    [OperandPorts-1:0] operand_lq;
+  logic    [OperandPorts-1:0] operand_match;
+  logic    [OperandPorts-1:0] operand_accept;
+  logic    [OperandPorts-1:0] operand_drop;
+  lq_idx_t [OperandPorts-1:0] operand_index;
+  va_t     [OperandPorts-1:0] operand_va;
+
+  always_comb begin
+    for (int unsigned p = 0; p < OperandPorts; p++) begin
+      operand_lq[p] = operand_valid_i[p] && !operand_i[p].tag.sq;
+      operand_index[p] = operand_i[p].tag.index[LqIdxW-1:0];
+      operand_va[p] = va_add(operand_i[p].value, entry_imm[operand_index[p]]);
+      operand_match[p] = operand_lq[p]
+          && operand_i[p].kind == OperandBase
+          && entry_live[operand_index[p]]
+          && !entry_kill[operand_index[p]]
+          && !entry_base_valid[operand_index[p]]
+          && entry_gen[operand_index[p]] == operand_i[p].tag.gen
+          && entry_thread[operand_index[p]] == operand_i[p].thread;
+    end
+    // Two ports on one entry is a protocol error. The lower port wins and the other is dropped.
+    for (int unsigned p = 0; p < OperandPorts; p++) begin
+      operand_accept[p] = operand_match[p];
+      for (int unsigned q = 0; q < p; q++) begin
+        if (operand_match[q] && operand_index[q] == operand_index[p]) begin
+          operand_accept[p] = 1'b0;
+        end
+      end
+      operand_drop[p] = operand_lq[p] && !operand_accept[p];
+    end
+  end
+
+  // SAME-CYCLE WAKE AT THE RESULT
+  logic [LoadPipes-1:0] result_wake;
+  logic [LoadPipes-1:0] result_ready;
+
+  for (genvar p = 0; p < LoadPipes; p++) begin : g_result
+    blsu_lq_wake u_wake (
+        .reason_i(result_i[p].reason),
+        .tag_i   (result_i[p].wake_tag),
+        .thread_i(entry_thread[result_i[p].index]),
+        .tlb_wake_i,
+        .fill_valid_i,
+        .fill_mshr_i,
+        .csb_write_done_i,
+        .sq_data_arrive_i,
+        .sq_release_i,
+        .wake_o  (result_wake[p])
+    );
+
+    assign result_ready[p] = result_i[p].wake_seen || result_wake[p];
+  end
+
+  // ENTRIES
+  for (genvar i = 0; i < LqEntries; i++) begin : g_entry
+    logic         [NumThreads*LanesPerThread-1:0] alloc_match;
+    thread_t                                      alloc_thread;
+    logic                                         alloc_gen;
+    rob_id_t                                      alloc_rob_id;
+    mem_size_e                                    alloc_size;
+    logic                                         alloc_sign;
+    logic         [                     ImmW-1:0] alloc_imm;
+    va_t                                          alloc_pc;
+    logic                                         alloc_base_valid;
+    va_t                                          alloc_va;
+    sq_vec_t                                      alloc_older;
+    logic                                         base_write;
+    va_t                                          base_va;
+    logic                                         commit;
+    logic                                         pick;
+    logic                                         result_valid;
+    logic                                         result_done;
+    logic                                         result_wake_now;
+    wait_reason_e                                 result_reason;
+    logic         [                QueueIdxW-1:0] result_tag;
+    pa_t                                          result_pa;
+    logic                                         result_forwarded;
+
+    always_comb begin
+      alloc_match      = '0;
+      alloc_thread     = '0;
+      alloc_gen        = 1'b0;
+      alloc_rob_id     = '0;
+      alloc_size       = SizeByte;
+      alloc_sign       = 1'b0;
+      alloc_imm        = '0;
+      alloc_pc         = '0;
+      alloc_base_valid = 1'b0;
+      alloc_va         = '0;
+      alloc_older      = '0;
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        for (int unsigned l = 0; l < LanesPerThread; l++) begin
+          if (lane_lq[t][l] && lane_index[t][l] == lq_idx_t'(i)) begin
+            alloc_match[t*LanesPerThread+l] = 1'b1;
+            alloc_thread                    = thread_t'(t);
+            alloc_gen                       = lane_alloc_i[t][l].tag.gen;
+            alloc_rob_id                    = dispatch_op_i[t][l].rob_id;
+            alloc_size                      = dispatch_op_i[t][l].size;
+            alloc_sign                      = dispatch_op_i[t][l].sign;
+            alloc_imm                       = dispatch_op_i[t][l].imm;
+            alloc_pc                        = dispatch_op_i[t][l].pc;
+            alloc_base_valid                = dispatch_op_i[t][l].base_valid;
+            alloc_va                        = lane_va[t][l];
+            alloc_older                     = lane_older[t][l];
+          end
+        end
+      end
+
+      base_write = 1'b0;
+      base_va    = '0;
+      for (int unsigned p = 0; p < OperandPorts; p++) begin
+        if (operand_accept[p] && operand_index[p] == lq_idx_t'(i)) begin
+          base_write = 1'b1;
+          base_va    = operand_va[p];
+        end
+      end
+
+      commit = 1'b0;
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        for (int unsigned c = 0; c < CommitLanes; c++) begin
+          if (commit_valid_i[t][c] && !commit_tag_i[t][c].sq
+              && commit_tag_i[t][c].index[LqIdxW-1:0] == lq_idx_t'(i)) begin
+            commit = 1'b1;
+          end
+        end
+      end
+
+      pick = 1'b0;
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (pick_i[p].valid && pick_i[p].index == lq_idx_t'(i)) begin
+          pick = 1'b1;
+        end
+      end
+
+      result_valid     = 1'b0;
+      result_done      = 1'b0;
+      result_wake_now  = 1'b0;
+      result_reason    = WaitNone;
+      result_tag       = '0;
+      result_pa        = '0;
+      result_forwarded = 1'b0;
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (result_i[p].valid && result_i[p].index == lq_idx_t'(i)) begin
+          result_valid     = 1'b1;
+          result_done      = result_i[p].outcome == LoadDone;
+          result_wake_now  = result_ready[p];
+          result_reason    = result_i[p].reason;
+          result_tag       = result_i[p].wake_tag;
+          result_pa        = result_i[p].pa;
+          result_forwarded = result_i[p].forwarded;
+        end
+      end
+    end
+
+    assign entry_alloc[i] = |alloc_match;
+
+    blsu_lq_entry u_entry (
+        .clk_i,
+        .rst_ni,
+        .alloc_i           (entry_alloc[i]),
+        .alloc_thread_i    (alloc_thread),
+        .alloc_gen_i       (alloc_gen),
+        .alloc_rob_id_i    (alloc_rob_id),
+        .alloc_size_i      (alloc_size),
+        .alloc_sign_i      (alloc_sign),
+        .alloc_imm_i       (alloc_imm),
+        .alloc_pc_i        (alloc_pc),
+        .alloc_base_valid_i(alloc_base_valid),
+        .alloc_va_i        (alloc_va),
+        .alloc_older_i     (alloc_older),
+        .base_write_i      (base_write),
+        .base_va_i         (base_va),
+        .flush_valid_i,
+        .flush_rob_id_i,
+        .commit_i          (commit),
+        .pick_i            (pick),
+        .result_valid_i    (result_valid),
+        .result_done_i     (result_done),
+        .result_ready_i    (result_wake_now),
+        .result_reason_i   (result_reason),
+        .result_tag_i      (result_tag),
+        .result_pa_i       (result_pa),
+        .result_forwarded_i(result_forwarded),
+        .tlb_wake_i,
+        .fill_valid_i,
+        .fill_mshr_i,
+        .csb_write_done_i,
+        .sq_data_arrive_i,
+        .sq_release_i,
+        .sq_blocking_i     (sq_blocking),
+        .valid_o           (entry_valid[i]),
+        .live_o            (entry_live[i]),
+        .kill_o            (entry_kill[i]),
+        .base_valid_o      (entry_base_valid[i]),
+        .thread_o          (entry_thread[i]),
+        .gen_o             (entry_gen[i]),
+        .rob_id_o          (entry_rob_id[i]),
+        .size_o            (entry_size[i]),
+        .sign_o            (entry_sign[i]),
+        .imm_o             (entry_imm[i]),
+        .va_o              (entry_va[i]),
+        .older_o           (entry_older[i]),
+        .ready_o           (entry_ready[i]),
+        .replay_o          (entry_replay[i]),
+        .pending_o         (entry_pending[i]),
+        .flight_o          (entry_flight[i]),
+        .waiting_o         (entry_waiting[i]),
+        .done_o            (entry_done[i]),
+        .miss_wait_o       (entry_miss_wait[i]),
+        .release_o         (entry_release[i])
+    );
+
+    `BLSU_ASSERT_ONEHOT0(a_alloc_one_lane, alloc_match)
+    `BLSU_ASSERT(a_alloc_not_released, entry_alloc[i] |-> !lq_release_o[i])
+  end
+
+  // ISSUE VECTORS
+  always_comb begin
+    for (int unsigned i = 0; i < LqEntries; i++) begin
+      lq_thread_o[i] = entry_thread[i] == thread_t'(1);
+      lq_bank_o[i]   = entry_va[i][LineOffW-1:WordOffW];
+    end
+  end
+
+  assign lq_ready_o   = entry_ready;
+  assign lq_replay_o  = entry_replay;
+  assign lq_pending_o = entry_pending;
+  assign lq_capped_o  = entry_flight | entry_waiting;
+
+  // READ PORTS
+  // Bits of SQ entries freed this cycle are cleared on the way out, so the pipe never holds
+  // a bit that a later allocation of that entry could reuse.
+  for (genvar p = 0; p < LoadPipes; p++) begin : g_read
+    assign read_o[p].thread = entry_thread[pick_i[p].index];
+    assign read_o[p].rob_id = entry_rob_id[pick_i[p].index];
+    assign read_o[p].va = entry_va[pick_i[p].index];
+    assign read_o[p].size = entry_size[pick_i[p].index];
+    assign read_o[p].sign = entry_sign[pick_i[p].index];
+    assign read_o[p].older_stores = entry_older[pick_i[p].index] & ~sq_release_i;
+  end
+
+  // COUNTS
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      miss_waiting_o[t] = 1'b0;
+      lq_count_o[t]     = '0;
+      rq_count_o[t]     = '0;
+      for (int unsigned i = 0; i < LqEntries; i++) begin
+        if (entry_thread[i] == thread_t'(t)) begin
+          miss_waiting_o[t] = miss_waiting_o[t] | entry_miss_wait[i];
+          lq_count_o[t]     = lq_count_o[t] + LqCountW'(entry_valid[i]);
+          rq_count_o[t]     = rq_count_o[t] + LqCountW'(entry_waiting[i]);
+        end
+      end
+    end
+  end
+
+  // RELEASE AND EVENTS
+  lq_vec_t                  release_q;
+  events_t [NumThreads-1:0] events_d;
+  events_t [NumThreads-1:0] events_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      events_d[t] = '0;
+      for (int unsigned p = 0; p < OperandPorts; p++) begin
+        if (operand_drop[p] && operand_i[p].thread == thread_t'(t)) begin
+          events_d[t].dropped_operand = events_d[t].dropped_operand + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+      events_q  <= '0;
+    end else begin
+      release_q <= entry_release;
+      events_q  <= events_d;
+    end
+  end
+
+  assign lq_release_o = release_q;
+  assign events_o = events_q;
+
+  // REPLAY REQUESTS
+  assign replay_valid_o = '0;
+  assign replay_o = '0;
+
+  // ASSERTIONS
+  for (genvar t = 0; t < NumThreads; t++) begin : g_thread_assert
+    for (genvar l = 0; l < LanesPerThread; l++) begin : g_lane
+      `BLSU_ASSERT(a_lane_not_flushed, lane_alloc_i[t][l].valid |-> !flush_valid_i[t])
+      `BLSU_ASSERT(a_lane_dispatched,
+                   lane_alloc_i[t][l].valid |-> dispatch_valid_i[t][l]
+                   && lane_alloc_i[t][l].tag.sq == is_sq_op(
+                       dispatch_op_i[t][l].op
+                   ))
+    end
+    for (genvar c = 0; c < CommitLanes; c++) begin : g_commit
+      `BLSU_ASSERT(a_commit_live,
+                   commit_valid_i[t][c] && !commit_tag_i[t][c].sq |->
+                   entry_done[commit_tag_i[t][c].index[LqIdxW-1:0]]
+                   && entry_gen[commit_tag_i[t][c].index[LqIdxW-1:0]] == commit_tag_i[t][c].gen
+                   && entry_thread[commit_tag_i[t][c].index[LqIdxW-1:0]] == thread_t'(t))
+    end
+    `BLSU_ASSERT(a_rq_within_lq, rq_count_o[t] <= lq_count_o[t])
+  end
+
+  for (genvar p = 0; p < LoadPipes; p++) begin : g_pipe_assert
+    `BLSU_ASSERT(a_pick_ready, pick_i[p].valid |-> lq_ready_o[pick_i[p].index])
+    `BLSU_ASSERT(
+        a_result_flight,
+        result_i[p].valid |-> entry_flight[result_i[p].index] && !entry_kill[result_i[p].index])
+    `BLSU_ASSERT(a_result_reason,
+                 result_i[p].valid && result_i[p].outcome == LoadWait |->
+                 result_i[p].reason inside {WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial,
+                                            WaitBusy})
+    `BLSU_ASSERT_KNOWN(a_read_known, pick_i[p].valid ? read_o[p] : '0)
+    `BLSU_COVER(c_wake_at_result,
+                result_i[p].valid && result_i[p].outcome == LoadWait && result_i[p].reason != WaitBusy
+                && result_wake[p] && !result_i[p].wake_seen)
+    for (genvar q = p + 1; q < LoadPipes; q++) begin : g_pair
+      `BLSU_ASSERT(a_picks_apart,
+                   pick_i[p].valid && pick_i[q].valid |-> pick_i[p].index != pick_i[q].index
+                   && lq_bank_o[pick_i[p].index] != lq_bank_o[pick_i[q].index])
+      `BLSU_ASSERT(
+          a_results_apart,
+          result_i[p].valid && result_i[q].valid |-> result_i[p].index != result_i[q].index)
+    end
+  end
+
+  for (genvar p = 0; p < OperandPorts; p++) begin : g_operand_assert
+    for (genvar q = p + 1; q < OperandPorts; q++) begin : g_pair
+      `BLSU_ASSERT(a_operands_apart,
+                   operand_lq[p] && operand_lq[q] |-> operand_index[p] != operand_index[q])
+    end
+  end
+
+  `BLSU_ASSERT(a_count_bound, lq_count_o[0] + lq_count_o[1] <= LqCountW'(LqEntries))
+  `BLSU_ASSERT(a_no_replay, replay_valid_o == '0)
+  `BLSU_ASSERT_KNOWN(a_ready_known, lq_ready_o)
+  `BLSU_ASSERT_KNOWN(a_release_known, lq_release_o)
+  `BLSU_ASSERT_KNOWN(a_count_known, {lq_count_o, rq_count_o})
+  `BLSU_ASSERT_KNOWN(a_events_known, events_o)
+  `BLSU_COVER(c_operand_drop, |operand_drop)
+
+`ifndef SYNTHESIS
+  // Every allocation is released exactly once.
+  lq_vec_t owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= (owed_q & ~lq_release_o) | entry_alloc;
+    end
+  end
+
+  `BLSU_ASSERT(a_release_owed, (lq_release_o & ~owed_q) == '0)
+  `BLSU_ASSERT(a_alloc_unowed, (entry_alloc & owed_q) == '0)
+`endif
+
+endmodule

@@ -1,0 +1,284 @@
+// One load-queue entry with its payload, wait state and drain hold.
+module blsu_lq_entry
+  import blsu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ALLOCATION
+    input logic                 alloc_i,
+    input thread_t              alloc_thread_i,
+    input logic                 alloc_gen_i,
+    input rob_id_t              alloc_rob_id_i,
+    input mem_size_e            alloc_size_i,
+    input logic                 alloc_sign_i,
+    input logic      [ImmW-1:0] alloc_imm_i,
+    input va_t                  alloc_pc_i,
+    input logic                 alloc_base_valid_i,
+    input va_t                  alloc_va_i,
+    input sq_vec_t              alloc_older_i,
+
+    // LATE BASE
+    input logic base_write_i,
+    input va_t  base_va_i,
+
+    // FLUSH AND COMMIT
+    input logic    [NumThreads-1:0] flush_valid_i,
+    input rob_id_t [NumThreads-1:0] flush_rob_id_i,
+    input logic                     commit_i,
+
+    // PICK AND RESULT
+    input logic                         pick_i,
+    input logic                         result_valid_i,
+    input logic                         result_done_i,
+    input logic                         result_ready_i,
+    input wait_reason_e                 result_reason_i,
+    input logic         [QueueIdxW-1:0] result_tag_i,
+    input pa_t                          result_pa_i,
+    input logic                         result_forwarded_i,
+
+    // WAKE EVENTS
+    input walk_mask_t [NumThreads-1:0] tlb_wake_i,
+    input logic                        fill_valid_i,
+    input mshr_idx_t                   fill_mshr_i,
+    input logic       [NumThreads-1:0] csb_write_done_i,
+    input sq_vec_t                     sq_data_arrive_i,
+    input sq_vec_t                     sq_release_i,
+    input sq_vec_t                     sq_blocking_i,     // valid and address unresolved
+
+    // STATE
+    output logic                 valid_o,
+    output logic                 live_o,
+    output logic                 kill_o,
+    output logic                 base_valid_o,
+    output thread_t              thread_o,
+    output logic                 gen_o,
+    output rob_id_t              rob_id_o,
+    output mem_size_e            size_o,
+    output logic                 sign_o,
+    output logic      [ImmW-1:0] imm_o,
+    output va_t                  va_o,
+    output sq_vec_t              older_o,
+
+    // ISSUE VIEW
+    output logic ready_o,
+    output logic replay_o,
+    output logic pending_o,
+    output logic flight_o,
+    output logic waiting_o,
+    output logic done_o,
+    output logic miss_wait_o,
+    output logic release_o
+);
+
+  `include "blsu_assert.svh"
+
+  typedef enum logic [2:0] {
+    StateOperand = 3'd0,  // base missing
+    StateReady   = 3'd1,
+    StateFlight  = 3'd2,
+    StateWait    = 3'd3,
+    StateDone    = 3'd4
+  } entry_state_e;
+
+  // CONTROL STATE
+  logic valid_q, valid_d;
+  logic killed_q, killed_d;
+  logic base_valid_q, base_valid_d;
+  logic picked_q, picked_d;
+  entry_state_e state_q, state_d;
+  logic [DrainCountW-1:0] drain_q, drain_d;
+
+  // PAYLOAD
+  thread_t                      thread_q;
+  logic                         gen_q;
+  rob_id_t                      rob_id_q;
+  mem_size_e                    size_q;
+  logic                         sign_q;
+  logic         [     ImmW-1:0] imm_q;
+  va_t                          va_q;
+  sq_vec_t                      older_q;
+  wait_reason_e                 reason_q;
+  logic         [QueueIdxW-1:0] tag_q;
+
+  // Kept for the violation search and predictor training, which this build does not contain.
+  /* verilator lint_off UNUSEDSIGNAL */
+  va_t                          pc_q;
+  pa_t                          pa_q;
+  logic                         forwarded_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // KILL AND WAKE
+  logic                         live;
+  logic                         kill;
+  logic                         wake;
+  logic                         drain_end;
+
+  assign live = valid_q && !killed_q;
+  assign kill = live && flush_valid_i[thread_q] && rob_killed(rob_id_q, flush_rob_id_i[thread_q]);
+  assign drain_end = killed_q && (drain_q == DrainCountW'(1'b1));
+
+  blsu_lq_wake u_wake (
+      .reason_i(reason_q),
+      .tag_i   (tag_q),
+      .thread_i(thread_q),
+      .tlb_wake_i,
+      .fill_valid_i,
+      .fill_mshr_i,
+      .csb_write_done_i,
+      .sq_data_arrive_i,
+      .sq_release_i,
+      .wake_o  (wake)
+  );
+
+  // NEXT STATE
+  always_comb begin
+    valid_d      = valid_q;
+    killed_d     = killed_q;
+    base_valid_d = base_valid_q;
+    picked_d     = picked_q;
+    state_d      = state_q;
+    drain_d      = drain_q;
+    release_o    = 1'b0;
+
+    if (alloc_i) begin
+      valid_d      = 1'b1;
+      killed_d     = 1'b0;
+      base_valid_d = alloc_base_valid_i;
+      picked_d     = 1'b0;
+      state_d      = alloc_base_valid_i ? StateReady : StateOperand;
+      drain_d      = '0;
+    end else if (killed_q) begin
+      if (drain_end) begin
+        valid_d   = 1'b0;
+        killed_d  = 1'b0;
+        release_o = 1'b1;
+      end else begin
+        drain_d = drain_q - DrainCountW'(1'b1);
+      end
+    end else if (kill) begin
+      // A late base may still be on its way with this tag, so the entry is held until it drains.
+      if (base_valid_q) begin
+        valid_d   = 1'b0;
+        release_o = 1'b1;
+      end else begin
+        killed_d = 1'b1;
+        drain_d  = DrainCountW'(OperandDrainCycles - 1);
+      end
+    end else if (valid_q) begin
+      if (commit_i) begin
+        valid_d   = 1'b0;
+        release_o = 1'b1;
+      end else if (base_write_i) begin
+        base_valid_d = 1'b1;
+        state_d      = StateReady;
+      end else if (pick_i) begin
+        picked_d = 1'b1;
+        state_d  = StateFlight;
+      end else if (result_valid_i) begin
+        if (result_done_i) begin
+          state_d = StateDone;
+        end else if (result_ready_i) begin
+          state_d = StateReady;
+        end else begin
+          state_d = StateWait;
+        end
+      end else if (state_q == StateWait && wake) begin
+        state_d = StateReady;
+      end
+    end
+  end
+
+  // CONTROL REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q      <= 1'b0;
+      killed_q     <= 1'b0;
+      base_valid_q <= 1'b0;
+      picked_q     <= 1'b0;
+      state_q      <= StateOperand;
+      drain_q      <= '0;
+    end else begin
+      valid_q      <= valid_d;
+      killed_q     <= killed_d;
+      base_valid_q <= base_valid_d;
+      picked_q     <= picked_d;
+      state_q      <= state_d;
+      drain_q      <= drain_d;
+    end
+  end
+
+  // PAYLOAD REGISTERS
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      thread_q <= alloc_thread_i;
+      gen_q    <= alloc_gen_i;
+      rob_id_q <= alloc_rob_id_i;
+      size_q   <= alloc_size_i;
+      sign_q   <= alloc_sign_i;
+      imm_q    <= alloc_imm_i;
+      pc_q     <= alloc_pc_i;
+      va_q     <= alloc_va_i;
+      older_q  <= alloc_older_i;
+    end else begin
+      if (base_write_i) begin
+        va_q <= base_va_i;
+      end
+      if (valid_q) begin
+        older_q <= older_q & ~sq_release_i;
+      end
+    end
+    if (result_valid_i) begin
+      reason_q    <= result_reason_i;
+      tag_q       <= result_tag_i;
+      pa_q        <= result_pa_i;
+      forwarded_q <= result_forwarded_i;
+    end
+  end
+
+  // OUTPUTS
+  assign valid_o = valid_q;
+  assign live_o = live;
+  assign kill_o = kill;
+  assign base_valid_o = base_valid_q;
+  assign thread_o = thread_q;
+  assign gen_o = gen_q;
+  assign rob_id_o = rob_id_q;
+  assign size_o = size_q;
+  assign sign_o = sign_q;
+  assign imm_o = imm_q;
+  assign va_o = va_q;
+  assign older_o = older_q;
+
+  assign ready_o = live && state_q == StateReady && !(|(older_q & sq_blocking_i));
+  assign replay_o = live && picked_q;
+  assign pending_o = live && state_q != StateDone;
+  assign flight_o = live && state_q == StateFlight;
+  assign waiting_o = live && state_q == StateWait;
+  assign done_o = live && state_q == StateDone;
+  assign miss_wait_o = waiting_o && reason_q inside {WaitMiss, WaitNoMshr};
+
+  // ASSERTIONS
+  // The assertions are disabled by the asynchronous reset, which Verilator reports as a
+  // synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+  `BLSU_ASSERT(a_alloc_free, alloc_i |-> !valid_q)
+  `BLSU_ASSERT(a_killed_valid, killed_q |-> valid_q && !base_valid_q && state_q == StateOperand)
+  `BLSU_ASSERT(
+      a_drain_range,
+      killed_q |-> drain_q >= DrainCountW'(1'b1) && drain_q < DrainCountW'(OperandDrainCycles))
+  `BLSU_ASSERT(a_state_base, live && state_q != StateOperand |-> base_valid_q)
+  `BLSU_ASSERT(a_operand_state, live && !base_valid_q |-> state_q == StateOperand)
+  `BLSU_ASSERT(a_base_write_missing, base_write_i |-> live && !base_valid_q && !kill)
+  `BLSU_ASSERT(a_pick_ready, pick_i |-> ready_o)
+  `BLSU_ASSERT(a_result_flight, result_valid_i |-> flight_o && !kill)
+  `BLSU_ASSERT(a_commit_done, commit_i |-> done_o && !kill)
+  `BLSU_ASSERT(
+      a_wait_reason,
+      waiting_o |-> reason_q inside {WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial})
+  `BLSU_ASSERT_KNOWN(a_valid_known, valid_q)
+  `BLSU_COVER(c_drain_end, drain_end)
+  `BLSU_COVER(c_kill_flight, kill && state_q == StateFlight)
+  `BLSU_COVER(c_kill_wait, kill && state_q == StateWait)
+
+endmodule
