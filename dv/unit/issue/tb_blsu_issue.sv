@@ -1,0 +1,817 @@
+// Unit testbench of blsu_issue against a sequence-number model of allocation order.
+module tb_blsu_issue;
+  import blsu_pkg::*;
+
+  localparam int unsigned Seed = 32'h5EED_0017;
+  localparam int unsigned RandomCycles = 40000;
+  localparam int unsigned ReportLimit = 20;
+
+  // CLOCK AND RESET
+  logic clk_i;
+  logic rst_ni;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  // DUT
+  config_t config_i;
+  thread_t slot_thread_i;
+  lane_alloc_t [NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i;
+  lq_vec_t lq_ready_i;
+  lq_vec_t lq_replay_i;
+  lq_vec_t lq_thread_i;
+  logic [LqEntries-1:0][BankW-1:0] lq_bank_i;
+  lq_vec_t lq_pending_i;
+  lq_vec_t lq_capped_i;
+  logic [NumThreads-1:0] miss_waiting_i;
+  sq_vec_t sta_ready_i;
+  sq_vec_t sq_thread_i;
+  lq_pick_t [LoadPipes-1:0] load_pick_o;
+  sq_pick_t sta_pick_o;
+  logic [LqEntries-1:0][LqEntries-1:0] lq_older_o;
+  logic [SqEntries-1:0][SqEntries-1:0] sq_older_o;
+
+  blsu_issue u_dut (
+    .clk_i,
+    .rst_ni,
+    .config_i,
+    .slot_thread_i,
+    .lane_alloc_i,
+    .lq_ready_i,
+    .lq_replay_i,
+    .lq_thread_i,
+    .lq_bank_i,
+    .lq_pending_i,
+    .lq_capped_i,
+    .miss_waiting_i,
+    .sta_ready_i,
+    .sq_thread_i,
+    .load_pick_o,
+    .sta_pick_o,
+    .lq_older_o,
+    .sq_older_o
+  );
+
+  // MODEL STATE
+  // Every allocation gets the next sequence number, in lane order. Age is the
+  // comparison of sequence numbers.
+  longint unsigned lq_sequence[LqEntries];
+  longint unsigned sq_sequence[SqEntries];
+  lq_vec_t lq_live;
+  sq_vec_t sq_live;
+  lq_vec_t lq_owner;
+  sq_vec_t sq_owner;
+  logic [LqEntries-1:0][BankW-1:0] lq_entry_bank;
+  longint unsigned next_sequence;
+  logic [NumThreads-1:0] fair_token;  // thread may take its one pick this cycle
+  logic [NumThreads-1:0] picked_last;  // limited thread picked in the cycle before
+
+  int unsigned passed;
+  int unsigned failed;
+
+  // Loop bounds are variables so that the simulator does not unroll the model loops
+  int lq_size;
+  int sq_size;
+
+  // coverage of the interesting situations, from the model
+  int unsigned seen_second_pick;
+  int unsigned seen_cap_block;
+  int unsigned seen_oldest_pending_at_cap;
+  int unsigned seen_below_cap_single;
+  int unsigned seen_fair_block;
+  int unsigned seen_fair_limit;
+  int unsigned seen_strict_pick;
+  int unsigned seen_two_picks;
+  int unsigned seen_four_inserts;
+
+  typedef struct {
+    logic pipe0_valid;
+    int unsigned pipe0_index;
+    logic pipe1_valid;
+    int unsigned pipe1_index;
+    logic sta_valid;
+    int unsigned sta_index;
+    logic [NumThreads-1:0] token_next;
+    logic [NumThreads-1:0] limited;
+    logic [NumThreads-1:0] at_cap;
+    int unsigned capped[NumThreads];
+    int oldest_pending[NumThreads];
+  } expect_t;
+
+  expect_t expected;
+
+  // CHECKS
+  function automatic void check(input logic ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= ReportLimit) begin
+        $display("FAIL at %0t: %s", $time, what);
+      end
+    end
+  endfunction
+
+  function automatic int unsigned thread_cap(input int unsigned thread);
+    return (thread == 0) ? int'(config_i.replay_cap_0) : int'(config_i.replay_cap_1);
+  endfunction
+
+  // Oldest set entry of a vector by sequence number, or -1
+  function automatic int oldest_lq(input lq_vec_t request);
+    int best;
+    best = -1;
+    for (int entry = 0; entry < lq_size; entry++) begin
+      if (request[entry] && (best < 0 || lq_sequence[entry] < lq_sequence[best])) begin
+        best = entry;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int oldest_sq(input sq_vec_t request);
+    int best;
+    best = -1;
+    for (int entry = 0; entry < sq_size; entry++) begin
+      if (request[entry] && (best < 0 || sq_sequence[entry] < sq_sequence[best])) begin
+        best = entry;
+      end
+    end
+    return best;
+  endfunction
+
+  // EXPECTED PICKS
+  // Pipe 0 takes the oldest eligible load. Pipe 1 takes the oldest eligible load on
+  // another bank, where a thread one below its cap may not place a first-time load
+  // and a fair-share limited thread may not place any load. The cap stops first-time
+  // picks except for the oldest pending load of the thread.
+  function automatic expect_t predict();
+    expect_t result;
+    lq_vec_t eligible;
+    lq_vec_t pipe1_candidates;
+    sq_vec_t store_candidates;
+    logic [NumThreads-1:0] has_eligible;
+    logic [NumThreads-1:0] one_below;
+    int pick;
+
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      result.capped[thread] = 0;
+      for (int entry = 0; entry < lq_size; entry++) begin
+        if (lq_capped_i[entry] && int'(lq_thread_i[entry]) == thread) begin
+          result.capped[thread]++;
+        end
+      end
+      result.oldest_pending[thread] = oldest_lq(lq_pending_i
+          & ((thread == 0) ? ~lq_thread_i : lq_thread_i));
+      result.at_cap[thread] = result.capped[thread] >= thread_cap(thread);
+      one_below[thread] = result.capped[thread] + 1 == thread_cap(thread);
+    end
+
+    eligible = '0;
+    for (int entry = 0; entry < lq_size; entry++) begin
+      int thread;
+      thread = int'(lq_thread_i[entry]);
+      if (lq_ready_i[entry] && (!config_i.strict || thread == int'(slot_thread_i))
+          && (lq_replay_i[entry] || entry == result.oldest_pending[thread]
+              || !result.at_cap[thread])) begin
+        eligible[entry] = 1'b1;
+      end
+    end
+
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      has_eligible[thread] = |(eligible & ((thread == 0) ? ~lq_thread_i : lq_thread_i));
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      result.limited[thread] = !config_i.strict && miss_waiting_i[thread]
+          && has_eligible[0] && has_eligible[1];
+    end
+    for (int entry = 0; entry < lq_size; entry++) begin
+      if (result.limited[lq_thread_i[entry]] && !fair_token[lq_thread_i[entry]]) begin
+        eligible[entry] = 1'b0;
+      end
+    end
+
+    pick = oldest_lq(eligible);
+    result.pipe0_valid = pick >= 0;
+    result.pipe0_index = (pick >= 0) ? pick : 0;
+
+    pipe1_candidates = '0;
+    if (result.pipe0_valid) begin
+      for (int entry = 0; entry < lq_size; entry++) begin
+        int thread;
+        thread = int'(lq_thread_i[entry]);
+        pipe1_candidates[entry] = eligible[entry]
+            && (lq_bank_i[entry] != lq_bank_i[result.pipe0_index])
+            && !result.limited[thread]
+            && !(one_below[thread] && !lq_replay_i[entry]
+                 && entry != result.oldest_pending[thread]);
+      end
+    end
+    pick = oldest_lq(pipe1_candidates);
+    result.pipe1_valid = pick >= 0;
+    result.pipe1_index = (pick >= 0) ? pick : 0;
+
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      result.token_next[thread] = !(result.limited[thread] && fair_token[thread]
+          && result.pipe0_valid && int'(lq_thread_i[result.pipe0_index]) == thread);
+    end
+
+    for (int entry = 0; entry < sq_size; entry++) begin
+      store_candidates[entry] = sta_ready_i[entry]
+          && (!config_i.strict || sq_thread_i[entry] == slot_thread_i);
+    end
+    pick = oldest_sq(store_candidates);
+    result.sta_valid = pick >= 0;
+    result.sta_index = (pick >= 0) ? pick : 0;
+    return result;
+  endfunction
+
+  // COMPARE ONE CYCLE
+  function automatic void compare_cycle();
+    int unsigned first_time[NumThreads];
+    int unsigned picks_of[NumThreads];
+
+    expected = predict();
+
+    check(load_pick_o[0].valid == expected.pipe0_valid, $sformatf(
+          "pipe 0 valid %0d, model %0d", load_pick_o[0].valid, expected.pipe0_valid));
+    if (expected.pipe0_valid) begin
+      check(load_pick_o[0].index == lq_idx_t'(expected.pipe0_index), $sformatf(
+            "pipe 0 index %0d, model %0d", load_pick_o[0].index, expected.pipe0_index));
+    end
+    check(load_pick_o[1].valid == expected.pipe1_valid, $sformatf(
+          "pipe 1 valid %0d, model %0d", load_pick_o[1].valid, expected.pipe1_valid));
+    if (expected.pipe1_valid) begin
+      check(load_pick_o[1].index == lq_idx_t'(expected.pipe1_index), $sformatf(
+            "pipe 1 index %0d, model %0d", load_pick_o[1].index, expected.pipe1_index));
+    end
+    check(sta_pick_o.valid == expected.sta_valid, $sformatf(
+          "store pick valid %0d, model %0d", sta_pick_o.valid, expected.sta_valid));
+    if (expected.sta_valid) begin
+      check(sta_pick_o.index == sq_idx_t'(expected.sta_index), $sformatf(
+            "store pick index %0d, model %0d", sta_pick_o.index, expected.sta_index));
+    end
+
+    // rules that hold whatever the choice among eligible loads
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      first_time[thread] = 0;
+      picks_of[thread] = 0;
+    end
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (load_pick_o[pipe].valid) begin
+        int entry;
+        int thread;
+        entry = int'(load_pick_o[pipe].index);
+        thread = int'(lq_thread_i[entry]);
+        picks_of[thread]++;
+        check(lq_ready_i[entry] == 1'b1, $sformatf("pipe %0d picked a load not ready", pipe));
+        check(!config_i.strict || thread == int'(slot_thread_i), $sformatf(
+              "pipe %0d picked thread %0d outside its slot", pipe, thread));
+        if (!lq_replay_i[entry] && entry != expected.oldest_pending[thread]) begin
+          first_time[thread]++;
+        end
+      end
+    end
+    if (load_pick_o[0].valid && load_pick_o[1].valid) begin
+      check(lq_bank_i[load_pick_o[0].index] != lq_bank_i[load_pick_o[1].index],
+            "both pipes on one bank");
+      seen_two_picks++;
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      int unsigned room;
+      room = expected.at_cap[thread] ? 0 : thread_cap(thread) - expected.capped[thread];
+      check(first_time[thread] <= room, $sformatf(
+            "thread %0d took %0d first-time picks with room for %0d", thread,
+            first_time[thread], room));
+      if (expected.limited[thread]) begin
+        check(picks_of[thread] <= 1, $sformatf("fair-share thread %0d took two picks", thread));
+        check(!(picked_last[thread] && picks_of[thread] != 0), $sformatf(
+              "fair-share thread %0d picked in two cycles in a row", thread));
+      end
+    end
+    if (sta_pick_o.valid) begin
+      check(sta_ready_i[sta_pick_o.index] == 1'b1, "store pick not ready");
+      check(!config_i.strict || sq_thread_i[sta_pick_o.index] == slot_thread_i,
+            "store pick outside its slot");
+    end
+
+    // coverage
+    if (expected.pipe1_valid && expected.pipe0_valid) begin
+      lq_vec_t others;
+      others = '0;
+      for (int entry = 0; entry < lq_size; entry++) begin
+        others[entry] = lq_ready_i[entry] && lq_sequence[entry] < lq_sequence[expected.pipe1_index]
+            && entry != int'(expected.pipe0_index) && lq_live[entry];
+      end
+      if (others != '0) seen_second_pick++;
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (expected.at_cap[thread]) begin
+        for (int entry = 0; entry < lq_size; entry++) begin
+          if (lq_ready_i[entry] && int'(lq_thread_i[entry]) == thread && !lq_replay_i[entry]) begin
+            if (entry == expected.oldest_pending[thread]) seen_oldest_pending_at_cap++;
+            else seen_cap_block++;
+          end
+        end
+      end
+      if (expected.capped[thread] + 1 == thread_cap(thread) && first_time[thread] == 1
+          && picks_of[thread] == 1) begin
+        seen_below_cap_single++;
+      end
+      if (expected.limited[thread]) begin
+        if (fair_token[thread]) seen_fair_limit++;
+        else seen_fair_block++;
+      end
+    end
+    if (config_i.strict && (load_pick_o[0].valid || sta_pick_o.valid)) seen_strict_pick++;
+  endfunction
+
+  // Age matrices against sequence numbers, for every pair of live entries
+  function automatic void compare_age();
+    logic lq_ok;
+    logic sq_ok;
+    lq_ok = 1'b1;
+    sq_ok = 1'b1;
+    for (int row = 0; row < lq_size; row++) begin
+      if (lq_older_o[row][row] != 1'b0) lq_ok = 1'b0;
+      if (!lq_live[row]) continue;
+      for (int column = 0; column < lq_size; column++) begin
+        if (row == column || !lq_live[column]) continue;
+        if (lq_older_o[row][column] != (lq_sequence[row] < lq_sequence[column])) begin
+          if (lq_ok) $display("LQ age [%0d][%0d] = %0d", row, column, lq_older_o[row][column]);
+          lq_ok = 1'b0;
+        end
+      end
+    end
+    for (int row = 0; row < sq_size; row++) begin
+      if (sq_older_o[row][row] != 1'b0) sq_ok = 1'b0;
+      if (!sq_live[row]) continue;
+      for (int column = 0; column < sq_size; column++) begin
+        if (row == column || !sq_live[column]) continue;
+        if (sq_older_o[row][column] != (sq_sequence[row] < sq_sequence[column])) begin
+          if (sq_ok) $display("SQ age [%0d][%0d] = %0d", row, column, sq_older_o[row][column]);
+          sq_ok = 1'b0;
+        end
+      end
+    end
+    check(lq_ok, "LQ age matrix differs from allocation order");
+    check(sq_ok, "SQ age matrix differs from allocation order");
+  endfunction
+
+  // ONE CYCLE
+  // Inputs are set after the falling edge, checked before the rising edge, and the
+  // model takes the allocations and the fair-share token at the rising edge.
+  task automatic step();
+    int unsigned inserts;
+    #1;
+    compare_age();
+    compare_cycle();
+    @(posedge clk_i);
+    inserts = 0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int lane = 0; lane < LanesPerThread; lane++) begin
+        if (lane_alloc_i[thread][lane].valid) begin
+          int entry;
+          entry = int'(lane_alloc_i[thread][lane].tag.index);
+          inserts++;
+          if (lane_alloc_i[thread][lane].tag.sq) begin
+            sq_sequence[entry] = next_sequence;
+            sq_live[entry] = 1'b1;
+            sq_owner[entry] = thread_t'(thread);
+          end else begin
+            lq_sequence[entry] = next_sequence;
+            lq_live[entry] = 1'b1;
+            lq_owner[entry] = thread_t'(thread);
+          end
+          next_sequence++;
+        end
+      end
+    end
+    if (inserts == NumThreads * LanesPerThread) seen_four_inserts++;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      picked_last[thread] = expected.limited[thread] && expected.pipe0_valid
+          && int'(lq_thread_i[expected.pipe0_index]) == thread;
+    end
+    fair_token = expected.token_next;
+    @(negedge clk_i);
+    lane_alloc_i = '0;
+  endtask
+
+  task automatic apply_reset();
+    rst_ni = 1'b0;
+    lane_alloc_i = '0;
+    lq_ready_i = '0;
+    lq_replay_i = '0;
+    lq_pending_i = '0;
+    lq_capped_i = '0;
+    sta_ready_i = '0;
+    miss_waiting_i = '0;
+    repeat (2) @(negedge clk_i);
+    rst_ni = 1'b1;
+    lq_live = '0;
+    sq_live = '0;
+    fair_token = '1;
+    picked_last = '0;
+  endtask
+
+  function automatic void set_mode(input logic strict, input int unsigned cap_0,
+                                   input int unsigned cap_1);
+    config_i = '0;
+    config_i.strict = strict;
+    config_i.replay_cap_0 = ReplayCapW'(cap_0);
+    config_i.replay_cap_1 = ReplayCapW'(cap_1);
+  endfunction
+
+  // DIRECTED HELPERS
+  function automatic void clear_vectors();
+    lq_ready_i = '0;
+    lq_replay_i = '0;
+    lq_pending_i = '0;
+    lq_capped_i = '0;
+    sta_ready_i = '0;
+    miss_waiting_i = '0;
+  endfunction
+
+  function automatic void allocate(input int unsigned thread, input int unsigned lane,
+                                   input logic store, input int unsigned entry);
+    lane_alloc_i[thread][lane].valid = 1'b1;
+    lane_alloc_i[thread][lane].tag.sq = store;
+    lane_alloc_i[thread][lane].tag.index = QueueIdxW'(entry);
+    lane_alloc_i[thread][lane].tag.gen = 1'b0;
+    if (store) begin
+      sq_thread_i[entry] = thread_t'(thread);
+    end else begin
+      lq_thread_i[entry] = thread_t'(thread);
+    end
+  endfunction
+
+  // A load that is ready, pending and of the given kind
+  function automatic void ready_load(input int unsigned entry, input int unsigned bank,
+                                     input logic replay);
+    lq_ready_i[entry] = 1'b1;
+    lq_pending_i[entry] = 1'b1;
+    lq_replay_i[entry] = replay;
+    lq_bank_i[entry] = BankW'(bank);
+  endfunction
+
+  function automatic void expect_picks(input logic pipe0_valid, input int unsigned pipe0_index,
+                                       input logic pipe1_valid, input int unsigned pipe1_index,
+                                       input string name);
+    check(load_pick_o[0].valid == pipe0_valid
+          && (!pipe0_valid || load_pick_o[0].index == lq_idx_t'(pipe0_index)),
+          $sformatf("%s: pipe 0 %0d/%0d, expected %0d/%0d", name, load_pick_o[0].valid,
+                    load_pick_o[0].index, pipe0_valid, pipe0_index));
+    check(load_pick_o[1].valid == pipe1_valid
+          && (!pipe1_valid || load_pick_o[1].index == lq_idx_t'(pipe1_index)),
+          $sformatf("%s: pipe 1 %0d/%0d, expected %0d/%0d", name, load_pick_o[1].valid,
+                    load_pick_o[1].index, pipe1_valid, pipe1_index));
+  endfunction
+
+  // Hand-written expectations, checked against the design before the model runs
+  task automatic directed_step(input logic pipe0_valid, input int unsigned pipe0_index,
+                               input logic pipe1_valid, input int unsigned pipe1_index,
+                               input string name);
+    #1;
+    expect_picks(pipe0_valid, pipe0_index, pipe1_valid, pipe1_index, name);
+    step();
+  endtask
+
+  // DIRECTED CASES
+  task automatic directed_age_and_banks();
+    apply_reset();
+    set_mode(1'b0, 8, 8);
+    clear_vectors();
+    slot_thread_i = '0;
+    // four loads in one cycle, then one more
+    allocate(0, 0, 1'b0, 10);
+    allocate(0, 1, 1'b0, 3);
+    allocate(1, 0, 1'b0, 60);
+    allocate(1, 1, 1'b0, 7);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate four");
+    allocate(0, 0, 1'b0, 5);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate one");
+    check(lq_older_o[10][3] && lq_older_o[3][60] && lq_older_o[60][7] && lq_older_o[7][5]
+          && !lq_older_o[5][10] && !lq_older_o[7][3], "order of five loads");
+
+    // all on one bank: one pick
+    for (int entry = 0; entry < lq_size; entry++) if (lq_live[entry]) ready_load(entry, 0, 1'b0);
+    directed_step(1'b1, 10, 1'b0, 0, "one bank");
+
+    // banks 0 0 1 2 1: pipe 1 gets the oldest off bank 0
+    lq_bank_i[60] = 1;
+    lq_bank_i[7] = 2;
+    lq_bank_i[5] = 1;
+    directed_step(1'b1, 10, 1'b1, 60, "other bank");
+
+    // the oldest leaves: the bank winner of bank 0 moves on
+    lq_ready_i[10] = 1'b0;
+    lq_pending_i[10] = 1'b0;
+    directed_step(1'b1, 3, 1'b1, 60, "next oldest");
+
+    // entry 10 comes back as the youngest load
+    lq_live[10] = 1'b0;
+    allocate(1, 0, 1'b0, 10);
+    directed_step(1'b1, 3, 1'b1, 60, "reallocate");
+    ready_load(10, 3, 1'b0);
+    lq_ready_i[3] = 1'b0;
+    lq_ready_i[60] = 1'b0;
+    directed_step(1'b1, 7, 1'b1, 5, "reallocated is youngest");
+    check(lq_older_o[5][10] && !lq_older_o[10][3], "reallocated entry is youngest");
+  endtask
+
+  task automatic directed_cap();
+    apply_reset();
+    set_mode(1'b0, 3, 8);
+    clear_vectors();
+    slot_thread_i = '0;
+    // thread 0 loads 20..25 in order, thread 1 load 40 after them
+    for (int entry = 20; entry < 26; entry += 2) begin
+      allocate(0, 0, 1'b0, entry);
+      allocate(0, 1, 1'b0, entry + 1);
+      directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    end
+    allocate(1, 0, 1'b0, 40);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+
+    // 20 waits for its base, 21 and 22 are capped: thread 0 is one below a cap of 3
+    lq_pending_i[20] = 1'b1;
+    lq_pending_i[21] = 1'b1;
+    lq_capped_i[21] = 1'b1;
+    lq_pending_i[22] = 1'b1;
+    lq_capped_i[22] = 1'b1;
+    ready_load(23, 0, 1'b0);
+    ready_load(24, 1, 1'b0);
+    ready_load(25, 2, 1'b1);
+    directed_step(1'b1, 23, 1'b1, 25, "one below cap: replay on pipe 1");
+    lq_replay_i[25] = 1'b0;
+    directed_step(1'b1, 23, 1'b0, 0, "one below cap: one first-time pick");
+    ready_load(40, 3, 1'b0);
+    directed_step(1'b1, 23, 1'b1, 40, "one below cap: other thread on pipe 1");
+
+    // at the cap only the replay and the oldest pending load go
+    lq_capped_i[20] = 1'b1;
+    lq_ready_i[40] = 1'b0;
+    directed_step(1'b0, 0, 1'b0, 0, "at cap: nothing");
+    lq_replay_i[24] = 1'b1;
+    directed_step(1'b1, 24, 1'b0, 0, "at cap: replay");
+    lq_capped_i[20] = 1'b0;
+    lq_capped_i[23] = 1'b1;
+    lq_ready_i[23] = 1'b0;
+    ready_load(20, 1, 1'b0);
+    directed_step(1'b1, 20, 1'b0, 0, "at cap: oldest pending, replay on its bank");
+    lq_bank_i[24] = 5;
+    directed_step(1'b1, 20, 1'b1, 24, "at cap: oldest pending and replay");
+  endtask
+
+  task automatic directed_second_winner();
+    apply_reset();
+    set_mode(1'b0, 2, 8);
+    clear_vectors();
+    slot_thread_i = '0;
+    // thread 0: 1 capped, 2 first-time. thread 1: 50 and 51.
+    allocate(0, 0, 1'b0, 1);
+    allocate(0, 1, 1'b0, 2);
+    allocate(1, 0, 1'b0, 50);
+    allocate(1, 1, 1'b0, 51);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    lq_pending_i[1] = 1'b1;
+    lq_capped_i[1] = 1'b1;
+    ready_load(2, 3, 1'b0);
+    ready_load(50, 3, 1'b0);
+    ready_load(51, 5, 1'b0);
+    // 2 is on pipe 0 only, and the oldest pipe 1 candidate shares its bank
+    directed_step(1'b1, 2, 1'b1, 51, "skip the winner on pipe 0's bank");
+    lq_bank_i[50] = 4;
+    directed_step(1'b1, 2, 1'b1, 50, "oldest pipe 1 winner");
+    lq_bank_i[50] = 5;
+    lq_bank_i[51] = 3;
+    directed_step(1'b1, 2, 1'b1, 50, "older winner on another bank");
+  endtask
+
+  task automatic directed_fair_share();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    allocate(1, 0, 1'b0, 34);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(0, 0, 1'b1);
+    ready_load(1, 1, 1'b1);
+    ready_load(32, 2, 1'b0);
+    ready_load(33, 3, 1'b0);
+    ready_load(34, 4, 1'b0);
+    directed_step(1'b1, 0, 1'b1, 1, "no misses: age order");
+    miss_waiting_i[0] = 1'b1;
+    directed_step(1'b1, 0, 1'b1, 32, "limited: one pick");
+    directed_step(1'b1, 32, 1'b1, 33, "limited: skip a cycle");
+    directed_step(1'b1, 0, 1'b1, 32, "limited: one pick again");
+    lq_ready_i[32] = 1'b0;
+    lq_ready_i[33] = 1'b0;
+    lq_ready_i[34] = 1'b0;
+    directed_step(1'b1, 0, 1'b1, 1, "other thread idle: no limit");
+    lq_ready_i[34] = 1'b1;
+    directed_step(1'b1, 0, 1'b1, 34, "limited after an unlimited cycle");
+    config_i.strict = 1'b1;
+    slot_thread_i = 1'b0;
+    directed_step(1'b1, 0, 1'b1, 1, "no fair share in strict mode");
+  endtask
+
+  task automatic directed_strict();
+    apply_reset();
+    set_mode(1'b1, 8, 8);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(1, 0, 1'b0, 40);
+    allocate(1, 1, 1'b1, 30);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    allocate(0, 0, 1'b0, 4);
+    allocate(0, 1, 1'b1, 2);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    allocate(0, 0, 1'b1, 3);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(40, 0, 1'b0);
+    ready_load(4, 1, 1'b0);
+    sta_ready_i[30] = 1'b1;
+    sta_ready_i[2] = 1'b1;
+    sta_ready_i[3] = 1'b1;
+    slot_thread_i = 1'b0;
+    directed_step(1'b1, 4, 1'b0, 0, "slot 0");
+    check(sta_pick_o.valid && sta_pick_o.index == 2, "slot 0 store pick");
+    slot_thread_i = 1'b1;
+    directed_step(1'b1, 40, 1'b0, 0, "slot 1");
+    check(sta_pick_o.valid && sta_pick_o.index == 30, "slot 1 store pick");
+    config_i.strict = 1'b0;
+    directed_step(1'b1, 40, 1'b1, 4, "shared");
+    check(sta_pick_o.valid && sta_pick_o.index == 30, "shared store pick");
+    sta_ready_i[30] = 1'b0;
+    #1;
+    check(sta_pick_o.valid && sta_pick_o.index == 2, "next store pick");
+    step();
+  endtask
+
+  // RANDOM CYCLES
+  int unsigned alloc_percent;
+  int unsigned free_per_mille;
+  int unsigned ready_percent;
+  int unsigned replay_percent;
+  int unsigned capped_percent;
+  int unsigned bank_range;
+
+  function automatic int free_entry(input logic store, input logic [63:0] taken);
+    int unsigned entries;
+    int unsigned start;
+    entries = store ? sq_size : lq_size;
+    start = $urandom_range(entries - 1);
+    for (int unsigned offset = 0; offset < entries; offset++) begin
+      int unsigned entry;
+      entry = (start + offset) % entries;
+      if (taken[entry]) continue;
+      if (store ? !sq_live[entry] : !lq_live[entry]) return int'(entry);
+    end
+    return -1;
+  endfunction
+
+  function automatic void random_inputs();
+    logic [63:0] lq_taken;
+    logic [63:0] sq_taken;
+
+    // frees
+    for (int entry = 0; entry < lq_size; entry++) begin
+      if (lq_live[entry] && $urandom_range(999) < free_per_mille) lq_live[entry] = 1'b0;
+    end
+    for (int entry = 0; entry < sq_size; entry++) begin
+      if (sq_live[entry] && $urandom_range(999) < free_per_mille) sq_live[entry] = 1'b0;
+    end
+
+    // allocations in lane order
+    lane_alloc_i = '0;
+    lq_taken = '0;
+    sq_taken = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int lane = 0; lane < LanesPerThread; lane++) begin
+        logic store;
+        int entry;
+        if (lane != 0 && !lane_alloc_i[thread][0].valid) continue;
+        if ($urandom_range(99) >= alloc_percent) continue;
+        store = $urandom_range(2) == 0;
+        entry = free_entry(store, store ? sq_taken : lq_taken);
+        if (entry < 0) continue;
+        if (store) sq_taken[entry] = 1'b1;
+        else lq_taken[entry] = 1'b1;
+        lane_alloc_i[thread][lane].valid = 1'b1;
+        lane_alloc_i[thread][lane].tag.sq = store;
+        lane_alloc_i[thread][lane].tag.index = QueueIdxW'(entry);
+        lane_alloc_i[thread][lane].tag.gen = 1'($urandom_range(1));
+        if (!store) lq_entry_bank[entry] = BankW'($urandom_range(bank_range - 1));
+      end
+    end
+
+    // load vectors: only live entries are ready, pending, capped or replays
+    for (int entry = 0; entry < lq_size; entry++) begin
+      lq_thread_i[entry] = lq_live[entry] ? lq_owner[entry] : 1'($urandom_range(1));
+      lq_bank_i[entry] = lq_live[entry] ? lq_entry_bank[entry] : BankW'($urandom_range(7));
+      lq_ready_i[entry] = 1'b0;
+      lq_replay_i[entry] = 1'b0;
+      lq_capped_i[entry] = 1'b0;
+      lq_pending_i[entry] = 1'b0;
+      if (lq_live[entry]) begin
+        if ($urandom_range(99) < ready_percent) begin
+          lq_ready_i[entry] = 1'b1;
+          lq_replay_i[entry] = $urandom_range(99) < replay_percent;
+          lq_pending_i[entry] = 1'b1;
+        end else begin
+          lq_capped_i[entry] = $urandom_range(99) < capped_percent;
+          lq_pending_i[entry] = lq_capped_i[entry] || ($urandom_range(1) == 0);
+        end
+      end
+      if ($urandom_range(99) < 5) lq_entry_bank[entry] = BankW'($urandom_range(bank_range - 1));
+    end
+
+    for (int entry = 0; entry < sq_size; entry++) begin
+      sq_thread_i[entry] = sq_live[entry] ? sq_owner[entry] : 1'($urandom_range(1));
+      sta_ready_i[entry] = sq_live[entry] && ($urandom_range(99) < ready_percent);
+    end
+
+    miss_waiting_i = 2'($urandom_range(3));
+    slot_thread_i = ~slot_thread_i;
+  endfunction
+
+  task automatic random_phase(input int unsigned cycles);
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      if (cycle % 500 == 0) begin
+        set_mode($urandom_range(3) == 0, $urandom_range(1, 10), $urandom_range(1, 10));
+        alloc_percent = $urandom_range(20, 90);
+        free_per_mille = $urandom_range(5, 120);
+        ready_percent = $urandom_range(5, 60);
+        replay_percent = $urandom_range(0, 60);
+        capped_percent = $urandom_range(0, 70);
+        bank_range = ($urandom_range(2) == 0) ? 2 : 8;
+      end
+      if (cycle != 0 && cycle % 9973 == 0) begin
+        apply_reset();
+      end
+      random_inputs();
+      step();
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    void'($urandom(Seed));
+    lq_size = LqEntries;
+    sq_size = SqEntries;
+    passed = 0;
+    failed = 0;
+    next_sequence = 1;
+    lq_owner = '0;
+    sq_owner = '0;
+    lq_entry_bank = '0;
+    lq_thread_i = '0;
+    sq_thread_i = '0;
+    lq_bank_i = '0;
+    slot_thread_i = '0;
+    set_mode(1'b0, ReplayCapDefault, ReplayCapDefault);
+    seen_second_pick = 0;
+    seen_cap_block = 0;
+    seen_oldest_pending_at_cap = 0;
+    seen_below_cap_single = 0;
+    seen_fair_block = 0;
+    seen_fair_limit = 0;
+    seen_strict_pick = 0;
+    seen_two_picks = 0;
+    seen_four_inserts = 0;
+    @(negedge clk_i);
+
+    directed_age_and_banks();
+    directed_cap();
+    directed_second_winner();
+    directed_fair_share();
+    directed_strict();
+
+    apply_reset();
+    random_phase(RandomCycles);
+
+    $display("coverage: second picks %0d, cap blocks %0d, oldest pending at cap %0d,",
+             seen_second_pick, seen_cap_block, seen_oldest_pending_at_cap);
+    $display("  single first-time below cap %0d, fair limited %0d, fair blocked %0d,",
+             seen_below_cap_single, seen_fair_limit, seen_fair_block);
+    $display("  strict picks %0d, two picks %0d, four inserts %0d", seen_strict_pick,
+             seen_two_picks, seen_four_inserts);
+    if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
+        || seen_below_cap_single == 0 || seen_fair_limit == 0 || seen_fair_block == 0
+        || seen_strict_pick == 0 || seen_two_picks == 0 || seen_four_inserts == 0) begin
+      failed++;
+      $display("FAIL: a situation of the random phase was never reached");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "tb_blsu_issue failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,360 @@
+// Age matrices and the pickers of the two load pipes and the store-address pipe.
+module blsu_issue
+  import blsu_pkg::*;
+(
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */  // mode and replay caps only
+    input  config_t                                          config_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  thread_t                                          slot_thread_i,
+    input  lane_alloc_t [NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
+    input  lq_vec_t                                          lq_ready_i,
+    input  lq_vec_t                                          lq_replay_i,
+    input  lq_vec_t                                          lq_thread_i,
+    input  logic        [ LqEntries-1:0][         BankW-1:0] lq_bank_i,
+    input  lq_vec_t                                          lq_pending_i,
+    input  lq_vec_t                                          lq_capped_i,
+    input  logic        [NumThreads-1:0]                     miss_waiting_i,
+    input  sq_vec_t                                          sta_ready_i,
+    input  sq_vec_t                                          sq_thread_i,
+    output lq_pick_t    [ LoadPipes-1:0]                     load_pick_o,
+    output sq_pick_t                                         sta_pick_o,
+    output logic        [ LqEntries-1:0][     LqEntries-1:0] lq_older_o,
+    output logic        [ SqEntries-1:0][     SqEntries-1:0] sq_older_o
+);
+
+  `include "blsu_assert.svh"
+
+  localparam int unsigned AllocLanes = NumThreads * LanesPerThread;
+  localparam int unsigned TreeWidth = 1 << $clog2(LqEntries);
+
+  typedef lq_vec_t [TreeWidth-1:0] lq_rows_t;
+
+  typedef struct packed {
+    lq_vec_t any;  // set in at least one row
+    lq_vec_t several;  // set in two rows or more
+  } row_census_t;
+
+  // Column-wise census of the rows, reduced as a balanced tree
+  function automatic row_census_t census(lq_rows_t rows);
+    lq_rows_t any_node;
+    lq_rows_t several_node;
+    row_census_t result;
+    any_node = rows;
+    several_node = '0;
+    for (int unsigned step = 1; step < TreeWidth; step = step * 2) begin
+      for (int unsigned node = 0; node < TreeWidth; node = node + 2 * step) begin
+        several_node[node] = several_node[node] | several_node[node+step]
+            | (any_node[node] & any_node[node+step]);
+        any_node[node] = any_node[node] | any_node[node+step];
+      end
+    end
+    result.any = any_node[0];
+    result.several = several_node[0];
+    return result;
+  endfunction
+
+  // AGE MATRICES
+  logic [AllocLanes-1:0] lq_insert_valid;
+  logic [AllocLanes-1:0] sq_insert_valid;
+  logic [AllocLanes-1:0][LqIdxW-1:0] lq_insert_index;
+  logic [AllocLanes-1:0][SqIdxW-1:0] sq_insert_index;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      for (int unsigned lane = 0; lane < LanesPerThread; lane++) begin
+        lq_insert_valid[thread*LanesPerThread+lane] =
+            lane_alloc_i[thread][lane].valid && !lane_alloc_i[thread][lane].tag.sq;
+        sq_insert_valid[thread*LanesPerThread+lane] =
+            lane_alloc_i[thread][lane].valid && lane_alloc_i[thread][lane].tag.sq;
+        lq_insert_index[thread*LanesPerThread+lane] = LqIdxW'(lane_alloc_i[thread][lane].tag.index);
+        sq_insert_index[thread*LanesPerThread+lane] = SqIdxW'(lane_alloc_i[thread][lane].tag.index);
+      end
+    end
+  end
+
+  blsu_age_matrix #(
+      .Entries(LqEntries),
+      .Inserts(AllocLanes)
+  ) u_lq_age (
+      .clk_i,
+      .rst_ni,
+      .insert_valid_i(lq_insert_valid),
+      .insert_index_i(lq_insert_index),
+      .older_o       (lq_older_o)
+  );
+
+  blsu_age_matrix #(
+      .Entries(SqEntries),
+      .Inserts(AllocLanes)
+  ) u_sq_age (
+      .clk_i,
+      .rst_ni,
+      .insert_valid_i(sq_insert_valid),
+      .insert_index_i(sq_insert_index),
+      .older_o       (sq_older_o)
+  );
+
+  // THREAD MASKS
+  lq_vec_t [NumThreads-1:0] lq_of_thread;
+  lq_vec_t lq_in_slot;
+  sq_vec_t sq_in_slot;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      lq_of_thread[thread] = (thread == 0) ? ~lq_thread_i : lq_thread_i;
+    end
+    lq_in_slot = config_i.strict ? lq_of_thread[slot_thread_i] : '1;
+    sq_in_slot = config_i.strict ? ((slot_thread_i == '0) ? ~sq_thread_i : sq_thread_i) : '1;
+  end
+
+  // REPLAY CAP
+  logic [NumThreads-1:0][LqCountW-1:0] capped_count;
+  logic [NumThreads-1:0][ReplayCapW-1:0] replay_cap;
+  logic [NumThreads-1:0] at_cap;
+  logic [NumThreads-1:0] one_below_cap;
+
+  assign replay_cap[0] = config_i.replay_cap_0;
+  assign replay_cap[1] = config_i.replay_cap_1;
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_cap
+    blsu_popcount #(
+        .Width(LqEntries)
+    ) u_capped_count (
+        .clk_i,
+        .rst_ni,
+        .bits_i (lq_capped_i & lq_of_thread[thread]),
+        .count_o(capped_count[thread])
+    );
+
+    assign at_cap[thread] = capped_count[thread] >= replay_cap[thread];
+    assign one_below_cap[thread] =
+        ({1'b0, capped_count[thread]} + 1'b1) == {1'b0, replay_cap[thread]};
+  end
+
+  // OLDEST PENDING LOAD PER THREAD
+  lq_vec_t pending_blocked;
+  lq_vec_t oldest_pending;
+
+  always_comb begin
+    pending_blocked = '0;
+    for (int unsigned other = 0; other < LqEntries; other++) begin
+      if (lq_pending_i[other]) begin
+        pending_blocked = pending_blocked | (lq_older_o[other] & lq_of_thread[lq_thread_i[other]]);
+      end
+    end
+    oldest_pending = lq_pending_i & ~pending_blocked;
+  end
+
+  // ELIGIBILITY
+  // A thread one below its cap gets first-time picks on pipe 0 only, and a thread
+  // under fair share is limited to pipe 0 in the cycles it may pick. Both keep pipe 1
+  // independent of pipe 0's thread, so the bank winners can be formed in parallel.
+  lq_vec_t first_time_allowed;
+  lq_vec_t eligible_base;
+  lq_vec_t eligible_pipe0;
+  lq_vec_t eligible_pipe1;
+  lq_vec_t pipe0_only;
+  logic [NumThreads-1:0] has_eligible;
+  logic [NumThreads-1:0] fair_limited;
+  logic [NumThreads-1:0] fair_blocked;
+  logic [NumThreads-1:0] fair_token_d, fair_token_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < LqEntries; entry++) begin
+      first_time_allowed[entry] = lq_replay_i[entry] | oldest_pending[entry]
+          | ~at_cap[lq_thread_i[entry]];
+    end
+    eligible_base = lq_ready_i & lq_in_slot & first_time_allowed;
+
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      has_eligible[thread] = |(eligible_base & lq_of_thread[thread]);
+    end
+
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      fair_limited[thread] = !config_i.strict && miss_waiting_i[thread]
+          && has_eligible[thread] && has_eligible[NumThreads-1-thread];
+      fair_blocked[thread] = fair_limited[thread] && !fair_token_q[thread];
+    end
+
+    for (int unsigned entry = 0; entry < LqEntries; entry++) begin
+      eligible_pipe0[entry] = eligible_base[entry] & ~fair_blocked[lq_thread_i[entry]];
+      pipe0_only[entry] = fair_limited[lq_thread_i[entry]]
+          | (one_below_cap[lq_thread_i[entry]] & ~lq_replay_i[entry] & ~oldest_pending[entry]);
+    end
+    eligible_pipe1 = eligible_pipe0 & ~pipe0_only;
+  end
+
+  // PIPE 0
+  logic pipe0_valid;
+  lq_vec_t pipe0_onehot;
+  lq_idx_t pipe0_index;
+
+  blsu_pick_oldest #(
+      .Entries(LqEntries)
+  ) u_pipe0_pick (
+      .clk_i,
+      .rst_ni,
+      .req_i   (eligible_pipe0),
+      .older_i (lq_older_o),
+      .valid_o (pipe0_valid),
+      .onehot_o(pipe0_onehot),
+      .index_o (pipe0_index)
+  );
+
+  // BANK WINNERS FOR PIPE 1
+  lq_vec_t [Banks-1:0] lq_on_bank;
+  lq_vec_t bank_blocked;
+  lq_vec_t bank_winner;
+  lq_rows_t winner_rows;
+  row_census_t older_winners;
+  lq_vec_t first_winner;
+  lq_vec_t second_winner;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      for (int unsigned entry = 0; entry < LqEntries; entry++) begin
+        lq_on_bank[bank][entry] = lq_bank_i[entry] == BankW'(bank);
+      end
+    end
+
+    bank_blocked = '0;
+    for (int unsigned other = 0; other < LqEntries; other++) begin
+      if (eligible_pipe1[other]) begin
+        bank_blocked = bank_blocked | (lq_older_o[other] & lq_on_bank[lq_bank_i[other]]);
+      end
+    end
+    bank_winner = eligible_pipe1 & ~bank_blocked;
+
+    winner_rows = '0;
+    for (int unsigned other = 0; other < LqEntries; other++) begin
+      winner_rows[other] = bank_winner[other] ? lq_older_o[other] : '0;
+    end
+    older_winners = census(winner_rows);
+    first_winner  = bank_winner & ~older_winners.any;
+    second_winner = bank_winner & older_winners.any & ~older_winners.several;
+  end
+
+  // PIPE 1
+  // Pipe 1 takes the oldest bank winner off pipe 0's bank, which is the oldest
+  // winner or, when that one shares pipe 0's bank, the second oldest.
+  logic [BankW-1:0] pipe0_bank;
+  logic [BankW-1:0] first_bank;
+  lq_idx_t first_index;
+  lq_idx_t second_index;
+  logic use_second;
+  logic pipe1_valid;
+  lq_vec_t pipe1_onehot;
+  lq_idx_t pipe1_index;
+
+  always_comb begin
+    pipe0_bank   = '0;
+    first_bank   = '0;
+    first_index  = '0;
+    second_index = '0;
+    for (int unsigned entry = 0; entry < LqEntries; entry++) begin
+      if (pipe0_onehot[entry]) begin
+        pipe0_bank = pipe0_bank | lq_bank_i[entry];
+      end
+      if (first_winner[entry]) begin
+        first_bank  = first_bank | lq_bank_i[entry];
+        first_index = first_index | LqIdxW'(entry);
+      end
+      if (second_winner[entry]) begin
+        second_index = second_index | LqIdxW'(entry);
+      end
+    end
+
+    use_second   = pipe0_valid && (first_bank == pipe0_bank);
+    pipe1_onehot = use_second ? second_winner : first_winner;
+    pipe1_index  = use_second ? second_index : first_index;
+    pipe1_valid  = |pipe1_onehot;
+  end
+
+  assign load_pick_o[0].valid = pipe0_valid;
+  assign load_pick_o[0].index = pipe0_index;
+  assign load_pick_o[1].valid = pipe1_valid;
+  assign load_pick_o[1].index = pipe1_index;
+
+  // FAIR SHARE TOKEN
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      fair_token_d[thread] = !(fair_limited[thread] && fair_token_q[thread]
+          && |(pipe0_onehot & lq_of_thread[thread]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fair_token_q <= '1;
+    end else begin
+      fair_token_q <= fair_token_d;
+    end
+  end
+
+  // STORE-ADDRESS PIPE
+  sq_vec_t sta_onehot;
+
+  blsu_pick_oldest #(
+      .Entries(SqEntries)
+  ) u_sta_pick (
+      .clk_i,
+      .rst_ni,
+      .req_i   (sta_ready_i & sq_in_slot),
+      .older_i (sq_older_o),
+      .valid_o (sta_pick_o.valid),
+      .onehot_o(sta_onehot),
+      .index_o (sta_pick_o.index)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  lq_vec_t [LoadPipes-1:0] pick_onehot;
+  logic [LoadPipes-1:0][BankW-1:0] pick_bank;
+  logic [LoadPipes-1:0] pick_thread;
+
+  assign pick_onehot[0] = pipe0_onehot;
+  assign pick_onehot[1] = pipe1_onehot;
+
+  for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_assert_pipe
+    assign pick_bank[pipe]   = lq_bank_i[load_pick_o[pipe].index];
+    assign pick_thread[pipe] = lq_thread_i[load_pick_o[pipe].index];
+
+    `BLSU_ASSERT_ONEHOT0(PickOnehot, pick_onehot[pipe])
+    `BLSU_ASSERT(PickValidMatches, load_pick_o[pipe].valid == |pick_onehot[pipe])
+    `BLSU_ASSERT(PickIndexMatches,
+                 !load_pick_o[pipe].valid || pick_onehot[pipe][load_pick_o[pipe].index])
+    `BLSU_ASSERT(PickReady, !load_pick_o[pipe].valid || lq_ready_i[load_pick_o[pipe].index])
+    `BLSU_ASSERT(
+        PickInSlot,
+        !load_pick_o[pipe].valid || !config_i.strict || (pick_thread[pipe] == slot_thread_i))
+    `BLSU_ASSERT(PickUnderCap,
+                 !load_pick_o[pipe].valid || lq_replay_i[load_pick_o[pipe].index]
+                 || oldest_pending[load_pick_o[pipe].index] || !at_cap[pick_thread[pipe]])
+    `BLSU_ASSERT(PickNotFairBlocked, !load_pick_o[pipe].valid || !fair_blocked[pick_thread[pipe]])
+    `BLSU_ASSERT_KNOWN(PickKnown, load_pick_o[pipe])
+  end
+
+  `BLSU_ASSERT(PipeOneNeedsPipeZero, !load_pick_o[1].valid || load_pick_o[0].valid)
+  `BLSU_ASSERT(PicksOnDifferentBanks, !load_pick_o[1].valid || (pick_bank[0] != pick_bank[1]))
+  `BLSU_ASSERT(
+      OneFirstTimePickBelowCap,
+      !load_pick_o[1].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
+  `BLSU_ASSERT(
+      OneFairPickPerCycle,
+      !load_pick_o[1].valid || !fair_limited[pick_thread[1]] || (pick_thread[0] != pick_thread[1]))
+  `BLSU_ASSERT(BankWinnerPerBank, $countones(bank_winner) <= Banks)
+  `BLSU_ASSERT_ONEHOT0(FirstWinnerOnehot, first_winner)
+  `BLSU_ASSERT_ONEHOT0(SecondWinnerOnehot, second_winner)
+  `BLSU_ASSERT(FirstWinnerIsPipeZero,
+               (eligible_pipe1 != eligible_pipe0) || (first_winner == pipe0_onehot))
+
+  `BLSU_ASSERT(StaPickReady, !sta_pick_o.valid || sta_ready_i[sta_pick_o.index])
+  `BLSU_ASSERT(StaPickIndexMatches, !sta_pick_o.valid || sta_onehot[sta_pick_o.index])
+  `BLSU_ASSERT(
+      StaPickInSlot,
+      !sta_pick_o.valid || !config_i.strict || (sq_thread_i[sta_pick_o.index] == slot_thread_i))
+  `BLSU_ASSERT_KNOWN(StaPickKnown, sta_pick_o)
+`endif
+endmodule
