@@ -77,16 +77,14 @@ module blsu_age_matrix #(
   end
 
   // FULL MATRIX
-  always_comb begin
-    for (int unsigned row = 0; row < Entries; row++) begin
-      for (int unsigned column = 0; column < Entries; column++) begin
-        if (row < column) begin
-          older_o[row][column] = older_q[row][column];
-        end else if (row > column) begin
-          older_o[row][column] = ~older_q[column][row];
-        end else begin
-          older_o[row][column] = 1'b0;
-        end
+  for (genvar row = 0; row < Entries; row++) begin : g_row
+    for (genvar column = 0; column < Entries; column++) begin : g_column
+      if (row < column) begin : g_upper
+        assign older_o[row][column] = older_q[row][column];
+      end else if (row > column) begin : g_lower
+        assign older_o[row][column] = ~older_q[column][row];
+      end else begin : g_diagonal
+        assign older_o[row][column] = 1'b0;
       end
     end
   end

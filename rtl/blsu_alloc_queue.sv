@@ -166,21 +166,19 @@ module blsu_alloc_queue
 
     // Four or more pool entries give two to each thread. Three and one are split
     // unevenly, and the larger share alternates between the threads.
-    uneven_split = 1'b0;
-    if (pool_free >= WideW'(4)) begin
-      share = {WideW'(2), WideW'(2)};
-    end else if (pool_free == WideW'(3)) begin
-      share[favor_q] = WideW'(2);
-      share[!favor_q] = WideW'(1);
-      uneven_split = 1'b1;
-    end else if (pool_free == WideW'(2)) begin
-      share = {WideW'(1), WideW'(1)};
-    end else if (pool_free == WideW'(1)) begin
-      share[favor_q] = WideW'(1);
-      share[!favor_q] = WideW'(0);
-      uneven_split = 1'b1;
-    end else begin
-      share = '0;
+    uneven_split = (pool_free == WideW'(3)) || (pool_free == WideW'(1));
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      if (pool_free >= WideW'(4)) begin
+        share[thread] = WideW'(2);
+      end else if (pool_free == WideW'(3)) begin
+        share[thread] = (thread == 32'(favor_q)) ? WideW'(2) : WideW'(1);
+      end else if (pool_free == WideW'(2)) begin
+        share[thread] = WideW'(1);
+      end else if (pool_free == WideW'(1)) begin
+        share[thread] = (thread == 32'(favor_q)) ? WideW'(1) : WideW'(0);
+      end else begin
+        share[thread] = '0;
+      end
     end
 
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
