@@ -202,7 +202,7 @@ module blsu_csb
     for (int t = 0; t < NumThreads; t++) begin
       state_d[t] = state_q[t];
       mshr_d[t]  = mshr_q[t];
-      unique case (state_q[t])
+      case (state_q[t])
         HeadReady: begin
           if (write_grant[t]) begin
             state_d[t] = HeadWriting;

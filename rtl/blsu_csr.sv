@@ -160,7 +160,7 @@ module blsu_csr
     predictor_clear_d  = 1'b0;
 
     if (write) begin
-      unique case (csr_addr_i)
+      case (csr_addr_i)
         AddrMshrQuota: begin
           quota_d[0] = clamp_quota(csr_wdata_i[MshrCountW-1:0]);
           quota_d[1] = clamp_quota(csr_wdata_i[QuotaThread1Lsb+:MshrCountW]);
@@ -210,7 +210,7 @@ module blsu_csr
       if (counter_hit) begin
         rdata_d[CounterW-1:0] = counter_q[counter_thread][counter_index];
       end else begin
-        unique case (csr_addr_i)
+        case (csr_addr_i)
           AddrMode: begin
             rdata_d[ModeStrictBit]  = strict_q;
             rdata_d[ModePendingBit] = pending;

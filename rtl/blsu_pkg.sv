@@ -458,7 +458,7 @@ package blsu_pkg;
       SizeByte: base_mask = 8'b0000_0001;
       SizeHalf: base_mask = 8'b0000_0011;
       SizeWord: base_mask = 8'b0000_1111;
-      default:  base_mask = 8'b1111_1111;
+      SizeDouble: base_mask = 8'b1111_1111;
     endcase
     return base_mask << offset;
   endfunction

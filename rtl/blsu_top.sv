@@ -62,7 +62,9 @@ module blsu_top
   // INVALIDATION
   input  logic                                                 inval_valid_i,
   output logic                                                 inval_ready_o,
+  /* verilator lint_off UNUSEDSIGNAL */  // line and kind feed snoop replay, not yet built
   input  inval_t                                               inval_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // REGISTERS
   input  logic                                                 csr_valid_i,

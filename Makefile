@@ -1,0 +1,50 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+RTL_F := rtl/blsu.f
+RTL_SRC := $(shell grep -v '^+' $(RTL_F))
+TOP := blsu_top
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+.PHONY: all lint lint-verilator lint-slang elab test unit-test model clean
+
+all: lint test elab
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -f $(RTL_F)
+	@echo "lint-verilator: clean"
+
+# Casts between index widths that coincide in the chip build stay for the reduced builds
+lint-slang:
+	$(SLANG) --top $(TOP) -f $(RTL_F) -Wextra -Wno-useless-cast -Werror
+	@echo "lint-slang: clean"
+
+# ELABORATION CHECKS
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# TESTS
+include dv/tb/verilator.mk
+-include dv/iss/iss.mk
+include dv/unit/unit.mk
+
+test: unit-test tb-test
+
+# MODELS (outside CI)
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,371 @@
+// One load pipe, P0 to P3, from the LQ read to writeback or a wait state.
+`include "blsu_assert.svh"
+
+// The assertions sample the asynchronous reset to disable themselves
+/* verilator lint_off SYNCASYNCNET */
+module blsu_load_pipe
+  import blsu_pkg::*;
+#(
+    parameter int unsigned PipeIndex = 0
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  lq_pick_t                        pick_i,
+    input  lq_read_t                        read_i,
+    input  logic           [NumThreads-1:0] flush_valid_i,
+    input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
+    input  sq_vec_t                         sq_release_i,
+    output logic                            tlb_req_valid_o,
+    output tlb_req_t                        tlb_req_o,
+    input  tlb_resp_t                       tlb_resp_i,
+    input  walk_mask_t     [NumThreads-1:0] tlb_wake_i,
+    output logic                            cache_rd_valid_o,
+    output cache_rd_req_t                   cache_rd_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // writable matters only to need-writable reads
+    input  cache_rd_resp_t                  cache_rd_resp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output sq_search_t                      sq_search_o,
+    input  sq_found_t                       sq_found_i,
+    output csb_search_t                     csb_search_o,
+    input  csb_found_t                      csb_found_i,
+    output mshr_req_t                       mshr_req_o,
+    input  mshr_resp_t                      mshr_resp_i,
+    output logic                            load_wb_valid_o,
+    output load_wb_t                        load_wb_o,
+    output load_result_t                    result_o,
+    output events_t        [NumThreads-1:0] events_o
+);
+
+  if (PipeIndex >= LoadPipes) begin : g_bad_index
+    $error("PipeIndex %0d is not a load pipe", PipeIndex);
+  end
+
+  // STAGE REGISTERS
+  logic                        p1_valid_q;
+  lq_idx_t                     p1_index_q;
+  lq_read_t                    p1_op_q;
+
+  logic                        p2_valid_q;
+  lq_idx_t                     p2_index_q;
+  lq_read_t                    p2_op_q;
+  logic                        p2_misaligned_q;
+
+  logic                        p3_valid_q;
+  lq_idx_t                     p3_index_q;
+  lq_read_t                    p3_op_q;
+  exc_cause_e                  p3_cause_q;
+  logic                        p3_tlb_miss_q;
+  walk_tag_t                   p3_walk_tag_q;
+  logic                        p3_wake_seen_q;  // walk-tag wake seen in P2
+  pa_t                         p3_pa_q;
+
+  events_t    [NumThreads-1:0] events_d;
+  events_t    [NumThreads-1:0] events_q;
+
+  // FLUSH KILL PER STAGE
+  logic                        p0_kill;
+  logic                        p1_kill;
+  logic                        p2_kill;
+  logic                        p3_kill;
+
+  assign p0_kill = flush_valid_i[read_i.thread] && rob_killed(
+      read_i.rob_id, flush_rob_id_i[read_i.thread]
+  );
+  assign p1_kill = flush_valid_i[p1_op_q.thread] && rob_killed(
+      p1_op_q.rob_id, flush_rob_id_i[p1_op_q.thread]
+  );
+  assign p2_kill = flush_valid_i[p2_op_q.thread] && rob_killed(
+      p2_op_q.rob_id, flush_rob_id_i[p2_op_q.thread]
+  );
+  assign p3_kill = flush_valid_i[p3_op_q.thread] && rob_killed(
+      p3_op_q.rob_id, flush_rob_id_i[p3_op_q.thread]
+  );
+
+  // P0
+  logic p1_valid_d;
+
+  assign p1_valid_d = pick_i.valid && !p0_kill;
+
+  // P1
+  logic p1_misaligned;
+  logic p2_valid_d;
+
+  assign p1_misaligned = crosses_word(p1_op_q.size, p1_op_q.va[WordOffW-1:0]);
+
+  assign tlb_req_valid_o = p1_valid_q && !p1_kill && !p1_misaligned;
+  assign tlb_req_o.thread = p1_op_q.thread;
+  assign tlb_req_o.va = p1_op_q.va;
+  assign tlb_req_o.access = AccessLoad;
+
+  assign p2_valid_d = p1_valid_q && !p1_kill;
+
+  // P2
+  logic       p2_tlb_hit;
+  logic       p2_tlb_miss;
+  exc_cause_e p2_cause;
+  logic       p2_wake_seen;
+  logic       p3_valid_d;
+
+  always_comb begin
+    p2_tlb_hit  = 1'b0;
+    p2_tlb_miss = 1'b0;
+    p2_cause    = ExcNone;
+    if (p2_misaligned_q) begin
+      p2_cause = ExcLoadMisaligned;
+    end else begin
+      unique case (tlb_resp_i.status)
+        TlbHit:         p2_tlb_hit = 1'b1;
+        TlbMiss:        p2_tlb_miss = 1'b1;
+        TlbPageFault:   p2_cause = ExcLoadPage;
+        TlbAccessFault: p2_cause = ExcLoadAccess;
+      endcase
+    end
+  end
+
+  assign p2_wake_seen = tlb_wake_i[p2_op_q.thread][tlb_resp_i.walk_tag];
+
+  assign cache_rd_valid_o = p2_valid_q && !p2_kill && p2_tlb_hit;
+  assign cache_rd_o.thread = p2_op_q.thread;
+  assign cache_rd_o.pa = tlb_resp_i.pa;
+  assign cache_rd_o.need_writable = 1'b0;
+
+  assign p3_valid_d = p2_valid_q && !p2_kill;
+
+  // P3 SEARCH
+  logic       p3_translated;
+  logic       p3_live;
+  byte_mask_t p3_mask;
+
+  assign p3_translated = p3_valid_q && (p3_cause_q == ExcNone) && !p3_tlb_miss_q;
+  assign p3_live = p3_valid_q && !p3_kill;
+  assign p3_mask = size_mask(p3_op_q.size, p3_pa_q[WordOffW-1:0]);
+
+  // The searches are left unqualified by the flush so the flush input stays off the CAM path
+  assign sq_search_o.valid = p3_translated;
+  assign sq_search_o.thread = p3_op_q.thread;
+  assign sq_search_o.word = p3_pa_q[PaW-1:WordOffW];
+  assign sq_search_o.mask = p3_mask;
+  assign sq_search_o.older_stores = p3_op_q.older_stores;
+
+  assign csb_search_o.valid = p3_translated;
+  assign csb_search_o.thread = p3_op_q.thread;
+  assign csb_search_o.word = p3_pa_q[PaW-1:WordOffW];
+  assign csb_search_o.mask = p3_mask;
+
+  // P3 DECISION
+  logic                         p3_done;
+  logic                         p3_fault;
+  logic                         p3_from_sq;
+  logic                         p3_from_csb;
+  logic                         p3_miss;
+  wait_reason_e                 p3_reason;
+  logic         [QueueIdxW-1:0] p3_wake_tag;
+  logic                         p3_wake_seen;
+
+  assign p3_fault = p3_cause_q != ExcNone;
+
+  always_comb begin
+    p3_done      = 1'b0;
+    p3_from_sq   = 1'b0;
+    p3_from_csb  = 1'b0;
+    p3_miss      = 1'b0;
+    p3_reason    = WaitNone;
+    p3_wake_tag  = '0;
+    p3_wake_seen = 1'b0;
+    if (p3_fault) begin
+      p3_done = 1'b1;
+    end else if (p3_tlb_miss_q) begin
+      p3_reason    = WaitTlb;
+      p3_wake_tag  = QueueIdxW'(p3_walk_tag_q);
+      p3_wake_seen = p3_wake_seen_q || tlb_wake_i[p3_op_q.thread][p3_walk_tag_q];
+    end else if (sq_found_i.hit) begin
+      p3_wake_tag = QueueIdxW'(sq_found_i.index);
+      if (sq_found_i.atomic) begin
+        p3_reason = WaitAtomic;
+      end else if (!sq_found_i.covers) begin
+        p3_reason = WaitPartial;
+      end else if (!sq_found_i.data_valid) begin
+        p3_reason = WaitFwdData;
+      end else begin
+        p3_done    = 1'b1;
+        p3_from_sq = 1'b1;
+      end
+    end else if (csb_found_i.hit) begin
+      if (csb_found_i.covers) begin
+        p3_done     = 1'b1;
+        p3_from_csb = 1'b1;
+      end else begin
+        p3_reason = WaitPartial;
+      end
+    end else begin
+      case (cache_rd_resp_i.status)
+        CacheHit: p3_done = 1'b1;
+        CacheMiss: begin
+          p3_miss = 1'b1;
+          if (mshr_resp_i.granted) begin
+            p3_reason   = WaitMiss;
+            p3_wake_tag = QueueIdxW'(mshr_resp_i.index);
+          end else begin
+            p3_reason = WaitNoMshr;
+          end
+        end
+        default:  p3_reason = WaitBusy;
+      endcase
+    end
+  end
+
+  assign mshr_req_o.valid  = p3_live && p3_miss;
+  assign mshr_req_o.thread = p3_op_q.thread;
+  assign mshr_req_o.line   = p3_pa_q[PaW-1:LineOffW];
+  assign mshr_req_o.kind   = MissRead;
+
+  // P3 ALIGN AND EXTEND
+  xdata_t source_data;
+  xdata_t shifted_data;
+  xdata_t load_data;
+
+  always_comb begin
+    if (p3_from_sq) begin
+      source_data = sq_found_i.data;
+    end else if (p3_from_csb) begin
+      source_data = csb_found_i.data;
+    end else begin
+      source_data = cache_rd_resp_i.data;
+    end
+  end
+
+  assign shifted_data = source_data >> {p3_pa_q[WordOffW-1:0], 3'b000};
+
+  always_comb begin
+    case (p3_op_q.size)
+      SizeByte: load_data = {{(XlenW - 8) {p3_op_q.sign && shifted_data[7]}}, shifted_data[7:0]};
+      SizeHalf: load_data = {{(XlenW - 16) {p3_op_q.sign && shifted_data[15]}}, shifted_data[15:0]};
+      SizeWord: load_data = {{(XlenW - 32) {p3_op_q.sign && shifted_data[31]}}, shifted_data[31:0]};
+      default: load_data = shifted_data;
+    endcase
+  end
+
+  // WRITEBACK AND RESULT
+  assign load_wb_valid_o = p3_live && p3_done;
+  assign load_wb_o.thread = p3_op_q.thread;
+  assign load_wb_o.rob_id = p3_op_q.rob_id;
+  assign load_wb_o.lq_index = p3_index_q;
+  assign load_wb_o.data = p3_fault ? '0 : load_data;
+  assign load_wb_o.cause = p3_cause_q;
+  assign load_wb_o.tval = p3_fault ? p3_op_q.va : '0;
+
+  assign result_o.valid = p3_live;
+  assign result_o.index = p3_index_q;
+  assign result_o.outcome = p3_done ? LoadDone : LoadWait;
+  assign result_o.reason = p3_reason;
+  assign result_o.wake_tag = p3_wake_tag;
+  assign result_o.wake_seen = p3_wake_seen;
+  assign result_o.pa = p3_translated ? p3_pa_q : '0;
+  assign result_o.forwarded = p3_from_sq;
+
+  // EVENTS
+  // Registered to keep the counters off the P3 decision path, so they count one cycle late
+  always_comb begin
+    events_d = '0;
+    if (p3_live) begin
+      events_d[p3_op_q.thread].loads = 2'(p3_done && !p3_fault);
+      events_d[p3_op_q.thread].forwards = 2'(p3_from_sq || p3_from_csb);
+      events_d[p3_op_q.thread].replay_tlb = 2'(p3_reason == WaitTlb);
+      events_d[p3_op_q.thread].replay_miss = 2'(p3_reason == WaitMiss);
+      events_d[p3_op_q.thread].replay_no_mshr = 2'(p3_reason == WaitNoMshr);
+      events_d[p3_op_q.thread].replay_fwd_data = 2'(p3_reason == WaitFwdData);
+      events_d[p3_op_q.thread].replay_partial = 2'(p3_reason == WaitPartial);
+      events_d[p3_op_q.thread].replay_busy = 2'(p3_reason == WaitBusy);
+    end
+  end
+
+  assign events_o = events_q;
+
+  // CONTROL FLOPS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      events_q   <= '0;
+    end else begin
+      p1_valid_q <= p1_valid_d;
+      p2_valid_q <= p2_valid_d;
+      p3_valid_q <= p3_valid_d;
+      events_q   <= events_d;
+    end
+  end
+
+  // PAYLOAD FLOPS
+  // Released SQ entries leave the older-store mask in every stage, as they do in the LQ
+  always_ff @(posedge clk_i) begin
+    p1_index_q <= pick_i.index;
+    p1_op_q <= read_i;
+    p1_op_q.older_stores <= read_i.older_stores & ~sq_release_i;
+
+    p2_index_q <= p1_index_q;
+    p2_op_q <= p1_op_q;
+    p2_op_q.older_stores <= p1_op_q.older_stores & ~sq_release_i;
+    p2_misaligned_q <= p1_misaligned;
+
+    p3_index_q <= p2_index_q;
+    p3_op_q <= p2_op_q;
+    p3_op_q.older_stores <= p2_op_q.older_stores & ~sq_release_i;
+    p3_cause_q <= p2_cause;
+    p3_tlb_miss_q <= p2_tlb_miss;
+    p3_walk_tag_q <= tlb_resp_i.walk_tag;
+    p3_wake_seen_q <= p2_wake_seen;
+    p3_pa_q <= tlb_resp_i.pa;
+  end
+
+  // ASSERTIONS
+  `BLSU_ASSERT_KNOWN(a_tlb_req_valid_known, tlb_req_valid_o)
+  `BLSU_ASSERT_KNOWN(a_cache_rd_valid_known, cache_rd_valid_o)
+  `BLSU_ASSERT_KNOWN(a_wb_valid_known, load_wb_valid_o)
+  `BLSU_ASSERT_KNOWN(a_result_valid_known, result_o.valid)
+  `BLSU_ASSERT_KNOWN(a_mshr_req_valid_known, mshr_req_o.valid)
+  `BLSU_ASSERT_KNOWN(a_search_valid_known, sq_search_o.valid)
+
+  `BLSU_ASSERT(a_pick_known, pick_i.valid |-> !$isunknown({pick_i.index, read_i.thread,
+                                                           read_i.rob_id}))
+  `BLSU_ASSERT(a_tlb_resp_known, p2_valid_q && !p2_misaligned_q |-> !$isunknown(tlb_resp_i.status))
+  `BLSU_ASSERT(a_cache_resp_known, p3_translated |-> !$isunknown(cache_rd_resp_i.status))
+  `BLSU_ASSERT(a_cache_status_legal, p3_translated |-> cache_rd_resp_i.status != 2'd3)
+  `BLSU_ASSERT(a_mshr_resp_known, mshr_req_o.valid |-> !$isunknown(mshr_resp_i.granted))
+
+  // The LQ marks a picked entry in flight, so it cannot be in this pipe twice
+  logic pick_in_flight;
+
+  assign pick_in_flight = (p1_valid_q && p1_index_q == pick_i.index)
+      || (p2_valid_q && p2_index_q == pick_i.index) || (p3_valid_q && p3_index_q == pick_i.index);
+
+  `BLSU_ASSERT(a_pick_not_in_flight, pick_i.valid |-> !pick_in_flight)
+
+  `BLSU_ASSERT(a_wb_is_done, load_wb_valid_o == (result_o.valid && result_o.outcome == LoadDone))
+  `BLSU_ASSERT(a_wait_has_reason,
+               result_o.valid && result_o.outcome == LoadWait |-> result_o.reason != WaitNone)
+  `BLSU_ASSERT(a_mshr_req_waits,
+               mshr_req_o.valid |-> result_o.valid && result_o.reason inside {WaitMiss, WaitNoMshr})
+  `BLSU_ASSERT(a_no_output_when_killed,
+               p3_kill |-> !load_wb_valid_o && !result_o.valid && !mshr_req_o.valid)
+  `BLSU_ASSERT(a_no_tlb_req_when_killed, p1_kill |-> !tlb_req_valid_o)
+  `BLSU_ASSERT(a_no_cache_rd_when_killed, p2_kill |-> !cache_rd_valid_o)
+
+  logic wb_cause_legal;
+
+  assign wb_cause_legal = load_wb_o.cause inside {ExcNone, ExcLoadMisaligned, ExcLoadAccess,
+                                                  ExcLoadPage};
+
+  `BLSU_ASSERT(a_wb_load_cause, load_wb_valid_o |-> wb_cause_legal)
+  `BLSU_ASSERT(a_fault_no_access,
+               p3_valid_q && p3_fault |-> !sq_search_o.valid && !mshr_req_o.valid)
+
+  `BLSU_COVER(c_forward_sq, load_wb_valid_o && p3_from_sq)
+  `BLSU_COVER(c_forward_csb, load_wb_valid_o && p3_from_csb)
+  `BLSU_COVER(c_wait_fwd_data, result_o.valid && result_o.reason == WaitFwdData)
+  `BLSU_COVER(c_wait_partial, result_o.valid && result_o.reason == WaitPartial)
+  `BLSU_COVER(c_wait_no_mshr, result_o.valid && result_o.reason == WaitNoMshr)
+  `BLSU_COVER(c_tlb_wake_seen, result_o.valid && result_o.reason == WaitTlb && result_o.wake_seen)
+  `BLSU_COVER(c_kill_p3, p3_valid_q && p3_kill)
+
+endmodule

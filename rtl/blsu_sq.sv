@@ -1,0 +1,564 @@
+// Store queue: store and fence entries, forwarding, completion and in-order transfer to the CSB.
+module blsu_sq
+  import blsu_pkg::*;
+(
+  input  logic                                                 clk_i,
+  input  logic                                                 rst_ni,
+  input  config_t                                              config_i,
+  input  logic         [NumThreads-1:0][LanesPerThread-1:0]    dispatch_valid_i,
+  input  dispatch_op_t [NumThreads-1:0][LanesPerThread-1:0]    dispatch_op_i,
+  input  lane_alloc_t  [NumThreads-1:0][LanesPerThread-1:0]    lane_alloc_i,
+  input  logic         [OperandPorts-1:0]                      operand_valid_i,
+  input  operand_t     [OperandPorts-1:0]                      operand_i,
+  input  logic         [NumThreads-1:0]                        flush_valid_i,
+  input  rob_id_t      [NumThreads-1:0]                        flush_rob_id_i,
+  input  logic         [NumThreads-1:0][CommitLanes-1:0]       commit_valid_i,
+  input  alloc_tag_t   [NumThreads-1:0][CommitLanes-1:0]       commit_tag_i,
+  input  logic         [NumThreads-1:0]                        rob_head_valid_i,
+  input  rob_id_t      [NumThreads-1:0]                        rob_head_i,
+  input  logic         [SqEntries-1:0][SqEntries-1:0]          sq_older_i,
+  output sq_vec_t                                              sta_ready_o,
+  output sq_vec_t                                              sq_thread_o,
+  input  sq_pick_t                                             sta_pick_i,
+  output sq_read_t                                             sta_read_o,
+  input  sta_write_t                                           sta_write_i,
+  input  sq_pick_t                                             sta_done_i,
+  input  walk_mask_t   [NumThreads-1:0]                        tlb_wake_i,
+  input  sq_search_t   [LoadPipes-1:0]                         search_i,
+  output sq_found_t    [LoadPipes-1:0]                         found_o,
+  output csb_xfer_t    [NumThreads-1:0]                        xfer_o,
+  input  logic         [NumThreads-1:0]                        xfer_ready_i,
+  input  logic         [NumThreads-1:0]                        csb_empty_i,
+  output logic         [NumThreads-1:0]                        complete_valid_o,
+  output completion_t  [NumThreads-1:0]                        complete_o,
+  output logic         [NumThreads-1:0]                        atomic_busy_o,
+  output sq_vec_t                                              sq_valid_o,
+  output sq_vec_t                                              sq_addr_ready_o,
+  output sq_vec_t                                              sq_release_o,
+  output sq_vec_t                                              sq_data_arrive_o,
+  output logic         [NumThreads-1:0][SqCountW-1:0]          sq_count_o,
+  output events_t      [NumThreads-1:0]                        events_o
+);
+
+  `include "blsu_assert.svh"
+
+  // The assertions are disabled by the asynchronous reset, which Verilator reports as a
+  // synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // ENTRY VIEW
+  sq_vec_t                                       valid;
+  sq_vec_t                                       live;
+  sq_vec_t                                       kill;
+  sq_vec_t                                       thread;
+  sq_vec_t                                       gen;
+  op_class_e      [SqEntries-1:0]                op;
+  rob_id_t        [SqEntries-1:0]                rob_id;
+  mem_size_e      [SqEntries-1:0]                size;
+  logic           [SqEntries-1:0][ImmW-1:0]      imm;
+  sq_vec_t                                       base_valid;
+  va_t            [SqEntries-1:0]                va;
+  sq_vec_t                                       data_valid;
+  xdata_t         [SqEntries-1:0]                data;
+  sq_vec_t                                       translated;
+  sq_vec_t                                       fault;
+  exc_cause_e     [SqEntries-1:0]                cause;
+  pa_t            [SqEntries-1:0]                pa;
+  byte_mask_t     [SqEntries-1:0]                mask;
+  sq_vec_t                                       searched;
+  sq_vec_t                                       completed;
+  sq_vec_t                                       committed;
+  sq_vec_t                                       fence_drain;
+  sq_vec_t                                       sta_ready;
+  sq_vec_t                                       release_event;
+  sq_vec_t                                       release_q;
+
+  sq_vec_t        [NumThreads-1:0]               of_thread;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        of_thread[t][entry] = thread[entry] == thread_t'(t);
+      end
+    end
+  end
+
+  // ALLOCATION DECODE
+  sq_vec_t                                       alloc;
+  thread_t        [SqEntries-1:0]                alloc_thread;
+  sq_vec_t                                       alloc_gen;
+  dispatch_op_t   [SqEntries-1:0]                alloc_op;
+  va_t            [SqEntries-1:0]                alloc_va;
+  va_t            [NumThreads-1:0][LanesPerThread-1:0] lane_va;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned l = 0; l < LanesPerThread; l++) begin
+        lane_va[t][l] = dispatch_op_i[t][l].base +
+            {{(VaW - ImmW) {dispatch_op_i[t][l].imm[ImmW-1]}}, dispatch_op_i[t][l].imm};
+      end
+    end
+  end
+
+  always_comb begin
+    alloc        = '0;
+    alloc_thread = '0;
+    alloc_gen    = '0;
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      alloc_op[entry] = '0;
+      alloc_va[entry] = '0;
+    end
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned l = 0; l < LanesPerThread; l++) begin
+        for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+          if (lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq &&
+              lane_alloc_i[t][l].tag.index == QueueIdxW'(entry)) begin
+            alloc[entry]        = 1'b1;
+            alloc_thread[entry] = thread_t'(t);
+            alloc_gen[entry]    = lane_alloc_i[t][l].tag.gen;
+            alloc_op[entry]     = dispatch_op_i[t][l];
+            alloc_va[entry]     = lane_va[t][l];
+          end
+        end
+      end
+    end
+  end
+
+  // LATE OPERANDS
+  logic           [OperandPorts-1:0][SqEntries-1:0] operand_select;  // tag decode
+  logic           [OperandPorts-1:0][SqEntries-1:0] operand_accept;
+  logic           [OperandPorts-1:0][ImmW-1:0]   operand_imm;
+  va_t            [OperandPorts-1:0]             operand_va;
+  logic           [OperandPorts-1:0]             operand_drop;
+  sq_vec_t                                       base_write;
+  sq_vec_t                                       data_write;
+  va_t            [SqEntries-1:0]                base_va;
+  xdata_t         [SqEntries-1:0]                data_value;
+
+  always_comb begin
+    for (int unsigned p = 0; p < OperandPorts; p++) begin
+      operand_imm[p] = '0;
+      for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        operand_select[p][entry] = operand_valid_i[p] && operand_i[p].tag.sq &&
+            operand_i[p].tag.index == QueueIdxW'(entry);
+        operand_accept[p][entry] = operand_select[p][entry] && live[entry] && !kill[entry] &&
+            gen[entry] == operand_i[p].tag.gen && thread[entry] == operand_i[p].thread &&
+            (operand_i[p].kind == OperandBase ? !base_valid[entry] : !data_valid[entry]);
+        if (operand_select[p][entry]) begin
+          operand_imm[p] = imm[entry];
+        end
+      end
+      operand_va[p] = operand_i[p].value +
+          {{(VaW - ImmW) {operand_imm[p][ImmW-1]}}, operand_imm[p]};
+      operand_drop[p] = operand_valid_i[p] && operand_i[p].tag.sq && !(|operand_accept[p]);
+    end
+  end
+
+  always_comb begin
+    base_write = '0;
+    data_write = '0;
+    base_va    = '0;
+    data_value = '0;
+    for (int unsigned p = 0; p < OperandPorts; p++) begin
+      for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        if (operand_accept[p][entry]) begin
+          if (operand_i[p].kind == OperandBase) begin
+            base_write[entry] = 1'b1;
+            base_va[entry]    = operand_va[p];
+          end else begin
+            data_write[entry] = 1'b1;
+            data_value[entry] = operand_i[p].value;
+          end
+        end
+      end
+    end
+  end
+
+  // COMMIT DECODE
+  sq_vec_t                                       commit_hit;
+  sq_vec_t                                       commit_store;
+  sq_vec_t                                       commit_fence;
+
+  always_comb begin
+    commit_hit = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned c = 0; c < CommitLanes; c++) begin
+        for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+          if (commit_valid_i[t][c] && commit_tag_i[t][c].sq &&
+              commit_tag_i[t][c].index == QueueIdxW'(entry)) begin
+            commit_hit[entry] = 1'b1;
+          end
+        end
+      end
+    end
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      commit_store[entry] = commit_hit[entry] && op[entry] == OpStore;
+      commit_fence[entry] = commit_hit[entry] && is_fence_op(op[entry]);
+    end
+  end
+
+  // STORE-ADDRESS PIPE DECODE
+  sq_vec_t                                       sta_pick;
+  sq_vec_t                                       sta_write;
+  sq_vec_t                                       sta_done;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      sta_pick[entry] = sta_pick_i.valid && sta_pick_i.index == sq_idx_t'(entry);
+      sta_write[entry] = sta_write_i.valid && sta_write_i.index == sq_idx_t'(entry) && live[entry];
+      sta_done[entry] = sta_done_i.valid && sta_done_i.index == sq_idx_t'(entry) && live[entry];
+    end
+  end
+
+  // ENTRIES
+  sq_vec_t                                       complete_pick;
+  sq_vec_t                                       xfer_move;
+
+  for (genvar entry = 0; entry < SqEntries; entry++) begin : g_entry
+    blsu_sq_entry u_entry (
+      .clk_i,
+      .rst_ni,
+      .alloc_i        (alloc[entry]),
+      .alloc_thread_i (alloc_thread[entry]),
+      .alloc_gen_i    (alloc_gen[entry]),
+      .alloc_op_i     (alloc_op[entry]),
+      .alloc_va_i     (alloc_va[entry]),
+      .base_write_i   (base_write[entry]),
+      .base_va_i      (base_va[entry]),
+      .data_write_i   (data_write[entry]),
+      .data_i         (data_value[entry]),
+      .flush_valid_i,
+      .flush_rob_id_i,
+      .commit_store_i (commit_store[entry]),
+      .commit_fence_i (commit_fence[entry]),
+      .pick_i         (sta_pick[entry]),
+      .sta_write_i    (sta_write[entry]),
+      .sta_result_i   (sta_write_i),
+      .sta_done_i     (sta_done[entry]),
+      .tlb_wake_i,
+      .complete_i     (complete_pick[entry]),
+      .xfer_move_i    (xfer_move[entry]),
+      .valid_o        (valid[entry]),
+      .live_o         (live[entry]),
+      .kill_o         (kill[entry]),
+      .thread_o       (thread[entry]),
+      .gen_o          (gen[entry]),
+      .op_o           (op[entry]),
+      .rob_id_o       (rob_id[entry]),
+      .size_o         (size[entry]),
+      .imm_o          (imm[entry]),
+      .base_valid_o   (base_valid[entry]),
+      .va_o           (va[entry]),
+      .data_valid_o   (data_valid[entry]),
+      .data_o         (data[entry]),
+      .translated_o   (translated[entry]),
+      .fault_o        (fault[entry]),
+      .cause_o        (cause[entry]),
+      .pa_o           (pa[entry]),
+      .mask_o         (mask[entry]),
+      .searched_o     (searched[entry]),
+      .completed_o    (completed[entry]),
+      .committed_o    (committed[entry]),
+      .fence_drain_o  (fence_drain[entry]),
+      .sta_ready_o    (sta_ready[entry]),
+      .release_o      (release_event[entry])
+    );
+  end
+
+  // STORE-ADDRESS READ
+  always_comb begin
+    sta_read_o = '0;
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      if (sta_pick_i.index == sq_idx_t'(entry)) begin
+        sta_read_o.thread = thread[entry];
+        sta_read_o.rob_id = rob_id[entry];
+        sta_read_o.op     = op[entry];
+        sta_read_o.va     = va[entry];
+        sta_read_o.size   = size[entry];
+      end
+    end
+  end
+
+  // FORWARDING SEARCH
+  sq_vec_t                                       source_ok;
+  sq_vec_t                                       atomic;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      source_ok[entry] = live[entry] && translated[entry] && !fault[entry];
+      atomic[entry]    = op[entry] inside {OpSc, OpAmo};
+    end
+  end
+
+  for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_forward
+    blsu_sq_forward u_forward (
+      .clk_i,
+      .rst_ni,
+      .search_i     (search_i[pipe]),
+      .source_ok_i  (source_ok),
+      .thread_i     (thread),
+      .pa_i         (pa),
+      .mask_i       (mask),
+      .data_valid_i (data_valid),
+      .atomic_i     (atomic),
+      .data_i       (data),
+      .sq_older_i,
+      .found_o      (found_o[pipe])
+    );
+  end
+
+  // COMPLETION READINESS
+  // S3 and arriving data count in their own cycle, so a store is presented in the cycle after S3.
+  sq_vec_t                                       older_live;  // a live same-thread entry is older
+  sq_vec_t                                       store_ready;
+  sq_vec_t                                       fence_ready;
+  sq_vec_t                                       complete_ready;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      older_live[entry] = 1'b0;
+      for (int unsigned other = 0; other < SqEntries; other++) begin
+        older_live[entry] = older_live[entry] ||
+            (live[other] && thread[other] == thread[entry] && sq_older_i[other][entry]);
+      end
+
+      store_ready[entry] = op[entry] == OpStore && translated[entry] &&
+          (searched[entry] || sta_done[entry]) &&
+          (fault[entry] || data_valid[entry] || data_write[entry]);
+      fence_ready[entry] = is_fence_op(op[entry]) && rob_head_valid_i[thread[entry]] &&
+          rob_head_i[thread[entry]] == rob_id[entry] &&
+          (!fence_drain[entry] || (!older_live[entry] && csb_empty_i[thread[entry]]));
+      complete_ready[entry] = live[entry] && !kill[entry] && !completed[entry] &&
+          (store_ready[entry] || fence_ready[entry]);
+    end
+  end
+
+  // COMPLETION PICK
+  logic           [NumThreads-1:0]               complete_valid_d;
+  completion_t    [NumThreads-1:0]               complete_d;
+  logic           [NumThreads-1:0]               complete_store_d;
+  logic           [NumThreads-1:0]               complete_store_q;
+  logic           [NumThreads-1:0]               complete_valid_q;
+  completion_t    [NumThreads-1:0]               complete_q;
+  sq_vec_t        [NumThreads-1:0]               complete_onehot;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_complete
+    sq_vec_t request;
+    sq_idx_t index;
+
+    assign request = complete_ready & of_thread[t];
+
+    blsu_pick_oldest #(
+      .Entries (SqEntries)
+    ) u_pick (
+      .clk_i,
+      .rst_ni,
+      .req_i    (request),
+      .older_i  (sq_older_i),
+      .valid_o  (complete_valid_d[t]),
+      .onehot_o (complete_onehot[t]),
+      .index_o  (index)
+    );
+
+    always_comb begin
+      complete_d[t]          = '0;
+      complete_d[t].sq_index = index;
+      complete_d[t].cause    = ExcNone;
+      complete_store_d[t]    = 1'b0;
+      for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        if (complete_onehot[t][entry]) begin
+          complete_d[t].rob_id = rob_id[entry];
+          complete_store_d[t]  = op[entry] == OpStore;
+          if (fault[entry]) begin
+            complete_d[t].cause = cause[entry];
+            complete_d[t].tval  = va[entry];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    complete_pick = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      complete_pick = complete_pick | complete_onehot[t];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      complete_valid_q <= '0;
+      complete_store_q <= '0;
+    end else begin
+      complete_valid_q <= complete_valid_d;
+      complete_store_q <= complete_valid_d & complete_store_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    complete_q <= complete_d;
+  end
+
+  assign complete_valid_o = complete_valid_q;
+  assign complete_o = complete_q;
+
+  // TRANSFER TO THE CSB
+  // Committed entries are never killed, so the oldest committed entry of a thread is its next
+  // store in program order.
+  sq_vec_t        [NumThreads-1:0]               xfer_onehot;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_xfer
+    sq_vec_t request;
+    logic    offered;
+    sq_idx_t index;
+
+    assign request = valid & committed & of_thread[t];
+
+    blsu_pick_oldest #(
+      .Entries (SqEntries)
+    ) u_pick (
+      .clk_i,
+      .rst_ni,
+      .req_i    (request),
+      .older_i  (sq_older_i),
+      .valid_o  (offered),
+      .onehot_o (xfer_onehot[t]),
+      .index_o  (index)
+    );
+
+    always_comb begin
+      xfer_o[t]       = '0;
+      xfer_o[t].valid = offered;
+      for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        if (xfer_onehot[t][entry]) begin
+          xfer_o[t].line = pa[entry][PaW-1:LineOffW];
+          xfer_o[t].word = pa[entry][PaW-1:WordOffW];
+          xfer_o[t].mask = mask[entry];
+          xfer_o[t].data = data[entry] << {pa[entry][WordOffW-1:0], 3'b000};
+        end
+      end
+    end
+
+    `BLSU_ASSERT(a_xfer_index, offered |-> xfer_onehot[t][index])
+  end
+
+  always_comb begin
+    xfer_move = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (xfer_ready_i[t]) begin
+        xfer_move = xfer_move | xfer_onehot[t];
+      end
+    end
+  end
+
+  // RELEASE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= release_event;
+    end
+  end
+
+  // COUNTS AND EVENTS
+  // An entry stays counted through its release cycle, until allocation can reuse it.
+  sq_vec_t                                       held;
+
+  assign held = valid | release_q;
+
+  // Bytes are counted first and their sums added, to keep the adder chain short.
+  localparam int unsigned CountGroups = (SqEntries + 7) / 8;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      sq_vec_t mine;
+      mine = held & of_thread[t];
+      sq_count_o[t] = '0;
+      for (int unsigned group = 0; group < CountGroups; group++) begin
+        logic [3:0] group_count;
+        group_count = '0;
+        for (int unsigned bit_index = 8 * group; bit_index < 8 * group + 8; bit_index++) begin
+          if (bit_index < SqEntries) begin
+            group_count = group_count + 4'(mine[bit_index]);
+          end
+        end
+        sq_count_o[t] = sq_count_o[t] + SqCountW'(group_count);
+      end
+    end
+  end
+
+  always_comb begin
+    events_o = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      events_o[t].stores = complete_store_q[t];
+      for (int unsigned p = 0; p < OperandPorts; p++) begin
+        if (operand_drop[p] && operand_i[p].thread == thread_t'(t)) begin
+          events_o[t].dropped_operand = events_o[t].dropped_operand + 2'd1;
+        end
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign sta_ready_o = sta_ready;
+  assign sq_thread_o = thread;
+  assign sq_valid_o = live;
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      sq_addr_ready_o[entry] = translated[entry] || op[entry] != OpStore;
+    end
+  end
+
+  assign sq_release_o = release_q;
+  assign sq_data_arrive_o = data_write;
+  assign atomic_busy_o = '0;
+
+  // Strict mode changes nothing in the SQ, because allocation and issue keep the threads apart.
+  logic unused_config;
+  assign unused_config = ^config_i;
+
+  // ASSERTIONS
+  for (genvar t = 0; t < NumThreads; t++) begin : g_lane_assert
+    for (genvar l = 0; l < LanesPerThread; l++) begin : g_lane
+      `BLSU_ASSERT(a_lane_dispatched, lane_alloc_i[t][l].valid |-> dispatch_valid_i[t][l])
+      `BLSU_ASSERT(a_lane_index,
+                   lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq |->
+                   lane_alloc_i[t][l].tag.index < QueueIdxW'(SqEntries))
+      `BLSU_ASSERT(a_no_atomic,
+                   lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq |->
+                   !is_atomic_op(dispatch_op_i[t][l].op))
+    end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_xfer_assert
+    `BLSU_ASSERT(a_xfer_committed_store,
+                 xfer_o[t].valid |-> |(xfer_onehot[t] & committed & data_valid & ~fault))
+    `BLSU_ASSERT(a_xfer_mask, xfer_o[t].valid |-> xfer_o[t].mask != '0)
+  end
+
+  // Each entry is released exactly once per allocation
+`ifndef SYNTHESIS
+  sq_vec_t open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      open_q <= (open_q | alloc) & ~release_q;
+    end
+  end
+
+  `BLSU_ASSERT(a_release_once, (release_q & ~open_q) == '0)
+  `BLSU_ASSERT(a_alloc_released, (alloc & (open_q | release_q)) == '0)
+`endif
+
+  `BLSU_ASSERT(a_operand_same_entry, (operand_select[0] & operand_select[1]) == '0)
+  `BLSU_ASSERT(a_release_held, (release_event & ~valid) == '0)
+  `BLSU_ASSERT(a_count_bound, int'(sq_count_o[0]) + int'(sq_count_o[1]) <= SqEntries)
+  `BLSU_ASSERT(a_xfer_ready_only_offered, (xfer_move & ~committed) == '0)
+  `BLSU_ASSERT(a_complete_threads, (complete_onehot[0] & complete_onehot[1]) == '0)
+  `BLSU_ASSERT_KNOWN(a_complete_valid_known, complete_valid_o)
+  `BLSU_ASSERT_KNOWN(a_release_known, sq_release_o)
+  `BLSU_ASSERT_KNOWN(a_ready_known, sta_ready_o)
+
+endmodule
