@@ -2,42 +2,42 @@
 module blsu_sq
   import blsu_pkg::*;
 (
-  input  logic                                                 clk_i,
-  input  logic                                                 rst_ni,
-  input  config_t                                              config_i,
-  input  logic         [NumThreads-1:0][LanesPerThread-1:0]    dispatch_valid_i,
-  input  dispatch_op_t [NumThreads-1:0][LanesPerThread-1:0]    dispatch_op_i,
-  input  lane_alloc_t  [NumThreads-1:0][LanesPerThread-1:0]    lane_alloc_i,
-  input  logic         [OperandPorts-1:0]                      operand_valid_i,
-  input  operand_t     [OperandPorts-1:0]                      operand_i,
-  input  logic         [NumThreads-1:0]                        flush_valid_i,
-  input  rob_id_t      [NumThreads-1:0]                        flush_rob_id_i,
-  input  logic         [NumThreads-1:0][CommitLanes-1:0]       commit_valid_i,
-  input  alloc_tag_t   [NumThreads-1:0][CommitLanes-1:0]       commit_tag_i,
-  input  logic         [NumThreads-1:0]                        rob_head_valid_i,
-  input  rob_id_t      [NumThreads-1:0]                        rob_head_i,
-  input  logic         [SqEntries-1:0][SqEntries-1:0]          sq_older_i,
-  output sq_vec_t                                              sta_ready_o,
-  output sq_vec_t                                              sq_thread_o,
-  input  sq_pick_t                                             sta_pick_i,
-  output sq_read_t                                             sta_read_o,
-  input  sta_write_t                                           sta_write_i,
-  input  sq_pick_t                                             sta_done_i,
-  input  walk_mask_t   [NumThreads-1:0]                        tlb_wake_i,
-  input  sq_search_t   [LoadPipes-1:0]                         search_i,
-  output sq_found_t    [LoadPipes-1:0]                         found_o,
-  output csb_xfer_t    [NumThreads-1:0]                        xfer_o,
-  input  logic         [NumThreads-1:0]                        xfer_ready_i,
-  input  logic         [NumThreads-1:0]                        csb_empty_i,
-  output logic         [NumThreads-1:0]                        complete_valid_o,
-  output completion_t  [NumThreads-1:0]                        complete_o,
-  output logic         [NumThreads-1:0]                        atomic_busy_o,
-  output sq_vec_t                                              sq_valid_o,
-  output sq_vec_t                                              sq_addr_ready_o,
-  output sq_vec_t                                              sq_release_o,
-  output sq_vec_t                                              sq_data_arrive_o,
-  output logic         [NumThreads-1:0][SqCountW-1:0]          sq_count_o,
-  output events_t      [NumThreads-1:0]                        events_o
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    input  config_t                                             config_i,
+    input  logic         [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid_i,
+    input  dispatch_op_t [  NumThreads-1:0][LanesPerThread-1:0] dispatch_op_i,
+    input  lane_alloc_t  [  NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
+    input  logic         [OperandPorts-1:0]                     operand_valid_i,
+    input  operand_t     [OperandPorts-1:0]                     operand_i,
+    input  logic         [  NumThreads-1:0]                     flush_valid_i,
+    input  rob_id_t      [  NumThreads-1:0]                     flush_rob_id_i,
+    input  logic         [  NumThreads-1:0][   CommitLanes-1:0] commit_valid_i,
+    input  alloc_tag_t   [  NumThreads-1:0][   CommitLanes-1:0] commit_tag_i,
+    input  logic         [  NumThreads-1:0]                     rob_head_valid_i,
+    input  rob_id_t      [  NumThreads-1:0]                     rob_head_i,
+    input  logic         [   SqEntries-1:0][     SqEntries-1:0] sq_older_i,
+    output sq_vec_t                                             sta_ready_o,
+    output sq_vec_t                                             sq_thread_o,
+    input  sq_pick_t                                            sta_pick_i,
+    output sq_read_t                                            sta_read_o,
+    input  sta_write_t                                          sta_write_i,
+    input  sq_pick_t                                            sta_done_i,
+    input  walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i,
+    input  sq_search_t   [   LoadPipes-1:0]                     search_i,
+    output sq_found_t    [   LoadPipes-1:0]                     found_o,
+    output csb_xfer_t    [  NumThreads-1:0]                     xfer_o,
+    input  logic         [  NumThreads-1:0]                     xfer_ready_i,
+    input  logic         [  NumThreads-1:0]                     csb_empty_i,
+    output logic         [  NumThreads-1:0]                     complete_valid_o,
+    output completion_t  [  NumThreads-1:0]                     complete_o,
+    output logic         [  NumThreads-1:0]                     atomic_busy_o,
+    output sq_vec_t                                             sq_valid_o,
+    output sq_vec_t                                             sq_addr_ready_o,
+    output sq_vec_t                                             sq_release_o,
+    output sq_vec_t                                             sq_data_arrive_o,
+    output logic         [  NumThreads-1:0][      SqCountW-1:0] sq_count_o,
+    output events_t      [  NumThreads-1:0]                     events_o
 );
 
   `include "blsu_assert.svh"
@@ -47,33 +47,33 @@ module blsu_sq
   /* verilator lint_off SYNCASYNCNET */
 
   // ENTRY VIEW
-  sq_vec_t                                       valid;
-  sq_vec_t                                       live;
-  sq_vec_t                                       kill;
-  sq_vec_t                                       thread;
-  sq_vec_t                                       gen;
-  op_class_e      [SqEntries-1:0]                op;
-  rob_id_t        [SqEntries-1:0]                rob_id;
-  mem_size_e      [SqEntries-1:0]                size;
-  logic           [SqEntries-1:0][ImmW-1:0]      imm;
-  sq_vec_t                                       base_valid;
-  va_t            [SqEntries-1:0]                va;
-  sq_vec_t                                       data_valid;
-  xdata_t         [SqEntries-1:0]                data;
-  sq_vec_t                                       translated;
-  sq_vec_t                                       fault;
-  exc_cause_e     [SqEntries-1:0]                cause;
-  pa_t            [SqEntries-1:0]                pa;
-  byte_mask_t     [SqEntries-1:0]                mask;
-  sq_vec_t                                       searched;
-  sq_vec_t                                       completed;
-  sq_vec_t                                       committed;
-  sq_vec_t                                       fence_drain;
-  sq_vec_t                                       sta_ready;
-  sq_vec_t                                       release_event;
-  sq_vec_t                                       release_q;
+  sq_vec_t                               valid;
+  sq_vec_t                               live;
+  sq_vec_t                               kill;
+  sq_vec_t                               thread;
+  sq_vec_t                               gen;
+  op_class_e  [ SqEntries-1:0]           op;
+  rob_id_t    [ SqEntries-1:0]           rob_id;
+  mem_size_e  [ SqEntries-1:0]           size;
+  logic       [ SqEntries-1:0][ImmW-1:0] imm;
+  sq_vec_t                               base_valid;
+  va_t        [ SqEntries-1:0]           va;
+  sq_vec_t                               data_valid;
+  xdata_t     [ SqEntries-1:0]           data;
+  sq_vec_t                               translated;
+  sq_vec_t                               fault;
+  exc_cause_e [ SqEntries-1:0]           cause;
+  pa_t        [ SqEntries-1:0]           pa;
+  byte_mask_t [ SqEntries-1:0]           mask;
+  sq_vec_t                               searched;
+  sq_vec_t                               completed;
+  sq_vec_t                               committed;
+  sq_vec_t                               fence_drain;
+  sq_vec_t                               sta_ready;
+  sq_vec_t                               release_event;
+  sq_vec_t                               release_q;
 
-  sq_vec_t        [NumThreads-1:0]               of_thread;
+  sq_vec_t    [NumThreads-1:0]           of_thread;
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
@@ -84,12 +84,12 @@ module blsu_sq
   end
 
   // ALLOCATION DECODE
-  sq_vec_t                                       alloc;
-  thread_t        [SqEntries-1:0]                alloc_thread;
-  sq_vec_t                                       alloc_gen;
-  dispatch_op_t   [SqEntries-1:0]                alloc_op;
-  va_t            [SqEntries-1:0]                alloc_va;
-  va_t            [NumThreads-1:0][LanesPerThread-1:0] lane_va;
+  sq_vec_t                                           alloc;
+  thread_t      [ SqEntries-1:0]                     alloc_thread;
+  sq_vec_t                                           alloc_gen;
+  dispatch_op_t [ SqEntries-1:0]                     alloc_op;
+  va_t          [ SqEntries-1:0]                     alloc_va;
+  va_t          [NumThreads-1:0][LanesPerThread-1:0] lane_va;
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
@@ -125,15 +125,15 @@ module blsu_sq
   end
 
   // LATE OPERANDS
-  logic           [OperandPorts-1:0][SqEntries-1:0] operand_select;  // tag decode
-  logic           [OperandPorts-1:0][SqEntries-1:0] operand_accept;
-  logic           [OperandPorts-1:0][ImmW-1:0]   operand_imm;
-  va_t            [OperandPorts-1:0]             operand_va;
-  logic           [OperandPorts-1:0]             operand_drop;
-  sq_vec_t                                       base_write;
-  sq_vec_t                                       data_write;
-  va_t            [SqEntries-1:0]                base_va;
-  xdata_t         [SqEntries-1:0]                data_value;
+  logic    [OperandPorts-1:0][SqEntries-1:0] operand_select;  // tag decode
+  logic    [OperandPorts-1:0][SqEntries-1:0] operand_accept;
+  logic    [OperandPorts-1:0][     ImmW-1:0] operand_imm;
+  va_t     [OperandPorts-1:0]                operand_va;
+  logic    [OperandPorts-1:0]                operand_drop;
+  sq_vec_t                                   base_write;
+  sq_vec_t                                   data_write;
+  va_t     [   SqEntries-1:0]                base_va;
+  xdata_t  [   SqEntries-1:0]                data_value;
 
   always_comb begin
     for (int unsigned p = 0; p < OperandPorts; p++) begin
@@ -175,9 +175,9 @@ module blsu_sq
   end
 
   // COMMIT DECODE
-  sq_vec_t                                       commit_hit;
-  sq_vec_t                                       commit_store;
-  sq_vec_t                                       commit_fence;
+  sq_vec_t commit_hit;
+  sq_vec_t commit_store;
+  sq_vec_t commit_fence;
 
   always_comb begin
     commit_hit = '0;
@@ -198,70 +198,70 @@ module blsu_sq
   end
 
   // STORE-ADDRESS PIPE DECODE
-  sq_vec_t                                       sta_pick;
-  sq_vec_t                                       sta_write;
-  sq_vec_t                                       sta_done;
+  sq_vec_t sta_pick;
+  sq_vec_t sta_write;
+  sq_vec_t sta_done;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
-      sta_pick[entry] = sta_pick_i.valid && sta_pick_i.index == sq_idx_t'(entry);
+      sta_pick[entry]  = sta_pick_i.valid && sta_pick_i.index == sq_idx_t'(entry);
       sta_write[entry] = sta_write_i.valid && sta_write_i.index == sq_idx_t'(entry) && live[entry];
-      sta_done[entry] = sta_done_i.valid && sta_done_i.index == sq_idx_t'(entry) && live[entry];
+      sta_done[entry]  = sta_done_i.valid && sta_done_i.index == sq_idx_t'(entry) && live[entry];
     end
   end
 
   // ENTRIES
-  sq_vec_t                                       complete_pick;
-  sq_vec_t                                       xfer_move;
+  sq_vec_t complete_pick;
+  sq_vec_t xfer_move;
 
   for (genvar entry = 0; entry < SqEntries; entry++) begin : g_entry
     blsu_sq_entry u_entry (
-      .clk_i,
-      .rst_ni,
-      .alloc_i        (alloc[entry]),
-      .alloc_thread_i (alloc_thread[entry]),
-      .alloc_gen_i    (alloc_gen[entry]),
-      .alloc_op_i     (alloc_op[entry]),
-      .alloc_va_i     (alloc_va[entry]),
-      .base_write_i   (base_write[entry]),
-      .base_va_i      (base_va[entry]),
-      .data_write_i   (data_write[entry]),
-      .data_i         (data_value[entry]),
-      .flush_valid_i,
-      .flush_rob_id_i,
-      .commit_store_i (commit_store[entry]),
-      .commit_fence_i (commit_fence[entry]),
-      .pick_i         (sta_pick[entry]),
-      .sta_write_i    (sta_write[entry]),
-      .sta_result_i   (sta_write_i),
-      .sta_done_i     (sta_done[entry]),
-      .tlb_wake_i,
-      .complete_i     (complete_pick[entry]),
-      .xfer_move_i    (xfer_move[entry]),
-      .valid_o        (valid[entry]),
-      .live_o         (live[entry]),
-      .kill_o         (kill[entry]),
-      .thread_o       (thread[entry]),
-      .gen_o          (gen[entry]),
-      .op_o           (op[entry]),
-      .rob_id_o       (rob_id[entry]),
-      .size_o         (size[entry]),
-      .imm_o          (imm[entry]),
-      .base_valid_o   (base_valid[entry]),
-      .va_o           (va[entry]),
-      .data_valid_o   (data_valid[entry]),
-      .data_o         (data[entry]),
-      .translated_o   (translated[entry]),
-      .fault_o        (fault[entry]),
-      .cause_o        (cause[entry]),
-      .pa_o           (pa[entry]),
-      .mask_o         (mask[entry]),
-      .searched_o     (searched[entry]),
-      .completed_o    (completed[entry]),
-      .committed_o    (committed[entry]),
-      .fence_drain_o  (fence_drain[entry]),
-      .sta_ready_o    (sta_ready[entry]),
-      .release_o      (release_event[entry])
+        .clk_i,
+        .rst_ni,
+        .alloc_i       (alloc[entry]),
+        .alloc_thread_i(alloc_thread[entry]),
+        .alloc_gen_i   (alloc_gen[entry]),
+        .alloc_op_i    (alloc_op[entry]),
+        .alloc_va_i    (alloc_va[entry]),
+        .base_write_i  (base_write[entry]),
+        .base_va_i     (base_va[entry]),
+        .data_write_i  (data_write[entry]),
+        .data_i        (data_value[entry]),
+        .flush_valid_i,
+        .flush_rob_id_i,
+        .commit_store_i(commit_store[entry]),
+        .commit_fence_i(commit_fence[entry]),
+        .pick_i        (sta_pick[entry]),
+        .sta_write_i   (sta_write[entry]),
+        .sta_result_i  (sta_write_i),
+        .sta_done_i    (sta_done[entry]),
+        .tlb_wake_i,
+        .complete_i    (complete_pick[entry]),
+        .xfer_move_i   (xfer_move[entry]),
+        .valid_o       (valid[entry]),
+        .live_o        (live[entry]),
+        .kill_o        (kill[entry]),
+        .thread_o      (thread[entry]),
+        .gen_o         (gen[entry]),
+        .op_o          (op[entry]),
+        .rob_id_o      (rob_id[entry]),
+        .size_o        (size[entry]),
+        .imm_o         (imm[entry]),
+        .base_valid_o  (base_valid[entry]),
+        .va_o          (va[entry]),
+        .data_valid_o  (data_valid[entry]),
+        .data_o        (data[entry]),
+        .translated_o  (translated[entry]),
+        .fault_o       (fault[entry]),
+        .cause_o       (cause[entry]),
+        .pa_o          (pa[entry]),
+        .mask_o        (mask[entry]),
+        .searched_o    (searched[entry]),
+        .completed_o   (completed[entry]),
+        .committed_o   (committed[entry]),
+        .fence_drain_o (fence_drain[entry]),
+        .sta_ready_o   (sta_ready[entry]),
+        .release_o     (release_event[entry])
     );
   end
 
@@ -280,8 +280,8 @@ module blsu_sq
   end
 
   // FORWARDING SEARCH
-  sq_vec_t                                       source_ok;
-  sq_vec_t                                       atomic;
+  sq_vec_t source_ok;
+  sq_vec_t atomic;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
@@ -292,27 +292,27 @@ module blsu_sq
 
   for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_forward
     blsu_sq_forward u_forward (
-      .clk_i,
-      .rst_ni,
-      .search_i     (search_i[pipe]),
-      .source_ok_i  (source_ok),
-      .thread_i     (thread),
-      .pa_i         (pa),
-      .mask_i       (mask),
-      .data_valid_i (data_valid),
-      .atomic_i     (atomic),
-      .data_i       (data),
-      .sq_older_i,
-      .found_o      (found_o[pipe])
+        .clk_i,
+        .rst_ni,
+        .search_i    (search_i[pipe]),
+        .source_ok_i (source_ok),
+        .thread_i    (thread),
+        .pa_i        (pa),
+        .mask_i      (mask),
+        .data_valid_i(data_valid),
+        .atomic_i    (atomic),
+        .data_i      (data),
+        .sq_older_i,
+        .found_o     (found_o[pipe])
     );
   end
 
   // COMPLETION READINESS
   // S3 and arriving data count in their own cycle, so a store is presented in the cycle after S3.
-  sq_vec_t                                       older_live;  // a live same-thread entry is older
-  sq_vec_t                                       store_ready;
-  sq_vec_t                                       fence_ready;
-  sq_vec_t                                       complete_ready;
+  sq_vec_t older_live;  // a live same-thread entry is older
+  sq_vec_t store_ready;
+  sq_vec_t fence_ready;
+  sq_vec_t complete_ready;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
@@ -334,13 +334,13 @@ module blsu_sq
   end
 
   // COMPLETION PICK
-  logic           [NumThreads-1:0]               complete_valid_d;
-  completion_t    [NumThreads-1:0]               complete_d;
-  logic           [NumThreads-1:0]               complete_store_d;
-  logic           [NumThreads-1:0]               complete_store_q;
-  logic           [NumThreads-1:0]               complete_valid_q;
-  completion_t    [NumThreads-1:0]               complete_q;
-  sq_vec_t        [NumThreads-1:0]               complete_onehot;
+  logic        [NumThreads-1:0] complete_valid_d;
+  completion_t [NumThreads-1:0] complete_d;
+  logic        [NumThreads-1:0] complete_store_d;
+  logic        [NumThreads-1:0] complete_store_q;
+  logic        [NumThreads-1:0] complete_valid_q;
+  completion_t [NumThreads-1:0] complete_q;
+  sq_vec_t     [NumThreads-1:0] complete_onehot;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_complete
     sq_vec_t request;
@@ -349,15 +349,15 @@ module blsu_sq
     assign request = complete_ready & of_thread[t];
 
     blsu_pick_oldest #(
-      .Entries (SqEntries)
+        .Entries(SqEntries)
     ) u_pick (
-      .clk_i,
-      .rst_ni,
-      .req_i    (request),
-      .older_i  (sq_older_i),
-      .valid_o  (complete_valid_d[t]),
-      .onehot_o (complete_onehot[t]),
-      .index_o  (index)
+        .clk_i,
+        .rst_ni,
+        .req_i   (request),
+        .older_i (sq_older_i),
+        .valid_o (complete_valid_d[t]),
+        .onehot_o(complete_onehot[t]),
+        .index_o (index)
     );
 
     always_comb begin
@@ -405,7 +405,7 @@ module blsu_sq
   // TRANSFER TO THE CSB
   // Committed entries are never killed, so the oldest committed entry of a thread is its next
   // store in program order.
-  sq_vec_t        [NumThreads-1:0]               xfer_onehot;
+  sq_vec_t [NumThreads-1:0] xfer_onehot;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_xfer
     sq_vec_t request;
@@ -415,15 +415,15 @@ module blsu_sq
     assign request = valid & committed & of_thread[t];
 
     blsu_pick_oldest #(
-      .Entries (SqEntries)
+        .Entries(SqEntries)
     ) u_pick (
-      .clk_i,
-      .rst_ni,
-      .req_i    (request),
-      .older_i  (sq_older_i),
-      .valid_o  (offered),
-      .onehot_o (xfer_onehot[t]),
-      .index_o  (index)
+        .clk_i,
+        .rst_ni,
+        .req_i   (request),
+        .older_i (sq_older_i),
+        .valid_o (offered),
+        .onehot_o(xfer_onehot[t]),
+        .index_o (index)
     );
 
     always_comb begin
@@ -462,29 +462,19 @@ module blsu_sq
 
   // COUNTS AND EVENTS
   // An entry stays counted through its release cycle, until allocation can reuse it.
-  sq_vec_t                                       held;
+  sq_vec_t held;
 
   assign held = valid | release_q;
 
-  // Bytes are counted first and their sums added, to keep the adder chain short.
-  localparam int unsigned CountGroups = (SqEntries + 7) / 8;
-
-  always_comb begin
-    for (int unsigned t = 0; t < NumThreads; t++) begin
-      sq_vec_t mine;
-      mine = held & of_thread[t];
-      sq_count_o[t] = '0;
-      for (int unsigned group = 0; group < CountGroups; group++) begin
-        logic [3:0] group_count;
-        group_count = '0;
-        for (int unsigned bit_index = 8 * group; bit_index < 8 * group + 8; bit_index++) begin
-          if (bit_index < SqEntries) begin
-            group_count = group_count + 4'(mine[bit_index]);
-          end
-        end
-        sq_count_o[t] = sq_count_o[t] + SqCountW'(group_count);
-      end
-    end
+  for (genvar t = 0; t < NumThreads; t++) begin : g_count
+    blsu_popcount #(
+        .Width(SqEntries)
+    ) u_count (
+        .clk_i,
+        .rst_ni,
+        .bits_i (held & of_thread[t]),
+        .count_o(sq_count_o[t])
+    );
   end
 
   always_comb begin
@@ -502,7 +492,7 @@ module blsu_sq
   // OUTPUTS
   assign sta_ready_o = sta_ready;
   assign sq_thread_o = thread;
-  assign sq_valid_o = live;
+  assign sq_valid_o  = live;
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
       sq_addr_ready_o[entry] = translated[entry] || op[entry] != OpStore;
@@ -525,8 +515,9 @@ module blsu_sq
                    lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq |->
                    lane_alloc_i[t][l].tag.index < QueueIdxW'(SqEntries))
       `BLSU_ASSERT(a_no_atomic,
-                   lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq |->
-                   !is_atomic_op(dispatch_op_i[t][l].op))
+                   lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq |-> !is_atomic_op(
+                       dispatch_op_i[t][l].op
+                   ))
     end
   end
 
@@ -552,7 +543,10 @@ module blsu_sq
   `BLSU_ASSERT(a_alloc_released, (alloc & (open_q | release_q)) == '0)
 `endif
 
-  `BLSU_ASSERT(a_operand_same_entry, (operand_select[0] & operand_select[1]) == '0)
+  // Base and data of one store may arrive together on the two ports
+  `BLSU_ASSERT(
+      a_operand_same_entry,
+      (operand_select[0] & operand_select[1]) == '0 || operand_i[0].kind != operand_i[1].kind)
   `BLSU_ASSERT(a_release_held, (release_event & ~valid) == '0)
   `BLSU_ASSERT(a_count_bound, int'(sq_count_o[0]) + int'(sq_count_o[1]) <= SqEntries)
   `BLSU_ASSERT(a_xfer_ready_only_offered, (xfer_move & ~committed) == '0)

@@ -2,122 +2,124 @@
 module blsu_sq_entry
   import blsu_pkg::*;
 (
-  input  logic                                  clk_i,
-  input  logic                                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // ALLOCATION
-  input  logic                                  alloc_i,
-  input  thread_t                               alloc_thread_i,
-  input  logic                                  alloc_gen_i,
-  input  dispatch_op_t                          alloc_op_i,
-  input  va_t                                   alloc_va_i,
+    // ALLOCATION
+    input logic         alloc_i,
+    input thread_t      alloc_thread_i,
+    input logic         alloc_gen_i,
+    input dispatch_op_t alloc_op_i,
+    input va_t          alloc_va_i,
 
-  // LATE OPERANDS
-  input  logic                                  base_write_i,
-  input  va_t                                   base_va_i,
-  input  logic                                  data_write_i,
-  input  xdata_t                                data_i,
+    // LATE OPERANDS
+    input logic   base_write_i,
+    input va_t    base_va_i,
+    input logic   data_write_i,
+    input xdata_t data_i,
 
-  // FLUSH AND COMMIT
-  input  logic           [NumThreads-1:0]       flush_valid_i,
-  input  rob_id_t        [NumThreads-1:0]       flush_rob_id_i,
-  input  logic                                  commit_store_i,
-  input  logic                                  commit_fence_i,
+    // FLUSH AND COMMIT
+    input logic    [NumThreads-1:0] flush_valid_i,
+    input rob_id_t [NumThreads-1:0] flush_rob_id_i,
+    input logic                     commit_store_i,
+    input logic                     commit_fence_i,
 
-  // STORE-ADDRESS PIPE
-  input  logic                                  pick_i,
-  input  logic                                  sta_write_i,
-  input  sta_write_t                            sta_result_i,
-  input  logic                                  sta_done_i,
-  input  walk_mask_t     [NumThreads-1:0]       tlb_wake_i,
+    // STORE-ADDRESS PIPE
+    input logic                        pick_i,
+    input logic                        sta_write_i,
+    input sta_write_t                  sta_result_i,
+    input logic                        sta_done_i,
+    input walk_mask_t [NumThreads-1:0] tlb_wake_i,
 
-  // COMPLETION AND TRANSFER
-  input  logic                                  complete_i,
-  input  logic                                  xfer_move_i,
+    // COMPLETION AND TRANSFER
+    input logic complete_i,
+    input logic xfer_move_i,
 
-  // STATE
-  output logic                                  valid_o,
-  output logic                                  live_o,
-  output logic                                  kill_o,
-  output thread_t                               thread_o,
-  output logic                                  gen_o,
-  output op_class_e                             op_o,
-  output rob_id_t                               rob_id_o,
-  output mem_size_e                             size_o,
-  output logic           [ImmW-1:0]             imm_o,
-  output logic                                  base_valid_o,
-  output va_t                                   va_o,
-  output logic                                  data_valid_o,
-  output xdata_t                                data_o,
-  output logic                                  translated_o,
-  output logic                                  fault_o,
-  output exc_cause_e                            cause_o,
-  output pa_t                                   pa_o,
-  output byte_mask_t                            mask_o,
-  output logic                                  searched_o,
-  output logic                                  completed_o,
-  output logic                                  committed_o,
-  output logic                                  fence_drain_o,
-  output logic                                  sta_ready_o,
-  output logic                                  release_o
+    // STATE
+    output logic                  valid_o,
+    output logic                  live_o,
+    output logic                  kill_o,
+    output thread_t               thread_o,
+    output logic                  gen_o,
+    output op_class_e             op_o,
+    output rob_id_t               rob_id_o,
+    output mem_size_e             size_o,
+    output logic       [ImmW-1:0] imm_o,
+    output logic                  base_valid_o,
+    output va_t                   va_o,
+    output logic                  data_valid_o,
+    output xdata_t                data_o,
+    output logic                  translated_o,
+    output logic                  fault_o,
+    output exc_cause_e            cause_o,
+    output pa_t                   pa_o,
+    output byte_mask_t            mask_o,
+    output logic                  searched_o,
+    output logic                  completed_o,
+    output logic                  committed_o,
+    output logic                  fence_drain_o,
+    output logic                  sta_ready_o,
+    output logic                  release_o
 );
 
   `include "blsu_assert.svh"
 
   // CONTROL STATE
-  logic                   valid_q, valid_d;
-  logic                   killed_q, killed_d;
-  logic                   base_valid_q, base_valid_d;
-  logic                   data_valid_q, data_valid_d;
-  logic                   translated_q, translated_d;
-  logic                   fault_q, fault_d;
-  logic                   searched_q, searched_d;
-  logic                   completed_q, completed_d;
-  logic                   committed_q, committed_d;
-  logic                   in_flight_q, in_flight_d;
-  logic                   tlb_wait_q, tlb_wait_d;
+  logic valid_q, valid_d;
+  logic killed_q, killed_d;
+  logic base_valid_q, base_valid_d;
+  logic data_valid_q, data_valid_d;
+  logic translated_q, translated_d;
+  logic fault_q, fault_d;
+  logic searched_q, searched_d;
+  logic completed_q, completed_d;
+  logic committed_q, committed_d;
+  logic in_flight_q, in_flight_d;
+  logic tlb_wait_q, tlb_wait_d;
   logic [DrainCountW-1:0] drain_q, drain_d;
-  thread_t                thread_q;
-  op_class_e              op_q;
+  thread_t               thread_q;
+  op_class_e             op_q;
 
   // PAYLOAD
-  logic                   gen_q;
-  rob_id_t                rob_id_q;
-  mem_size_e              size_q;
-  logic [ImmW-1:0]        imm_q;
-  logic                   fence_drain_q;  // FENCE ordering W before R
-  va_t                    va_q;
-  xdata_t                 data_q;
-  pa_t                    pa_q;
-  byte_mask_t             mask_q;
-  exc_cause_e             cause_q;
-  walk_tag_t              walk_tag_q;
+  logic                  gen_q;
+  rob_id_t               rob_id_q;
+  mem_size_e             size_q;
+  logic       [ImmW-1:0] imm_q;
+  logic                  fence_drain_q;  // FENCE ordering W before R
+  va_t                   va_q;
+  xdata_t                data_q;
+  pa_t                   pa_q;
+  byte_mask_t            mask_q;
+  exc_cause_e            cause_q;
+  walk_tag_t             walk_tag_q;
 
   // The PC, sign, ordering bits and AMO function matter to loads and atomics only, and the
   // store-address write is decoded by the queue.
-  logic                   unused_alloc_fields;
+  logic                  unused_alloc_fields;
   assign unused_alloc_fields = ^{alloc_op_i.amo_func, alloc_op_i.fence_pred, alloc_op_i.fence_succ,
                                  alloc_op_i.sign, alloc_op_i.aq, alloc_op_i.rl, alloc_op_i.pc,
                                  alloc_op_i.base, sta_result_i.valid, sta_result_i.index};
 
   // KILL AND WAKE
-  logic                   live;
-  logic                   kill;
-  logic                   wake;
-  logic                   drain_end;
-  logic                   alloc_base_valid;
-  logic                   alloc_data_valid;
+  logic live;
+  logic kill;
+  logic wake;
+  logic drain_end;
+  logic alloc_base_valid;
+  logic alloc_data_valid;
 
   assign live = valid_q && !killed_q;
-  assign kill = live && !committed_q && flush_valid_i[thread_q] &&
-      rob_killed(rob_id_q, flush_rob_id_i[thread_q]);
+  assign kill = live && !committed_q && flush_valid_i[thread_q] && rob_killed(
+      rob_id_q, flush_rob_id_i[thread_q]
+  );
   assign wake = tlb_wake_i[thread_q][walk_tag_q];
   assign drain_end = killed_q && (drain_q == DrainCountW'(1));
 
   // Fences carry no operand, so they count as complete from dispatch.
   assign alloc_base_valid = alloc_op_i.base_valid || is_fence_op(alloc_op_i.op);
-  assign alloc_data_valid = alloc_op_i.data_valid || is_fence_op(alloc_op_i.op) ||
-      alloc_op_i.op == OpLr;
+  assign alloc_data_valid = alloc_op_i.data_valid || is_fence_op(
+      alloc_op_i.op
+  ) || alloc_op_i.op == OpLr;
 
   // NEXT STATE
   always_comb begin
@@ -186,14 +188,14 @@ module blsu_sq_entry
       end
       if (sta_write_i) begin
         in_flight_d = 1'b0;
-        unique case (sta_result_i.outcome)
+        case (sta_result_i.outcome)
           StaTranslated: translated_d = 1'b1;
           StaFault: begin
             translated_d = 1'b1;
             fault_d      = 1'b1;
           end
-          StaTlbMiss: tlb_wait_d = !(sta_result_i.wake_seen ||
-                                     tlb_wake_i[thread_q][sta_result_i.walk_tag]);
+          StaTlbMiss:
+          tlb_wait_d = !(sta_result_i.wake_seen || tlb_wake_i[thread_q][sta_result_i.walk_tag]);
           default: ;
         endcase
       end else if (tlb_wait_q && wake) begin
@@ -253,15 +255,15 @@ module blsu_sq_entry
   // PAYLOAD REGISTERS
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      gen_q         <= alloc_gen_i;
-      rob_id_q      <= alloc_op_i.rob_id;
-      size_q        <= alloc_op_i.size;
-      imm_q         <= alloc_op_i.imm;
+      gen_q <= alloc_gen_i;
+      rob_id_q <= alloc_op_i.rob_id;
+      size_q <= alloc_op_i.size;
+      imm_q <= alloc_op_i.imm;
       fence_drain_q <= alloc_op_i.op == OpFence && alloc_op_i.fence_pred[FenceW] &&
           alloc_op_i.fence_succ[FenceR];
-      va_q          <= alloc_va_i;
-      data_q        <= alloc_op_i.data;
-      cause_q       <= ExcNone;
+      va_q <= alloc_va_i;
+      data_q <= alloc_op_i.data;
+      cause_q <= ExcNone;
     end else begin
       if (base_write_i) begin
         va_q <= base_va_i;
@@ -270,7 +272,7 @@ module blsu_sq_entry
         data_q <= data_i;
       end
       if (sta_write_i) begin
-        unique case (sta_result_i.outcome)
+        case (sta_result_i.outcome)
           StaTranslated: begin
             pa_q   <= sta_result_i.pa;
             mask_q <= size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
@@ -315,9 +317,11 @@ module blsu_sq_entry
   // synchronous use of it.
   /* verilator lint_off SYNCASYNCNET */
   `BLSU_ASSERT(a_alloc_free, alloc_i |-> !valid_q)
-  `BLSU_ASSERT(a_killed_valid, killed_q |-> valid_q && !committed_q && !(base_valid_q && data_valid_q))
-  `BLSU_ASSERT(a_drain_range,
-               killed_q |-> drain_q >= DrainCountW'(1) && drain_q < DrainCountW'(OperandDrainCycles))
+  `BLSU_ASSERT(a_killed_valid,
+               killed_q |-> valid_q && !committed_q && !(base_valid_q && data_valid_q))
+  `BLSU_ASSERT(
+      a_drain_range,
+      killed_q |-> drain_q >= DrainCountW'(1) && drain_q < DrainCountW'(OperandDrainCycles))
   `BLSU_ASSERT(a_operand_missing, base_write_i |-> live && !kill && !base_valid_q)
   `BLSU_ASSERT(a_data_missing, data_write_i |-> live && !kill && !data_valid_q)
   `BLSU_ASSERT(a_pick_ready, pick_i |-> sta_ready_o)
@@ -325,16 +329,15 @@ module blsu_sq_entry
   `BLSU_ASSERT(a_done_translated, sta_done_i |-> translated_q && !searched_q)
   `BLSU_ASSERT(a_translated_store, translated_q |-> op_q == OpStore)
   `BLSU_ASSERT(a_fault_cause, live && translated_q && fault_q |-> cause_q != ExcNone)
-  `BLSU_ASSERT(a_no_cross, sta_write_i && sta_result_i.outcome == StaTranslated |->
-               !crosses_word(size_q, sta_result_i.pa[WordOffW-1:0]))
+  `BLSU_ASSERT(a_no_cross, sta_write_i && sta_result_i.outcome == StaTranslated |-> !crosses_word(
+                           size_q, sta_result_i.pa[WordOffW-1:0]))
   `BLSU_ASSERT(a_complete_once, complete_i |-> live && !completed_q && !kill)
-  `BLSU_ASSERT(a_commit_store, commit_store_i |->
-               live && !kill && op_q == OpStore && completed_q && !committed_q && translated_q &&
-               !fault_q && data_valid_q)
+  `BLSU_ASSERT(
+      a_commit_store,
+      commit_store_i |-> live && !kill && op_q == OpStore && completed_q && !committed_q && translated_q && !fault_q && data_valid_q)
   `BLSU_ASSERT(a_commit_fence, commit_fence_i |-> live && !kill && is_fence_op(op_q) && completed_q)
   `BLSU_ASSERT(a_move_committed, xfer_move_i |-> live && committed_q)
-  `BLSU_ASSERT(a_committed_leaves_by_move,
-               valid_q && committed_q && !valid_d |-> xfer_move_i)
+  `BLSU_ASSERT(a_committed_leaves_by_move, valid_q && committed_q && !valid_d |-> xfer_move_i)
   `BLSU_ASSERT_KNOWN(a_valid_known, valid_q)
   `BLSU_COVER(c_drain_end, drain_end)
   `BLSU_COVER(c_kill_flight, kill && in_flight_q)

@@ -2,26 +2,26 @@
 module blsu_sq_forward
   import blsu_pkg::*;
 (
-  input  logic                                      clk_i,  // assertions only
-  input  logic                                      rst_ni,  // assertions only
-  input  sq_search_t                                search_i,
-  input  sq_vec_t                                   source_ok_i,  // live, translated, no fault
-  input  sq_vec_t                                   thread_i,
-  input  pa_t               [SqEntries-1:0]         pa_i,
-  input  byte_mask_t        [SqEntries-1:0]         mask_i,
-  input  sq_vec_t                                   data_valid_i,
-  input  sq_vec_t                                   atomic_i,
-  input  xdata_t            [SqEntries-1:0]         data_i,
-  input  logic              [SqEntries-1:0][SqEntries-1:0] sq_older_i,
-  output sq_found_t                                 found_o
+    input  logic                                      clk_i,         // assertions only
+    input  logic                                      rst_ni,        // assertions only
+    input  sq_search_t                                search_i,
+    input  sq_vec_t                                   source_ok_i,   // live, translated, no fault
+    input  sq_vec_t                                   thread_i,
+    input  pa_t        [SqEntries-1:0]                pa_i,
+    input  byte_mask_t [SqEntries-1:0]                mask_i,
+    input  sq_vec_t                                   data_valid_i,
+    input  sq_vec_t                                   atomic_i,
+    input  xdata_t     [SqEntries-1:0]                data_i,
+    input  logic       [SqEntries-1:0][SqEntries-1:0] sq_older_i,
+    output sq_found_t                                 found_o
 );
 
   `include "blsu_assert.svh"
 
   // CANDIDATES
-  sq_vec_t                                   candidate;
-  sq_vec_t                                   covers;
-  logic              [SqEntries-1:0][SqEntries-1:0] younger;  // [i][j]: i allocated after j
+  sq_vec_t                                candidate;
+  sq_vec_t                                covers;
+  logic    [SqEntries-1:0][SqEntries-1:0] younger;  // [i][j]: i allocated after j
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
@@ -39,25 +39,25 @@ module blsu_sq_forward
   end
 
   // YOUNGEST CANDIDATE
-  sq_vec_t                                   source;
-  logic                                      hit;
-  sq_idx_t                                   source_index;
+  sq_vec_t source;
+  logic    hit;
+  sq_idx_t source_index;
 
   blsu_pick_oldest #(
-    .Entries (SqEntries)
+      .Entries(SqEntries)
   ) u_youngest (
-    .clk_i,
-    .rst_ni,
-    .req_i    (candidate),
-    .older_i  (younger),
-    .valid_o  (hit),
-    .onehot_o (source),
-    .index_o  (source_index)
+      .clk_i,
+      .rst_ni,
+      .req_i   (candidate),
+      .older_i (younger),
+      .valid_o (hit),
+      .onehot_o(source),
+      .index_o (source_index)
   );
 
   // SOURCE READ
-  xdata_t                                    source_data;
-  logic              [WordOffW-1:0]          source_offset;
+  xdata_t                source_data;
+  logic   [WordOffW-1:0] source_offset;
 
   always_comb begin
     source_data   = '0;
