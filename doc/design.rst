@@ -226,9 +226,11 @@ The cache answers a write in the next cycle. On done the entry is freed at the
 end of that cycle, so it is visible to forwarding until the cycle after its
 write. On not writable the entry requests an MSHR for ownership under its
 thread's quota, waits for the fill and tries again. The other thread keeps
-draining meanwhile. After an ownership fill the invalidation port's ready is held
-low until the waiting head has tried its write once, at most 4 cycles, so the
-line cannot be taken away between the fill and the retry.
+draining meanwhile. From the cycle of the fill done that the head waits on, the
+invalidation port's ready is held low until the head has tried its write once,
+at most 4 cycles after the fill, so the line cannot be taken away between the
+fill and the retry. The hold covers the fill cycle itself because an
+invalidation accepted with the fill would remove the line before the retry.
 
 Miss tracking
 -------------

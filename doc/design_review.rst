@@ -148,9 +148,9 @@ A second reading of the plan later found the cases R-1 to R-6.
        to the other's ownership request in the cycle after its fill, before its
        retried access, and no AMO or CSB write ever completes.
      - high
-     - After an ownership fill the invalidation ready is held low until the
-       waiting CSB head or atomic has tried its access once, for at most 4
-       cycles.
+     - From the cycle of the fill that a CSB head or atomic waits on, the
+       invalidation ready is held low until the waiter has tried its access
+       once, for at most 4 cycles after the fill.
      - Not yet written.
    * - R-6
      - Thread 0's quota is set to 16 and it takes every MSHR. Thread 1's first

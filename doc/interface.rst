@@ -27,9 +27,11 @@ Reset clears every LQ, SQ, CSB and MSHR entry, every wait state, every
 in-flight pipe op, the registers (to the reset values of the register table)
 and the counters. Data arrays are not cleared. Committed stores still in the
 CSB are discarded, so a reset of the block alone loses them, and the core must
-be reset with it. The TLB and cache models need not be reset with the block:
-a TLB wake-up, a cache answer or a fill done that arrives during reset or after
-it for a request made before it is ignored.
+be reset with it. The cache's miss handling must be reset with the block, because
+the block allocates the MSHRs and a fill done from before the reset could name
+an index that has been allocated again. The TLB need not be reset with the
+block: a wake-up that arrives during reset or after it is ignored, and so is a
+cache or TLB answer to a request made before it.
 
 The first cycle after reset is the first rising edge with ``rst_ni`` high. In
 that cycle the credits show an empty block in shared mode (every "can take one"
@@ -264,7 +266,9 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 
 The block allocates the cache's 16 MSHRs. An index has at most one request
-outstanding. The cache presents fill done for an index only after its request
+outstanding. In shared mode a request is held until ready. In strict mode a
+request is presented only in its owner's slot, so it is withdrawn when the slot
+ends and presented again in the owner's next slot. The cache presents fill done for an index only after its request
 was accepted, exactly once, and the line's data is visible to reads from the
 next cycle. After an ownership fill the line is writable. A miss request for a
 line that is already present completes with fill done and leaves the line as it
@@ -286,8 +290,10 @@ Port                   Dir    Content
 The cache reports every line that leaves it, by an L2 invalidation or by its own
 eviction, because a silently evicted line would escape snoop replay. The line is
 gone from the cache from the cycle after the notice is accepted. Ready is low in
-reset, for at most 4 cycles after an ownership fill until the waiting CSB head
-(or atomic) has tried its write once, and during an atomic's read-write window.
+reset, during an atomic's read-write window, and from the cycle of a fill done
+for an MSHR that a CSB head (or atomic) waits on until that head has presented
+its retried write, for at most 4 cycles after the fill. The CSB cannot tell a
+read fill from an ownership fill, so the hold follows every fill it waits on.
 
 Registers
 ~~~~~~~~~

@@ -251,7 +251,9 @@ module blsu_csb
     end
   end
 
-  assign inval_ready_o = rst_ni && !(|hold_q);
+  // The hold covers the fill cycle too, or an invalidation taken with the fill would
+  // remove the line before the retry
+  assign inval_ready_o = rst_ni && !(|hold_q) && !(|hold_start);
 
   // TRANSFER FROM THE STORE QUEUE
   // A store merges into the youngest entry of its line unless that entry has been
