@@ -1,0 +1,313 @@
+bubup-LSU verification
+======================
+
+The block is verified at its top level by one SystemVerilog testbench and a
+transaction-level reference model in C. Both are written from the interface
+specification alone. The testbench plays the core, the data TLB and the L1
+data cache with its L2, checks every port rule it can observe, and hands each
+committed op to the reference model in program order, which gives the expected
+load value, completion and exception. Where the design and the specification
+disagree, the specification decides.
+
+Testbench
+---------
+
+``tb_top`` holds the clock, the reset and one ``blsu_top``. Everything else is
+a plain class in ``tb_pkg``, driven from one cycle loop:
+
+* At the falling edge the models compute the inputs of the cycle from the
+  registered outputs (credits, status) and from what they saw in the cycle
+  before, and drive them.
+* 200 ps later, with the outputs settled, every output of the cycle is
+  sampled and checked. The models record what was transferred.
+* An asynchronous reset is asserted 100 ps after the falling edge, before the
+  sample, and released at a falling edge.
+
+A single seeded generator feeds every random choice, so a run repeats exactly
+from its seed. Rates and latencies are knobs. A test sets them, and any knob
+can be overridden on the command line (``+knob_fill_max=80``) to reduce a
+failing run. ``+verbose=1`` prints every dispatch, operand, writeback,
+completion, commit, flush and cache event with its cycle.
+
+Core model
+~~~~~~~~~~
+
+Each thread runs a program, a list of ops with their virtual address, size,
+sign, store data and fence sets. It dispatches in order, up to two ops a cycle
+within the credits and the lane rules, with random stalls. The base operand
+and the store data come with dispatch or on a late-operand port after a random
+delay. The two late ports are shared by both threads and never carry the same
+entry and kind in one cycle. Operands an op does not use (store data of a
+load, both of a fence) are presented valid, as a core marks ``x0``.
+
+ROB IDs carry the wrap bit, start from a random value after reset and may skip
+IDs between memory ops, as non-memory ops would. Two live IDs of a thread stay
+less than 128 apart. The ROB head is the oldest uncommitted op. The ROB
+commits in order, up to two ops a thread and cycle, only ops written back or
+completed in an earlier cycle, with random delays.
+
+Flushes:
+
+* mispredict, from a random uncommitted op, and interrupt, from the head
+* exception, taken at the head, where the model checks cause and value, and
+  the thread flushes from the op and goes on after it
+* replay, acted on in the cycle after the request unless the op was committed
+  or killed
+* directed, from a chosen op a fixed number of cycles after its dispatch, with
+  commit of that op and younger held until the flush, as behind a mispredict
+
+In a share of flush cycles the thread also presents its next ops on the
+dispatch lanes, within the credits. They must not be accepted, so they are
+forgotten, and an entry taken by one would show up as a writeback or
+completion for an entry no live op holds, or as a thread that never goes
+quiet. After a flush the thread dispatches again from the flushed op, and the
+ROB tail goes back to its ID. A late operand of a killed op is still sent, at a random
+cycle up to the operand drain limit, by a knob-controlled share of killed ops.
+Each one must be dropped, and the per-thread count of these is compared with
+the dropped-operand counter at the end of the test.
+
+TLB model
+~~~~~~~~~
+
+Each thread has a page map (VA page to PA page, or a page-fault or
+access-fault page) and a small FIFO TLB. Every request is answered in the next
+cycle. A miss joins the walk of its page, takes a free walk tag of its thread,
+or shares a busy tag when all four are taken. A walk ends after a random
+latency, from zero (wake-up in the cycle of the miss answer) up, installs the
+page and raises its bit on ``tlb_wake_i`` for one cycle. Faults are only
+reported once the page has been walked.
+
+Cache and memory models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Line data lives in one memory model, with the fill latency of its L2. Each LSU
+has its own L1 model with line state (absent, readable, writable) and its own
+copy of each present line, so a second LSU can share the memory later. An
+ownership fill takes the line from every other L1 through an L2 invalidation.
+
+* Two read ports answer hit, miss or busy in the next cycle. Busy is random.
+  Miss and busy answers carry random data, and so does every answer without a
+  read.
+* The write port answers in the next cycle. A write merges only into a
+  writable line. A read in the cycle of a write returns the old data.
+* Miss requests are taken under random ``miss_ready_i``. Fill done comes after
+  the L2 latency, one per cycle, and the line is visible from the next cycle.
+  A request for a line already present leaves it unchanged.
+* Random evictions and L2 invalidations of present lines are presented on the
+  invalidation port and held until taken. A fill for a line with a notice
+  pending waits for the notice.
+* The miss handling of the cache model is reset with the block, so requests
+  outstanding at a reset are dropped without a fill done. Line state, data and
+  pending invalidations stay, and the TLB model is not reset at all, so walks
+  started before the reset still end with their wake-ups.
+
+Port checks
+~~~~~~~~~~~
+
+=============================  ====================================================================
+Port                           Checked
+=============================  ====================================================================
+all outputs                    valid, credit, ready and busy outputs low in reset. Every credit
+                               high in the first cycle after reset. Credits and status do not
+                               change within a cycle
+dispatch                       tag queue matches the op. The entry is not held by a live op, not
+                               in its operand drain hold and not released by commit in the same
+                               cycle. The generation toggles on every allocation
+credits                        a thread below its reserve (its half in strict mode) for four
+                               cycles without an allocation has "can take one"
+load writeback                 names a live load of the thread with its ROB ID and LQ index,
+                               once per allocation, no earlier than four cycles after the base,
+                               data zero on an exception
+completion                     names a live SQ op of the thread, once, data zero. A store no
+                               earlier than five cycles after its base and after its data. A
+                               fence only once the ROB head named it, and a FENCE with W before
+                               and R after only once every older store of the thread is written
+TLB                            the VA lies in the thread's page map. Load pipes ask with load
+                               access, the store-address pipe with store access
+cache read                     PA in the thread's pages. The two reads of a cycle on different
+                               banks. Need-writable clear (no atomics)
+cache write                    line in the thread's pages. Non-empty mask. The write carries the
+                               next run of committed stores of its thread to one line, merged in
+                               order, each committed before the write cycle (this also holds for
+                               refused writes)
+miss request                   shared mode: held with its content until ready. Strict mode: never
+                               two cycles in a row for one thread, and a request not taken comes
+                               back unchanged two cycles later, in its owner's next slot. A new
+                               request only on an MSHR
+                               with none outstanding. No second outstanding request for a line.
+                               Line in the thread's pages
+invalidation                   ready low only in reset, within four cycles after an ownership
+                               fill (the fill cycle counted), or with an atomic busy. A notice for the line of an
+                               ownership fill is not taken before the write retry
+registers                      read data valid exactly in the cycle after a read
+replay, atomic busy            replay requests are acted on. ``atomic_busy_o`` stays low while
+                               no atomic is dispatched
+=============================  ====================================================================
+
+At the end of every test the block must go quiet, with every status count
+zero, every committed store written to the cache, the memory equal to the
+model's memory, and the counters for loads written back without an exception
+and for dropped operands equal to the testbench's counts. The store counter
+must lie between the fault-free store completions and all completions. A
+watchdog fails a test when no op commits or takes its exception for 5,000
+cycles while work remains, and at a cycle limit (400,000 unless
+``+max_cycles`` says otherwise).
+
+Reference model
+---------------
+
+``blsu_ref.c`` keeps a page map per hart and a byte memory per address space
+and executes each hart's ops in program order: loads with sign or zero
+extension, stores, fences, and already AMOs, LR and SC for the build that has
+them. It reports the exception of an op with the RISC-V priority (misaligned,
+then page fault, then access fault) and its value, and in this build it raises
+address-misaligned for an access that crosses an 8-byte word. The full rule,
+two halves translated apart, is a mode of the model.
+
+The testbench calls the model at commit and when it takes an exception, so the
+model sees exactly the architectural op stream. The threads of a test use
+disjoint physical pages, so the sequential value is the only legal one and
+every load is checked exactly. The model also records every op with the value
+the design returned, and every effective cache write in the global order of
+the write port. That record is meant for an RVWMO checker (coherence order per
+address, load value axiom, preserved program order with fences, LR/SC
+atomicity) once harts share memory. The header describes the plan.
+
+After a reset of the block the model memory is reloaded from the memory model,
+because committed stores still in the CSB are lost by specification.
+
+Tests
+-----
+
+A run is ``tb_sim +test=NAME +seed=N`` with optional plusargs and ends with
+``TEST PASSED NAME`` or ``TEST FAILED NAME: reason``.
+
+==================  ======================================================================
+Test                What it checks
+==================  ======================================================================
+random              Random programs on both threads (``+threads=1`` for one), 2,500 ops
+                    each: loads of every size and sign, stores, fences, faulting pages,
+                    accesses misaligned within a word and crossing one, a hot set of lines
+                    for forwarding and partial overlaps, late operands, both flush kinds,
+                    TLB misses, cache misses, busy answers, evictions and invalidations,
+                    backpressure on the miss port. Profiles: ``flush`` (many flushes and
+                    late operands), ``miss`` (cold cache, slow fills, frequent evictions),
+                    ``tlb`` (two-entry TLB, long walks), ``stress`` (slow commit, full
+                    queues), ``strict`` (strict mode set before traffic)
+reset               Three resets of the block alone in mid-traffic. In the first cycle
+                    after each: a dispatch, a register read (MODE reads zero), an
+                    invalidation (must be taken) and, when one was in flight, a stale late
+                    operand (must be dropped)
+fwd_partial         A store covering bytes 3 to 6 (and other partial covers) of a younger
+                    8-byte load: the load is written back only after the store's line write
+                    and returns memory with the store's bytes. The partial-overlap counter
+fwd_full            Loads of every size and offset inside an older store, with commit held,
+                    so each value must come from the SQ. The forwarding counter
+fwd_wait_data       The same with the store data 20 cycles late: no load is written back
+                    before the data. The store-data wait counter
+miss                Cold lines on both threads under miss-port backpressure: values, read
+                    requests only, and a line requested again only by a load that read it
+                    in the cycle of its fill
+miss_same_line      Two loads on different banks of one absent line, picked together: both
+                    read the cache in one cycle and one miss request leaves
+csb_order           Runs of stores over four lines per thread, one line needing ownership:
+                    the line write order of each thread follows its store order
+write_miss          Stores to readable and absent lines: a refused write, an ownership
+                    request, the retry after the fill. An L2 invalidation arrives with every
+                    ownership fill and must wait for the retry. Lines only stores use get
+                    ownership requests only
+pool_borrow         Thread 0 alone reaches reserve plus pool (48 LQ, 36 SQ). Thread 1 then
+                    gets its reserve and, once thread 0 drains, borrows from the pool
+reserve             Thread 1 holds reserve and pool, thread 0 one below its reserve can
+                    dispatch one more, and at its reserve with the pool full has no credit
+flush_sweep         A flush from a load hit, a load miss, a store and a forwarded load, 1 to
+                    12 cycles after its dispatch. The killed op is never written back or
+                    written to the cache, and the op runs again correctly
+operand_flush       Loads killed while waiting for their base, the stale base sent within
+                    the drain limit and dropped, the entry allocated again after the hold
+operand_pair        Stores whose base and data arrive late in the same cycle on the two
+                    ports, each read back by a load
+exceptions          Load and store page faults and access faults and word-crossing loads
+                    and stores between other ops, on both threads. Cause and value from the
+                    model, exactly one exception per faulting op
+fence               Stores, some to lines needing ownership, then FENCE RW,RW, FENCE.TSO or
+                    FENCE W,R and loads, on both threads
+csr                 Reset values, unmapped addresses, clamping, read-only bits, a read in the
+                    cycle after a write, a mode change there and back, a counter cleared by
+                    a write while the other thread's stays
+latency             Load-to-use measurements, below
+throughput          Load and store rate measurements, below
+iss_replay          A program trace (``+trace=PATH``) replayed through thread 0, or with
+                    ``+dual`` the same program on both threads on their own physical pages,
+                    with the random delays and flushes of the random test. Each load value
+                    is checked against the trace and against the model
+==================  ======================================================================
+
+The traces come from the single-thread programs, as described under program
+replay traces. The make target writes one line per trace and variant into
+``build/tb/iss_tests.txt``.
+
+Measurements
+------------
+
+A measurement prints ``MEASURE name value target t MET`` or ``MISSED``. A
+missed target is reported and does not fail the test.
+
+==========================  ===================================================  ========
+Name                        How                                                  Target
+==========================  ===================================================  ========
+load_to_use_hit             Cycles from the base on the dispatch port to the     at most 4
+                            value on the writeback port, warm line and TLB,
+                            median of nine
+load_to_use_hit_late_base   The same with the base on a late-operand port        at most 4
+load_to_use_forward         A load of a resolved, uncommitted store's bytes      at most 4
+loads_per_cycle             Writebacks per cycle over 20,000 cycles of a 2:1     at least 1.8
+                            load and store stream from both threads, every
+                            access a hit, after 2,000 cycles of warm-up
+stores_per_cycle            Store completions per cycle over the same window     at least 0.9
+==========================  ===================================================  ========
+
+Settings
+--------
+
+The binary is built by ``make tb-build`` with Verilator ``--binary --timing
+--assert`` and ``--x-assign unique --x-initial unique``. Every run in the list
+adds ``+verilator+rand+reset+2 +verilator+seed+N``, so state the design does
+not reset starts random, and every RTL assertion is live. ``make tb-test`` runs
+the list with ``run_tests.py``. A run passes only with its ``TEST PASSED``
+line and exit status zero. A crash, a time-out (300 s), an assertion error or
+a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
+as ``KNOWN`` without failing the suite, and a listed run that passes is
+reported so that its line can go.
+
+Planned cases
+-------------
+
+These are not written yet:
+
+* Atomics, once built: AMO and SC never forward, a load behind an AMO or SC
+  waits for its completion, the atomic read-write window against the other
+  thread's store to the line and against an invalidation, an SC after its
+  reservation is invalidated, ``atomic_busy_o`` until commit and no flush while
+  it is asserted, misaligned LR, SC and AMO.
+* Violation replay and the store-set predictor, once built: a younger load
+  executed before an older store's address resolves, the replay request
+  naming the oldest such load in the cycle after S3, the store completing no
+  earlier, and the ROB committing both at the earliest cycle.
+* Snoop replay, once built: an invalidation between two same-address loads
+  that executed out of order, and each row of the meeting table for an
+  invalidation against a load in P0 to P3, written back, and committing.
+* Split accesses crossing an 8-byte word, with a fault on either half and on
+  both (the model has the mode).
+* An interrupt flush swept over every cycle of a window of a program trace,
+  with flush-to-quiet cycles measured per thread.
+* Mode changes during traffic (credits low while pending, the switch at the
+  first quiet cycle) and quota and cap writes during traffic. MSHR quota
+  exhaustion, including a thread whose misses find every MSHR taken by the
+  other thread.
+* Strict-mode isolation: thread 1's completion cycles unchanged whatever
+  thread 0 does, with a partitioned cache model and fixed latencies.
+* Fairness at the write port (a ready thread granted within two cycles) and
+  in the load pipes with one thread streaming misses.
+* Two LSU instances on the shared memory model with the RVWMO checker, and
+  the litmus tests that need it.

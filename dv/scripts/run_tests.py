@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Run the testbench once per line of the test lists, in parallel."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+
+
+def read_runs(paths):
+    runs = []
+    seen = set()
+    for path in paths:
+        with open(path, encoding="utf-8") as handle:
+            for number, raw in enumerate(handle, 1):
+                line = raw.split("#", 1)[0].strip()
+                if not line:
+                    continue
+                fields = line.split()
+                binary = None
+                if fields[0] == "unit":
+                    # unit testbench: unit NAME BINARY SEED
+                    if len(fields) != 4 or not fields[3].isdigit():
+                        sys.exit(f"{path}:{number}: expected 'unit name binary seed'")
+                    binary = fields[2]
+                    fields = ["unit_" + fields[1], fields[3]]
+                if len(fields) < 2 or not fields[1].isdigit():
+                    sys.exit(f"{path}:{number}: expected 'name seed [plusargs]'")
+                name, seed, plusargs = fields[0], fields[1], fields[2:]
+                run_id = f"{name}.{seed}"
+                for arg in plusargs:
+                    match = re.match(r"\+(profile|trace)=(.*)", arg)
+                    if match:
+                        run_id += "." + os.path.splitext(os.path.basename(match.group(2)))[0]
+                if run_id in seen:
+                    sys.exit(f"{path}:{number}: run {run_id} listed twice")
+                seen.add(run_id)
+                runs.append((run_id, name, seed, plusargs, binary))
+    return runs
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for raw in handle:
+                line = raw.split("#", 1)[0].strip()
+                if line:
+                    key, _, reason = line.partition(" ")
+                    known[key] = reason.strip() or "no reason given"
+    return known
+
+
+def run_one(binary, logs, timeout, run):
+    run_id, name, seed, plusargs, unit_binary = run
+    if unit_binary:
+        command = [unit_binary, f"+seed={seed}"]
+    else:
+        command = [binary, f"+test={name}", f"+seed={seed}"] + plusargs
+    log_path = os.path.join(logs, run_id + ".log")
+    start = time.monotonic()
+    with open(log_path, "w", encoding="utf-8") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+            timed_out = True
+    seconds = time.monotonic() - start
+    with open(log_path, encoding="utf-8", errors="replace") as log:
+        text = log.read()
+    if unit_binary:
+        # a unit testbench closes with its own count of checks
+        counts = re.findall(r"^([0-9]+) passed, ([0-9]+) failed$", text, re.MULTILINE)
+        if counts and int(counts[-1][0]) > 0 and int(counts[-1][1]) == 0:
+            passed_line = counts[-1]
+        else:
+            passed_line = None
+    else:
+        passed_line = re.search(rf"^TEST PASSED {re.escape(name)}$", text, re.MULTILINE)
+    failed_line = re.search(r"^TEST FAILED .*$", text, re.MULTILINE)
+    measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
+    if timed_out:
+        reason = f"timed out after {timeout:.0f} s"
+    elif failed_line:
+        reason = failed_line.group(0)
+    elif code != 0:
+        errors = [line.strip() for line in text.splitlines() if "%Error" in line or "%Fatal" in line]
+        last = errors[:1] or [line for line in text.splitlines() if line.strip()][-1:]
+        reason = f"exit status {code}" + (f": {last[0]}" if last else "")
+    elif not passed_line:
+        reason = "no closing count of checks" if unit_binary else "no TEST PASSED line"
+    else:
+        reason = ""
+    return run_id, reason == "", reason, seconds, measures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("lists", nargs="+", help="test list files")
+    parser.add_argument("--binary", required=True, help="simulator binary")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=300.0, help="seconds per run")
+    parser.add_argument("--known", help="known issues list")
+    parser.add_argument("--logs", default="build/tb/logs", help="folder for run logs")
+    parser.add_argument("--only", help="run only the ids matching this regular expression")
+    args = parser.parse_args()
+
+    if not os.access(args.binary, os.X_OK):
+        sys.exit(f"simulator binary {args.binary} not found")
+    runs = read_runs(args.lists)
+    if args.only:
+        runs = [run for run in runs if re.search(args.only, run[0])]
+    if not runs:
+        sys.exit("no test to run")
+    known = read_known(args.known)
+    os.makedirs(args.logs, exist_ok=True)
+
+    passed = failed = known_failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run_one, args.binary, args.logs, args.timeout, run) for run in runs]
+        for future in concurrent.futures.as_completed(futures):
+            run_id, ok, reason, seconds, measures = future.result()
+            listed = known.get(run_id, known.get(run_id.split(".")[0]))
+            for measure in measures:
+                print(f"  {run_id}: {measure}")
+            if ok and listed is not None:
+                passed += 1
+                print(f"PASS   {run_id} ({seconds:.1f} s), listed as known: remove it from the list")
+            elif ok:
+                passed += 1
+                print(f"PASS   {run_id} ({seconds:.1f} s)")
+            elif listed is not None:
+                known_failed += 1
+                print(f"KNOWN  {run_id} ({seconds:.1f} s): {reason} [{listed}]")
+            else:
+                failed += 1
+                print(f"FAIL   {run_id} ({seconds:.1f} s): {reason}")
+            sys.stdout.flush()
+
+    if known_failed:
+        print(f"{known_failed} known failures")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,852 @@
+// One dispatched op, from dispatch to commit, exception or kill.
+class tb_flight;
+  int thread;
+  int index;  // program position
+  tb_op_t op;
+  rob_id_t rob_id;
+  alloc_tag_t tag;
+  int base_wait;  // cycles after dispatch for a late base, 0 with dispatch
+  int data_wait;
+  longint dispatch_cycle = -1;
+  longint base_cycle = -1;
+  longint data_cycle = -1;
+  longint done_cycle = -1;  // writeback or completion
+  longint head_cycle = -1;
+  longint commit_cycle = -1;
+  longint kill_cycle = -1;
+  bit killed;
+  xdata_t value;
+  exc_cause_e cause;
+  va_t tval;
+  int stale_operands;
+
+  function string text();
+    return $sformatf("thread %0d op %0d (%0s, ROB %h, %0s %0d)", thread, index, op_text(op), rob_id,
+                     tag.sq ? "SQ" : "LQ", tag.index);
+  endfunction
+endclass
+
+class tb_operand_item;
+  tb_flight owner;
+  operand_kind_e kind;
+  longint due;
+  tb_flight after;  // due only once this op is written back
+  int after_delay;
+endclass
+
+// One writeback or completion as the ROB saw it.
+typedef struct {
+  longint          cycle;
+  bit              sq;
+  rob_id_t         rob_id;
+  xdata_t          data;
+  exc_cause_e      cause;
+} tb_done_t;
+
+// One thread of the core: its program, ROB and counts since the last reset.
+class tb_thread;
+  int id;
+  int hart;
+  tb_op_t ops[$];
+  tb_flight incarnation[int];  // latest flight of each program position
+  int next_index;
+  tb_flight rob[$];
+  rob_id_t tail_id;
+  longint last_dispatch_cycle = -100;
+  longint hold_met_cycle = -1;
+  bit commit_enable = 1;
+  bit dispatch_enable = 1;
+  bit replay_pending;
+  rob_id_t replay_id;
+  longint flush_cycle = -1;  // directed flush from the op at flush_index
+  int flush_index;
+  int flush_plan[int];  // program position to flush delay after its dispatch
+  int interrupt_plan[int];  // program position to interrupt delay after its dispatch
+  longint interrupt_cycle = -1;  // flush of every uncommitted op
+  longint interrupt_taken = -1;
+  bit interrupt_hold;  // stop dispatch at the interrupt until the test lets it go on
+  bit keep_done;
+  tb_done_t done_log[$];
+  tb_drain drain;
+
+  int wb_ok;
+  int wb_exception;
+  int completions;
+  int store_completions_ok;
+  int dropped_expected;
+  int committed;
+  int exceptions;
+  int flushes;
+  int replays;
+  int low_lq_cycles;
+  int low_sq_cycles;
+  longint last_lq_alloc = -100;
+  longint last_sq_alloc = -100;
+
+  function new(int id, int hart);
+    this.id = id;
+    this.hart = hart;
+    tail_id = rob_id_t'(rng.next());
+    drain = new(id);
+  endfunction
+
+  function bit finished();
+    return next_index >= ops.size() && rob.size() == 0;
+  endfunction
+
+  function void clear_counts();
+    wb_ok = 0;
+    wb_exception = 0;
+    completions = 0;
+    store_completions_ok = 0;
+    dropped_expected = 0;
+  endfunction
+endclass
+
+// Dispatch, late operands, ROB, commit and flush for both threads.
+class tb_core;
+  int lsu;
+  tb_thread threads[NumThreads];
+  tb_flight lq_owner[LqEntries];
+  tb_flight sq_owner[SqEntries];
+  longint lq_free_at[LqEntries];
+  longint sq_free_at[SqEntries];
+  int lq_gen[LqEntries];
+  int sq_gen[SqEntries];
+  tb_flight killed_now[$];
+  tb_flight lane_flight[NumThreads][LanesPerThread];
+  tb_operand_item operands[$];
+  tb_operand_item stale_after_reset;
+  bit first_cycle;  // first cycle after a reset of the block
+  longint last_progress;
+  bit strict_mode;
+  bit keep_flights;
+  tb_flight flights[$];
+  bit mode_settled = 1;
+
+  // port values
+  logic [NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
+  dispatch_op_t [NumThreads-1:0][LanesPerThread-1:0] dispatch_op;
+  logic [OperandPorts-1:0] operand_valid;
+  operand_t [OperandPorts-1:0] operand;
+  logic [NumThreads-1:0][CommitLanes-1:0] commit_valid;
+  alloc_tag_t [NumThreads-1:0][CommitLanes-1:0] commit_tag;
+  logic [NumThreads-1:0] rob_head_valid;
+  rob_id_t [NumThreads-1:0] rob_head;
+  logic [NumThreads-1:0] flush_valid;
+  rob_id_t [NumThreads-1:0] flush_rob_id;
+
+  function new(int lsu);
+    this.lsu = lsu;
+    foreach (threads[thread]) threads[thread] = new(thread, lsu * NumThreads + thread);
+    forget_entries();
+  endfunction
+
+  function void forget_entries();
+    foreach (lq_owner[index]) begin
+      lq_owner[index] = null;
+      lq_free_at[index] = 0;
+      lq_gen[index] = -1;
+    end
+    foreach (sq_owner[index]) begin
+      sq_owner[index] = null;
+      sq_free_at[index] = 0;
+      sq_gen[index] = -1;
+    end
+  endfunction
+
+  function bit finished();
+    foreach (threads[thread]) if (!threads[thread].finished()) return 0;
+    return 1;
+  endfunction
+
+  function void truncate();
+    foreach (threads[thread]) begin
+      while (threads[thread].ops.size() > threads[thread].next_index) begin
+        void'(threads[thread].ops.pop_back());
+      end
+    end
+  endfunction
+
+  function string drain_write(int lsu_id, thread_t thread, line_addr_t line,
+                              logic [LineBytes-1:0] mask, logic [LineW-1:0] data, bit effective);
+    return threads[thread].drain.write(longint'(line), mask, data, effective);
+  endfunction
+
+  // HELPERS
+  function int execute(tb_thread thread, tb_flight flight, output longint unsigned value,
+                       output longint unsigned tval, output longint unsigned pa);
+    return blsu_ref_execute(thread.hart, int'(flight.op.op), int'(flight.op.func), flight.op.va,
+                            int'(flight.op.size), int'(flight.op.sign), flight.op.data,
+                            int'(flight.op.pred), int'(flight.op.succ), flight.value, value, tval,
+                            pa);
+  endfunction
+
+  function longint unsigned base_value(tb_op_t op);
+    return op.va - sext_imm(op.imm);
+  endfunction
+
+  function int operand_wait(int field, int late_rate);
+    if (field == OperandWithDispatch) return 0;
+    if (field == OperandRandom) begin
+      return rng.chance(late_rate) ? rng.range(knobs.late_min, knobs.late_max) : 0;
+    end
+    return field;
+  endfunction
+
+  function bit covers(credit_t credit, bit first_sq, bit two, bit second_sq);
+    if (!two) return first_sq ? credit.sq_one : credit.lq_one;
+    if (!first_sq && !second_sq) return credit.lq_two;
+    if (first_sq && second_sq) return credit.sq_two;
+    return credit.lq_one && credit.sq_one;
+  endfunction
+
+  function void release_entry(tb_flight flight, longint free_at);
+    if (flight.tag.sq) begin
+      if (sq_owner[flight.tag.index] == flight) sq_owner[flight.tag.index] = null;
+      sq_free_at[flight.tag.index] = free_at;
+    end else begin
+      if (lq_owner[flight.tag.index] == flight) lq_owner[flight.tag.index] = null;
+      lq_free_at[flight.tag.index] = free_at;
+    end
+  endfunction
+
+  // DRIVE
+  function void drive(bit in_reset, credit_t [NumThreads-1:0] credit);
+    dispatch_valid = '0;
+    operand_valid = '0;
+    commit_valid = '0;
+    rob_head_valid = '0;
+    flush_valid = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int lane = 0; lane < LanesPerThread; lane++) begin
+        dispatch_op[thread][lane] = dispatch_op_t'({rng.next(), rng.next(), rng.next(), rng.next()});
+        commit_tag[thread][lane] = alloc_tag_t'(rng.next());
+        lane_flight[thread][lane] = null;
+      end
+      rob_head[thread] = rob_id_t'(rng.next());
+      flush_rob_id[thread] = rob_id_t'(rng.next());
+    end
+    foreach (operand[port]) operand[port] = operand_t'({rng.next(), rng.next()});
+    killed_now.delete();
+    if (in_reset) return;
+
+    foreach (threads[thread]) thread_step(threads[thread], credit[thread]);
+    drive_operands();
+    first_cycle = 0;
+  endfunction
+
+  function void thread_step(tb_thread thread, credit_t credit);
+    int flush_from;
+    int restart;
+    int count;
+    int limit;
+    bit flushed;
+
+    flush_from = -1;
+    restart = -1;
+    flushed = 0;
+
+    // ROB head, as it stands before this cycle's commits
+    if (thread.rob.size() > 0) begin
+      rob_head_valid[thread.id] = 1;
+      rob_head[thread.id] = thread.rob[0].rob_id;
+      if (thread.rob[0].head_cycle < 0) thread.rob[0].head_cycle = cycle;
+    end
+
+    // replay request of the last cycle
+    if (thread.replay_pending) begin
+      thread.replay_pending = 0;
+      foreach (thread.rob[position]) begin
+        if (thread.rob[position].rob_id == thread.replay_id && flush_from < 0) begin
+          flush_from = position;
+          restart = thread.rob[position].index;
+          thread.replays++;
+        end
+      end
+    end
+
+    // exception at the head, then directed and random flushes
+    if (flush_from != 0 && thread.rob.size() > 0 && thread.rob[0].done_cycle >= 0 &&
+        thread.rob[0].done_cycle < cycle && thread.rob[0].cause != ExcNone) begin
+      take_exception(thread, thread.rob[0]);
+      flush_from = 0;
+      restart = thread.rob[0].index + 1;
+    end else if (flush_from < 0 && thread.interrupt_cycle == cycle) begin
+      thread.interrupt_taken = cycle;
+      if (thread.interrupt_hold) thread.dispatch_enable = 0;
+      if (thread.rob.size() > 0) begin
+        flush_from = 0;
+        restart = thread.rob[0].index;
+      end else begin
+        flush_valid[thread.id] = 1;
+        flush_rob_id[thread.id] = thread.tail_id;
+        thread.flushes++;
+        flushed = 1;
+      end
+    end else if (flush_from < 0 && thread.flush_cycle == cycle) begin
+      foreach (thread.rob[position]) begin
+        if (flush_from < 0 && thread.rob[position].index >= thread.flush_index) begin
+          flush_from = position;
+          restart = thread.rob[position].index;
+        end
+      end
+      if (flush_from < 0) begin
+        flush_valid[thread.id] = 1;
+        flush_rob_id[thread.id] = thread.tail_id;
+        thread.flushes++;
+        flushed = 1;
+      end
+    end else if (flush_from < 0 && thread.rob.size() > 0) begin
+      if (rng.chance(knobs.flush_interrupt)) flush_from = 0;
+      else if (rng.chance(knobs.flush_mispredict)) flush_from = rng.range(0, thread.rob.size() - 1);
+      if (flush_from >= 0) restart = thread.rob[flush_from].index;
+    end
+
+    // in-order commit of ops done in an earlier cycle
+    count = 0;
+    if (thread.commit_enable && !rng.chance(knobs.commit_stall)) begin
+      limit = rng.chance(knobs.commit_single) ? 1 : CommitLanes;
+      while (count < limit && count < thread.rob.size() && (flush_from < 0 || count < flush_from)) begin
+        tb_flight flight;
+        flight = thread.rob[count];
+        if (flight.done_cycle < 0 || flight.done_cycle >= cycle || flight.cause != ExcNone) break;
+        // an op a directed flush is still to kill stays uncommitted, as behind a mispredict
+        if (thread.flush_cycle >= cycle && flight.index >= thread.flush_index) break;
+        count++;
+      end
+    end
+    for (int lane = 0; lane < count; lane++) begin
+      commit_op(thread, thread.rob.pop_front(), lane);
+    end
+
+    if (flush_from >= 0) begin
+      apply_flush(thread, flush_from - count, restart);
+      flushed = 1;
+    end
+
+    if (!flushed) dispatch(thread, credit);
+    else if (rng.chance(knobs.flush_dispatch)) refused_dispatch(thread, credit);
+  endfunction
+
+  // Lanes presented in the cycle of a flush of their thread are not accepted,
+  // so they are driven within the credits and then forgotten.
+  function void refused_dispatch(tb_thread thread, credit_t credit);
+    int lanes;
+    if (thread.next_index >= thread.ops.size()) return;
+    lanes = thread.next_index + 1 < thread.ops.size() &&
+        covers(credit, is_sq_op(thread.ops[thread.next_index].op), 1,
+               is_sq_op(thread.ops[thread.next_index + 1].op)) ? 2 :
+        covers(credit, is_sq_op(thread.ops[thread.next_index].op), 0, 0) ? 1 : 0;
+    for (int lane = 0; lane < lanes; lane++) begin
+      tb_flight ghost;
+      ghost = new();
+      ghost.op = thread.ops[thread.next_index + lane];
+      ghost.rob_id = thread.tail_id + rob_id_t'(lane);
+      dispatch_valid[thread.id][lane] = 1;
+      dispatch_op[thread.id][lane] = dispatch_fields(ghost);
+    end
+  endfunction
+
+  function void commit_op(tb_thread thread, tb_flight flight, int lane);
+    longint unsigned value;
+    longint unsigned tval;
+    longint unsigned pa;
+    int cause;
+
+    commit_valid[thread.id][lane] = 1;
+    commit_tag[thread.id][lane] = flight.tag;
+    if (verbose > 0) note($sformatf("commit lane %0d %0s", lane, flight.text()));
+    cause = execute(thread, flight, value, tval, pa);
+    if (cause != 0) begin
+      fail($sformatf("%0s completed without an exception; the model expects cause %0d tval %h",
+                     flight.text(), cause, tval));
+    end
+    if (flight.op.op == OpLoad) begin
+      if (value != flight.value) begin
+        fail($sformatf("%0s returned %h, the model expects %h (written back in cycle %0d)",
+                       flight.text(), flight.value, value, flight.done_cycle));
+      end
+      if (flight.op.trace_check && value != flight.op.trace_value) begin
+        fail($sformatf("%0s: the model gives %h and the trace %h", flight.text(), value,
+                       flight.op.trace_value));
+      end
+    end else if (flight.op.op == OpStore) begin
+      thread.drain.commit(pa, size_bytes(flight.op.size), flight.op.data);
+    end
+    flight.commit_cycle = cycle;
+    release_entry(flight, cycle + 1);
+    thread.committed++;
+    last_progress = cycle;
+  endfunction
+
+  function void take_exception(tb_thread thread, tb_flight flight);
+    longint unsigned value;
+    longint unsigned tval;
+    longint unsigned pa;
+    int cause;
+
+    cause = execute(thread, flight, value, tval, pa);
+    if (cause == 0) begin
+      fail($sformatf("%0s raised cause %0d tval %h; the model expects no exception", flight.text(),
+                     flight.cause, flight.tval));
+    end else if (cause != int'(flight.cause) || tval != flight.tval) begin
+      fail($sformatf("%0s raised cause %0d tval %h; the model expects cause %0d tval %h",
+                     flight.text(), flight.cause, flight.tval, cause, tval));
+    end
+    flight.commit_cycle = cycle;
+    thread.exceptions++;
+    last_progress = cycle;
+  endfunction
+
+  function void apply_flush(tb_thread thread, int position, int restart);
+    rob_id_t flush_id;
+    flush_id = thread.rob[position].rob_id;
+    if (verbose > 0) note($sformatf("flush thread %0d from %0s", thread.id, thread.rob[position].text()));
+    while (thread.rob.size() > position) kill(thread.rob.pop_back());
+    thread.next_index = restart;
+    thread.tail_id = flush_id;
+    thread.hold_met_cycle = -1;
+    thread.flushes++;
+    flush_valid[thread.id] = 1;
+    flush_rob_id[thread.id] = flush_id;
+  endfunction
+
+  function void kill(tb_flight flight);
+    bit lacks;
+    flight.killed = 1;
+    flight.kill_cycle = cycle;
+    killed_now.push_back(flight);
+    lacks = (uses_base(flight.op.op) && flight.base_cycle < 0) ||
+        (uses_data(flight.op.op) && flight.data_cycle < 0);
+    release_entry(flight, lacks ? cycle + OperandDrainCycles : cycle + 1);
+
+    // a late operand still in flight may be sent within the drain limit
+    for (int index = operands.size() - 1; index >= 0; index--) begin
+      if (operands[index].owner != flight) continue;
+      operands[index].after = null;
+      if (!rng.chance(knobs.stale_keep)) operands.delete(index);
+      else if (knobs.stale_delay >= 0) operands[index].due = cycle + knobs.stale_delay;
+      else operands[index].due = rng.range(int'(cycle), int'(cycle) + OperandDrainCycles);
+    end
+  endfunction
+
+  function bit hold_met(tb_thread thread, tb_op_t op);
+    bit met;
+    longint ready;
+    met = 1;
+    if (op.hold == HoldOlderDone) begin
+      foreach (thread.rob[position]) begin
+        if (thread.rob[position].done_cycle < 0 || thread.rob[position].done_cycle >= cycle) met = 0;
+      end
+    end else if (op.hold == HoldOlderIdle) begin
+      met = thread.rob.size() == 0;
+    end
+    if (!met) begin
+      thread.hold_met_cycle = -1;
+      return 0;
+    end
+    if (thread.hold_met_cycle < 0) thread.hold_met_cycle = cycle;
+    ready = thread.last_dispatch_cycle + 1;
+    if (op.hold != HoldNone && thread.hold_met_cycle > ready) ready = thread.hold_met_cycle;
+    return cycle >= ready + op.gap;
+  endfunction
+
+  function void dispatch(tb_thread thread, credit_t credit);
+    int lanes;
+    bit first_sq;
+    bit second_sq;
+    bit two;
+
+    if (!thread.dispatch_enable || thread.next_index >= thread.ops.size()) return;
+    if (!hold_met(thread, thread.ops[thread.next_index])) return;
+    if (!first_cycle && rng.chance(knobs.dispatch_stall)) return;
+
+    first_sq = is_sq_op(thread.ops[thread.next_index].op);
+    two = thread.next_index + 1 < thread.ops.size() &&
+        thread.ops[thread.next_index + 1].hold == HoldNone &&
+        thread.ops[thread.next_index + 1].gap == 0 && !rng.chance(knobs.lane1_skip);
+    second_sq = two && is_sq_op(thread.ops[thread.next_index + 1].op);
+    if (two && covers(credit, first_sq, 1, second_sq)) lanes = 2;
+    else if (covers(credit, first_sq, 0, 0)) lanes = 1;
+    else return;
+
+    for (int lane = 0; lane < lanes; lane++) begin
+      tb_flight flight;
+      rob_id_t rob_id;
+      rob_id = thread.tail_id + rob_id_t'(rng.range(0, knobs.rob_gap));
+      if (thread.rob.size() > 0 && int'(rob_id_t'(rob_id - thread.rob[0].rob_id)) >= knobs.rob_window) break;
+      flight = new();
+      flight.thread = thread.id;
+      flight.index = thread.next_index;
+      flight.op = thread.ops[thread.next_index];
+      flight.rob_id = rob_id;
+      flight.dispatch_cycle = cycle;
+      dispatch_valid[thread.id][lane] = 1;
+      dispatch_op[thread.id][lane] = dispatch_fields(flight);
+      lane_flight[thread.id][lane] = flight;
+      thread.rob.push_back(flight);
+      thread.incarnation[flight.index] = flight;
+      if (keep_flights) flights.push_back(flight);
+      if (thread.flush_plan.exists(flight.index)) begin
+        thread.flush_cycle = cycle + thread.flush_plan[flight.index];
+        thread.flush_index = flight.index;
+        thread.flush_plan.delete(flight.index);
+      end
+      if (thread.interrupt_plan.exists(flight.index)) begin
+        thread.interrupt_cycle = cycle + thread.interrupt_plan[flight.index];
+        thread.interrupt_plan.delete(flight.index);
+      end
+      thread.tail_id = rob_id + 1;
+      thread.next_index++;
+      thread.last_dispatch_cycle = cycle;
+      thread.hold_met_cycle = -1;
+      if (flight.op.op == OpLoad) thread.last_lq_alloc = cycle;
+      else thread.last_sq_alloc = cycle;
+    end
+  endfunction
+
+  function dispatch_op_t dispatch_fields(tb_flight flight);
+    dispatch_op_t fields;
+    tb_op_t op;
+    op = flight.op;
+    fields = dispatch_op_t'({rng.next(), rng.next(), rng.next(), rng.next()});
+    fields.rob_id = flight.rob_id;
+    fields.op = op.op;
+    fields.amo_func = op.func;
+    fields.fence_pred = op.pred;
+    fields.fence_succ = op.succ;
+    fields.size = op.size;
+    fields.sign = op.sign;
+    fields.aq = 0;
+    fields.rl = 0;
+    fields.pc = op.pc;
+    fields.imm = op.imm;
+
+    // Operands an op does not use are presented valid, as a core marks x0.
+    flight.base_wait = uses_base(op.op) ? operand_wait(op.base_delay, knobs.base_late) : 0;
+    flight.data_wait = uses_data(op.op) ? operand_wait(op.data_delay, knobs.data_late) : 0;
+    if (uses_data(op.op) && op.data_after >= 0) flight.data_wait = 1;
+    fields.base_valid = flight.base_wait == 0;
+    fields.data_valid = flight.data_wait == 0;
+    if (fields.base_valid) begin
+      fields.base = uses_base(op.op) ? base_value(op) : '0;
+      flight.base_cycle = cycle;
+    end
+    if (fields.data_valid) begin
+      fields.data = uses_data(op.op) ? op.data : '0;
+      flight.data_cycle = cycle;
+    end
+    return fields;
+  endfunction
+
+  function void drive_operands();
+    int candidates[$];
+    int taken[$];
+    int port;
+
+    port = 0;
+    if (first_cycle && stale_after_reset != null) begin
+      present(port, stale_after_reset);
+      port++;
+    end
+    stale_after_reset = null;
+
+    for (int index = operands.size() - 1; index >= 0; index--) begin
+      if (operands[index].owner.killed && cycle > operands[index].owner.kill_cycle + OperandDrainCycles) begin
+        operands.delete(index);
+      end
+    end
+    foreach (operands[index]) begin
+      tb_operand_item item;
+      item = operands[index];
+      if (item.after != null && item.after.done_cycle >= 0) begin
+        item.due = item.after.done_cycle + item.after_delay;
+        item.after = null;
+      end
+    end
+    foreach (operands[index]) if (operands[index].due <= cycle) candidates.push_back(index);
+    for (int index = candidates.size() - 1; index > 0; index--) begin
+      int other;
+      int swap;
+      other = rng.range(0, index);
+      swap = candidates[index];
+      candidates[index] = candidates[other];
+      candidates[other] = swap;
+    end
+    foreach (candidates[position]) begin
+      tb_operand_item item;
+      bit clash;
+      if (port >= OperandPorts) break;
+      item = operands[candidates[position]];
+      clash = 0;
+      for (int other = 0; other < port; other++) begin
+        if (operand[other].tag.sq == item.owner.tag.sq && operand[other].tag.index == item.owner.tag.index &&
+            operand[other].kind == item.kind) clash = 1;
+      end
+      if (clash) continue;
+      present(port, item);
+      taken.push_back(candidates[position]);
+      port++;
+    end
+    taken.rsort();
+    foreach (taken[position]) operands.delete(taken[position]);
+  endfunction
+
+  function void present(int port, tb_operand_item item);
+    tb_flight owner;
+    owner = item.owner;
+    operand_valid[port] = 1;
+    operand[port].tag = owner.tag;
+    operand[port].thread = thread_t'(owner.thread);
+    operand[port].kind = item.kind;
+    operand[port].value = item.kind == OperandBase ? base_value(owner.op) : owner.op.data;
+    if (verbose > 0) note($sformatf("operand port %0d %0s for %0s%0s", port, item.kind == OperandBase ? "base" : "data",
+                                    owner.text(), owner.killed ? " (killed)" : ""));
+    if (owner.killed) begin
+      threads[owner.thread].dropped_expected++;
+      owner.stale_operands++;
+    end else if (item.kind == OperandBase) begin
+      owner.base_cycle = cycle;
+    end else begin
+      owner.data_cycle = cycle;
+    end
+  endfunction
+
+  // SAMPLE
+  function void sample(alloc_tag_t [NumThreads-1:0][LanesPerThread-1:0] tags,
+                       logic [LoadPipes-1:0] wb_valid, load_wb_t [LoadPipes-1:0] wb,
+                       logic [NumThreads-1:0] complete_valid,
+                       completion_t [NumThreads-1:0] complete,
+                       logic [NumThreads-1:0] replay_valid, replay_req_t [NumThreads-1:0] replay,
+                       logic [NumThreads-1:0] atomic_busy, status_t [NumThreads-1:0] status,
+                       credit_t [NumThreads-1:0] credit);
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      for (int lane = 0; lane < LanesPerThread; lane++) begin
+        if (lane_flight[thread][lane] != null) take_tag(lane_flight[thread][lane], tags[thread][lane]);
+      end
+    end
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (wb_valid[pipe]) writeback(pipe, wb[pipe]);
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (complete_valid[thread]) completion(threads[thread], complete[thread]);
+      if (replay_valid[thread]) begin
+        threads[thread].replay_pending = 1;
+        threads[thread].replay_id = replay[thread].rob_id;
+      end
+    end
+    if (atomic_busy != 0) fail($sformatf("atomic_busy_o is %b with no atomic dispatched", atomic_busy));
+    check_credits(status, credit);
+  endfunction
+
+  function void take_tag(tb_flight flight, alloc_tag_t tag);
+    int index;
+    bit queue_sq;
+    index = int'(tag.index);
+    queue_sq = is_sq_op(flight.op.op);
+    flight.tag = tag;
+    if (verbose > 0) note($sformatf("dispatch %0s base %0d data %0d", flight.text(), flight.base_wait,
+                                    flight.data_wait));
+    if (tag.sq != queue_sq) begin
+      fail($sformatf("%0s got a tag for the %0s", flight.text(), tag.sq ? "SQ" : "LQ"));
+    end
+    if (queue_sq) begin
+      if (index >= SqEntries) fail($sformatf("%0s: SQ index out of range", flight.text()));
+      if (sq_owner[index] != null) begin
+        fail($sformatf("%0s allocated SQ %0d, still held by %0s", flight.text(), index,
+                       sq_owner[index].text()));
+      end
+      if (cycle < sq_free_at[index]) begin
+        fail($sformatf("%0s allocated SQ %0d %0d cycles before its release (drain hold or commit)",
+                       flight.text(), index, sq_free_at[index] - cycle));
+      end
+      if (sq_gen[index] >= 0 && int'(tag.gen) == sq_gen[index]) begin
+        fail($sformatf("%0s: SQ %0d generation did not toggle", flight.text(), index));
+      end
+      sq_owner[index] = flight;
+      sq_gen[index] = int'(tag.gen);
+    end else begin
+      if (lq_owner[index] != null) begin
+        fail($sformatf("%0s allocated LQ %0d, still held by %0s", flight.text(), index,
+                       lq_owner[index].text()));
+      end
+      if (cycle < lq_free_at[index]) begin
+        fail($sformatf("%0s allocated LQ %0d %0d cycles before its release (drain hold or commit)",
+                       flight.text(), index, lq_free_at[index] - cycle));
+      end
+      if (lq_gen[index] >= 0 && int'(tag.gen) == lq_gen[index]) begin
+        fail($sformatf("%0s: LQ %0d generation did not toggle", flight.text(), index));
+      end
+      lq_owner[index] = flight;
+      lq_gen[index] = int'(tag.gen);
+    end
+
+    if (flight.base_wait > 0) schedule(flight, OperandBase, flight.base_wait);
+    if (flight.data_wait > 0) schedule(flight, OperandData, flight.data_wait);
+    if (flight.data_wait > 0 && flight.op.data_after >= 0) begin
+      tb_operand_item item;
+      item = operands[$];
+      item.after = threads[flight.thread].incarnation[flight.op.data_after];
+      item.after_delay = flight.op.data_delay > 0 ? flight.op.data_delay : 1;
+      item.due = longint'(1) << 62;
+    end
+  endfunction
+
+  function void schedule(tb_flight flight, operand_kind_e kind, int wait_cycles);
+    tb_operand_item item;
+    item = new();
+    item.owner = flight;
+    item.kind = kind;
+    item.due = cycle + wait_cycles;
+    operands.push_back(item);
+  endfunction
+
+  function tb_flight killed_entry(bit queue_sq, int index);
+    foreach (killed_now[position]) begin
+      if (killed_now[position].tag.sq == queue_sq && int'(killed_now[position].tag.index) == index) begin
+        return killed_now[position];
+      end
+    end
+    return null;
+  endfunction
+
+  function void writeback(int pipe, load_wb_t wb);
+    tb_flight flight;
+    tb_thread thread;
+    thread = threads[wb.thread];
+    if (wb.cause == ExcNone) thread.wb_ok++;
+    else thread.wb_exception++;
+    flight = lq_owner[wb.lq_index];
+    if (flight == null) begin
+      if (killed_entry(0, int'(wb.lq_index)) != null) return;
+      fail($sformatf("pipe %0d writes back thread %0d ROB %h LQ %0d, which holds no live load", pipe,
+                     wb.thread, wb.rob_id, wb.lq_index));
+      return;
+    end
+    if (flight.thread != int'(wb.thread) || flight.rob_id != wb.rob_id) begin
+      fail($sformatf("pipe %0d writes back thread %0d ROB %h for LQ %0d, which holds %0s", pipe,
+                     wb.thread, wb.rob_id, wb.lq_index, flight.text()));
+    end
+    if (flight.done_cycle >= 0) begin
+      fail($sformatf("%0s written back again on pipe %0d (first in cycle %0d)", flight.text(), pipe,
+                     flight.done_cycle));
+    end
+    if (flight.base_cycle < 0) begin
+      fail($sformatf("%0s written back before its base operand was presented", flight.text()));
+    end else if (cycle < flight.base_cycle + 4) begin
+      fail($sformatf("%0s written back %0d cycles after its base, earlier than the pipeline allows",
+                     flight.text(), cycle - flight.base_cycle));
+    end
+    if (wb.cause != ExcNone && wb.data != 0) begin
+      fail($sformatf("%0s written back with cause %0d and nonzero data", flight.text(), wb.cause));
+    end
+    if (verbose > 0) note($sformatf("writeback pipe %0d %0s data %h cause %0d", pipe, flight.text(), wb.data, wb.cause));
+    if (thread.keep_done) thread.done_log.push_back('{cycle, 0, wb.rob_id, wb.data, wb.cause});
+    flight.done_cycle = cycle;
+    flight.value = wb.data;
+    flight.cause = wb.cause;
+    flight.tval = wb.tval;
+  endfunction
+
+  function void completion(tb_thread thread, completion_t complete);
+    tb_flight flight;
+    thread.completions++;
+    flight = sq_owner[complete.sq_index];
+    if (flight == null) begin
+      if (killed_entry(1, int'(complete.sq_index)) != null) return;
+      fail($sformatf("thread %0d completes ROB %h SQ %0d, which holds no live op", thread.id,
+                     complete.rob_id, complete.sq_index));
+      return;
+    end
+    if (flight.thread != thread.id || flight.rob_id != complete.rob_id) begin
+      fail($sformatf("thread %0d completes ROB %h for SQ %0d, which holds %0s", thread.id,
+                     complete.rob_id, complete.sq_index, flight.text()));
+    end
+    if (flight.done_cycle >= 0) begin
+      fail($sformatf("%0s completed again (first in cycle %0d)", flight.text(), flight.done_cycle));
+    end
+    if (complete.data != 0) begin
+      fail($sformatf("%0s completed with nonzero data %h", flight.text(), complete.data));
+    end
+    if (flight.op.op == OpStore) begin
+      if (flight.base_cycle < 0 || cycle < flight.base_cycle + 5) begin
+        fail($sformatf("%0s completed %0d cycles after its base, earlier than its violation search",
+                       flight.text(), cycle - flight.base_cycle));
+      end
+      if (complete.cause == ExcNone && (flight.data_cycle < 0 || cycle <= flight.data_cycle)) begin
+        fail($sformatf("%0s completed before its data was presented", flight.text()));
+      end
+      if (complete.cause == ExcNone) thread.store_completions_ok++;
+    end else if (is_fence_op(flight.op.op)) begin
+      if (flight.head_cycle < 0 || flight.head_cycle > cycle) begin
+        fail($sformatf("%0s completed before the ROB head named it", flight.text()));
+      end
+      if (fence_orders_stores(flight.op) &&
+          (!thread.drain.all_written() || thread.drain.last_write_cycle >= cycle)) begin
+        fail($sformatf("%0s completed with %0d older stores not yet written to the cache",
+                       flight.text(), thread.drain.pending()));
+      end
+    end
+    if (verbose > 0) note($sformatf("complete %0s cause %0d", flight.text(), complete.cause));
+    if (thread.keep_done) thread.done_log.push_back('{cycle, 1, complete.rob_id, complete.data, complete.cause});
+    flight.done_cycle = cycle;
+    flight.value = complete.data;
+    flight.cause = complete.cause;
+    flight.tval = complete.tval;
+  endfunction
+
+  // A thread below its reserve (its half in strict mode) must get a credit
+  // for one more entry within two cycles of the free. Status is registered,
+  // so the check waits for four quiet cycles without an allocation.
+  function void check_credits(status_t [NumThreads-1:0] status, credit_t [NumThreads-1:0] credit);
+    int lq_limit;
+    int sq_limit;
+    lq_limit = strict_mode ? LqEntries / NumThreads : LqReserve;
+    sq_limit = strict_mode ? SqEntries / NumThreads : SqReserve;
+    foreach (threads[index]) begin
+      tb_thread thread;
+      thread = threads[index];
+      if (int'(status[index].lq) < lq_limit && cycle - thread.last_lq_alloc > 2) thread.low_lq_cycles++;
+      else thread.low_lq_cycles = 0;
+      if (int'(status[index].sq) < sq_limit && cycle - thread.last_sq_alloc > 2) thread.low_sq_cycles++;
+      else thread.low_sq_cycles = 0;
+      if (!mode_settled) continue;
+      if (thread.low_lq_cycles >= 4 && !credit[index].lq_one) begin
+        fail($sformatf("thread %0d holds %0d LQ entries, below %0d, and has no LQ credit", index,
+                       status[index].lq, lq_limit));
+      end
+      if (thread.low_sq_cycles >= 4 && !credit[index].sq_one) begin
+        fail($sformatf("thread %0d holds %0d SQ entries, below %0d, and has no SQ credit", index,
+                       status[index].sq, sq_limit));
+      end
+    end
+  endfunction
+
+  // RESET
+  // The core is reset with the block. Each thread restarts at its oldest
+  // uncommitted op. One late operand of the old state may be sent in the first
+  // cycle after reset, where it must be dropped.
+  function void block_reset();
+    tb_operand_item keep;
+    keep = null;
+    if (operands.size() > 0) keep = operands[rng.range(0, operands.size() - 1)];
+    foreach (threads[index]) begin
+      tb_thread thread;
+      thread = threads[index];
+      if (thread.rob.size() > 0) thread.next_index = thread.rob[0].index;
+      foreach (thread.rob[position]) thread.rob[position].killed = 1;
+      thread.rob.delete();
+      thread.tail_id = rob_id_t'(rng.next());
+      thread.hold_met_cycle = -1;
+      thread.replay_pending = 0;
+      thread.flush_cycle = -1;
+      thread.interrupt_cycle = -1;
+      thread.clear_counts();
+      thread.drain.clear();
+    end
+    operands.delete();
+    stale_after_reset = keep;
+    forget_entries();
+  endfunction
+endclass

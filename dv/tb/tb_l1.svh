@@ -1,0 +1,453 @@
+typedef enum int {
+  LineAbsent   = 0,
+  LineReadable = 1,
+  LineWritable = 2
+} line_state_e;
+
+typedef struct {
+  bit              busy;
+  longint unsigned line;
+  miss_kind_e      kind;
+  thread_t         thread;
+  longint          due;
+} tb_mshr_t;
+
+typedef struct {
+  longint          cycle;
+  int              mshr;
+  longint unsigned line;
+  miss_kind_e      kind;
+  thread_t         thread;
+} tb_miss_log_t;
+
+typedef struct {
+  longint          cycle;
+  thread_t         thread;
+  longint unsigned line;
+  bit [LineBytes-1:0] mask;
+  bit              done;
+} tb_write_log_t;
+
+typedef struct {
+  longint          cycle;
+  int              pipe;
+  thread_t         thread;
+  longint unsigned pa;
+} tb_read_log_t;
+
+typedef struct {
+  longint          cycle;
+  longint unsigned line;
+  inval_kind_e     kind;
+} tb_inval_log_t;
+
+// L1 data cache of one LSU: line state, its own copy of line data, the read,
+// write, miss and invalidation ports. Every answer is for the previous cycle.
+class tb_l1;
+  int id;
+  tb_memory memory;
+  tb_core core;
+  line_state_e state[longint unsigned];
+  bit [LineW-1:0] copy[longint unsigned];
+  int page_thread[longint unsigned];  // PA page to owning thread
+  bit store_only[longint unsigned];  // lines no load reads, so every miss on them is a write miss
+
+  // requests of the last cycle
+  bit read_valid[LoadPipes];
+  cache_rd_req_t read_req[LoadPipes];
+  bit write_valid;
+  cache_wr_req_t write_req;
+  bit write_ok;
+  int fill_index;  // fill done presented last cycle, -1 for none
+  bit inval_taken;
+
+  tb_mshr_t mshr[MshrEntries];
+  longint unsigned notices[$];  // L2 invalidations from other L1s, not yet presented
+  longint last_own_fill = -100;
+  longint last_fill = -100;  // any kind, since a CSB write miss can wait on a read fill
+  bit strict_mode;
+  bit miss_held;  // strict mode: a request not taken, due again in its owner's next slot
+  miss_req_t miss_held_req;
+  longint miss_held_cycle;
+  bit miss_last_valid;
+  thread_t miss_last_thread;
+  longint unsigned last_own_line;
+  bit own_retried;  // the line of the last ownership fill was written since
+
+  // port values
+  cache_rd_resp_t rd_resp[LoadPipes];
+  write_status_e wr_resp;
+  logic miss_ready;
+  logic fill_valid;
+  mshr_idx_t fill_mshr;
+  logic inval_valid;
+  inval_t inval;
+
+  // logs for directed tests
+  tb_miss_log_t miss_log[$];
+  tb_miss_log_t fill_log[$];
+  tb_write_log_t write_log[$];
+  tb_read_log_t read_log[$];
+  tb_inval_log_t inval_log[$];
+  bit keep_read_log;
+  int reads;
+  int read_misses;
+  int fills;
+  int late_fills;  // fill done presented after its due cycle
+  int invalidations;
+
+  function new(int id, tb_memory memory);
+    this.id = id;
+    this.memory = memory;
+    fill_index = -1;
+    memory.attach(this);
+  endfunction
+
+  function line_state_e line_state(longint unsigned line);
+    if (state.exists(line)) return state[line];
+    return LineAbsent;
+  endfunction
+
+  function void set_line(longint unsigned line, line_state_e value);
+    if (value == LineAbsent) begin
+      state.delete(line);
+      copy.delete(line);
+    end else begin
+      if (!state.exists(line)) copy[line] = memory.read_line(line);
+      state[line] = value;
+    end
+  endfunction
+
+  function void l2_invalidate(longint unsigned line);
+    if (line_state(line) != LineAbsent && !(line inside {notices})) notices.push_back(line);
+  endfunction
+
+  function bit pa_owned(longint unsigned pa, thread_t thread);
+    longint unsigned page;
+    page = pa >> PageBits;
+    return page_thread.exists(page) && page_thread[page] == int'(thread);
+  endfunction
+
+  function bit fill_blocked(longint unsigned line);
+    return inval_valid && inval.line == line_addr_t'(line);
+  endfunction
+
+  // DRIVE
+  function void drive();
+    // reads of the last cycle see the state before its write and fill
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      rd_resp[pipe].data = xdata_t'(rng.next());
+      rd_resp[pipe].writable = 1'(rng.range(0, 1));
+      rd_resp[pipe].status = cache_status_e'(rng.range(0, 2));
+      if (!read_valid[pipe]) continue;
+      begin
+        longint unsigned line;
+        line_state_e current;
+        line = read_req[pipe].pa >> LineOffW;
+        current = line_state(line);
+        reads++;
+        if (rng.chance(knobs.read_busy)) begin
+          rd_resp[pipe].status = CacheBusy;
+        end else if (current == LineAbsent ||
+                     (read_req[pipe].need_writable && current != LineWritable)) begin
+          rd_resp[pipe].status = CacheMiss;
+          read_misses++;
+        end else begin
+          int word;
+          word = int'((read_req[pipe].pa >> WordOffW) & (Banks - 1));
+          rd_resp[pipe].status = CacheHit;
+          rd_resp[pipe].writable = current == LineWritable;
+          rd_resp[pipe].data = copy[line][64*word+:64];
+        end
+      end
+    end
+
+    // write of the last cycle
+    wr_resp = write_status_e'(rng.range(0, 1));
+    if (write_valid) begin
+      wr_resp = write_ok ? WriteDone : WriteNotWritable;
+      if (write_ok) begin
+        bit [LineW-1:0] merged;
+        merged = copy[write_req.line];
+        for (int index = 0; index < LineBytes; index++) begin
+          if (write_req.mask[index]) merged[8*index+:8] = write_req.data[8*index+:8];
+        end
+        copy[write_req.line] = merged;
+        memory.write_line(write_req.line, write_req.data, write_req.mask);
+      end
+    end
+
+    // fill done of the last cycle, visible from now
+    if (fill_index >= 0) begin
+      longint unsigned line;
+      line = mshr[fill_index].line;
+      apply_fill(line, mshr[fill_index].kind);
+      mshr[fill_index].busy = 0;
+      fill_index = -1;
+    end
+
+    // invalidation accepted last cycle, gone from now
+    if (inval_taken) begin
+      set_line(inval.line, LineAbsent);
+      inval_taken = 0;
+      inval_valid = 0;
+    end
+
+    // fill done for the oldest due request
+    fill_valid = 0;
+    fill_mshr = mshr_idx_t'(rng.range(0, MshrEntries - 1));
+    begin
+      int pick;
+      pick = -1;
+      for (int index = 0; index < MshrEntries; index++) begin
+        if (mshr[index].busy && mshr[index].due <= cycle && !fill_blocked(mshr[index].line) &&
+            (pick < 0 || mshr[index].due < mshr[pick].due)) begin
+          pick = index;
+        end
+      end
+      if (pick >= 0) begin
+        fill_valid = 1;
+        fill_mshr = mshr_idx_t'(pick);
+        fill_index = pick;
+        fills++;
+        if (mshr[pick].due < cycle) late_fills++;
+        if (verbose > 0) note($sformatf("fill MSHR %0d line %h %0s", pick, mshr[pick].line << LineOffW,
+                                        mshr[pick].kind == MissOwn ? "own" : "read"));
+        begin
+          tb_miss_log_t entry;
+          entry.cycle = cycle;
+          entry.mshr = pick;
+          entry.line = mshr[pick].line;
+          entry.kind = mshr[pick].kind;
+          entry.thread = mshr[pick].thread;
+          fill_log.push_back(entry);
+        end
+        last_fill = cycle;
+        if (mshr[pick].kind == MissOwn) begin
+          last_own_fill = cycle;
+          last_own_line = mshr[pick].line;
+          own_retried = 0;
+        end
+      end
+    end
+
+    miss_ready = rng.chance(knobs.miss_ready);
+
+    // invalidation notice, held until taken
+    if (!inval_valid) begin
+      if (fill_index >= 0 && mshr[fill_index].kind == MissOwn && rng.chance(knobs.inval_after_own)) begin
+        inval_valid = 1;
+        inval.line = line_addr_t'(mshr[fill_index].line);
+        inval.kind = InvalL2;
+      end else if (notices.size() > 0) begin
+        inval_valid = 1;
+        inval.line = line_addr_t'(notices.pop_front());
+        inval.kind = InvalL2;
+      end else if (state.num() > 0 && rng.chance(knobs.evict_rate + knobs.l2_inval_rate)) begin
+        int skip;
+        longint unsigned line;
+        skip = rng.range(0, state.num() - 1);
+        void'(state.first(line));
+        for (int step = 0; step < skip; step++) void'(state.next(line));
+        inval_valid = 1;
+        inval.line = line_addr_t'(line);
+        inval.kind = rng.range(0, knobs.evict_rate + knobs.l2_inval_rate - 1) < knobs.evict_rate ?
+            InvalEvict : InvalL2;
+      end
+    end
+  endfunction
+
+  function void apply_fill(longint unsigned line, miss_kind_e kind);
+    line_state_e current;
+    current = line_state(line);
+    if (kind == MissOwn) begin
+      if (current != LineWritable) begin
+        memory.grant_ownership(this, line);
+        set_line(line, LineWritable);
+      end
+    end else if (current == LineAbsent) begin
+      set_line(line, LineReadable);
+    end
+  endfunction
+
+  // SAMPLE
+  function void sample(bit in_reset, logic [LoadPipes-1:0] rd_valid,
+                       cache_rd_req_t [LoadPipes-1:0] rd_req, logic wr_valid,
+                       cache_wr_req_t wr_req, logic miss_valid, miss_req_t miss_req,
+                       logic inval_ready, logic [NumThreads-1:0] atomic_busy);
+    // reads
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      read_valid[pipe] = !in_reset && rd_valid[pipe];
+      read_req[pipe] = rd_req[pipe];
+      if (!read_valid[pipe]) continue;
+      if (!pa_owned(rd_req[pipe].pa, rd_req[pipe].thread)) begin
+        fail($sformatf("cache read port %0d: thread %0d reads PA %h outside its pages", pipe,
+                       rd_req[pipe].thread, rd_req[pipe].pa));
+      end
+      if (rd_req[pipe].need_writable) begin
+        fail($sformatf("cache read port %0d: need-writable set without an atomic", pipe));
+      end
+      if (keep_read_log) begin
+        tb_read_log_t entry;
+        entry.cycle = cycle;
+        entry.pipe = pipe;
+        entry.thread = rd_req[pipe].thread;
+        entry.pa = rd_req[pipe].pa;
+        read_log.push_back(entry);
+      end
+    end
+    if (read_valid[0] && read_valid[1] &&
+        rd_req[0].pa[LineOffW-1:WordOffW] == rd_req[1].pa[LineOffW-1:WordOffW]) begin
+      fail($sformatf("cache reads of one cycle on bank %0d (PA %h and %h)",
+                     rd_req[0].pa[LineOffW-1:WordOffW], rd_req[0].pa, rd_req[1].pa));
+    end
+
+    // write, decided on the state of this cycle
+    write_valid = !in_reset && wr_valid;
+    write_req = wr_req;
+    if (write_valid) begin
+      string problem;
+      tb_write_log_t entry;
+      write_ok = line_state(wr_req.line) == LineWritable;
+      if (wr_req.line == last_own_line && cycle > last_own_fill) own_retried = 1;
+      if (!pa_owned(longint'(wr_req.line) << LineOffW, wr_req.thread)) begin
+        fail($sformatf("cache write: thread %0d writes line %h outside its pages", wr_req.thread,
+                       longint'(wr_req.line) << LineOffW));
+      end
+      if (wr_req.mask == 0) fail("cache write with an empty byte mask");
+      problem = core.drain_write(id, wr_req.thread, wr_req.line, wr_req.mask, wr_req.data, write_ok);
+      if (problem != "") fail(problem);
+      if (write_ok) begin
+        blsu_ref_cache_write(id * NumThreads + int'(wr_req.thread), longint'(wr_req.line),
+                             longint'(wr_req.mask), wr_req.data);
+      end
+      if (verbose > 0) note($sformatf("cache write thread %0d line %h mask %h %0s", wr_req.thread,
+                                      longint'(wr_req.line) << LineOffW, wr_req.mask, write_ok ? "done" : "not writable"));
+      entry.cycle = cycle;
+      entry.thread = wr_req.thread;
+      entry.line = wr_req.line;
+      entry.mask = wr_req.mask;
+      entry.done = write_ok;
+      write_log.push_back(entry);
+    end
+
+    if (!in_reset && strict_mode) check_strict_miss(miss_valid, miss_req, miss_ready);
+
+    // miss request taken
+    if (!in_reset && miss_valid && miss_ready) begin
+      int index;
+      tb_miss_log_t entry;
+      index = int'(miss_req.mshr);
+      if (!pa_owned(longint'(miss_req.line) << LineOffW, miss_req.thread)) begin
+        fail($sformatf("miss request: thread %0d requests line %h outside its pages",
+                       miss_req.thread, longint'(miss_req.line) << LineOffW));
+      end
+      if (store_only.exists(miss_req.line) && miss_req.kind != MissOwn) begin
+        fail($sformatf("read miss request for line %h, which only stores use",
+                       longint'(miss_req.line) << LineOffW));
+      end
+      if (mshr[index].busy) begin
+        fail($sformatf("miss request on MSHR %0d, which already has a request outstanding", index));
+      end
+      for (int other = 0; other < MshrEntries; other++) begin
+        if (mshr[other].busy && other != index && mshr[other].line == miss_req.line) begin
+          fail($sformatf("miss request for line %h on MSHR %0d while MSHR %0d has one outstanding",
+                         longint'(miss_req.line) << LineOffW, index, other));
+        end
+      end
+      mshr[index].busy = 1;
+      mshr[index].line = miss_req.line;
+      mshr[index].kind = miss_req.kind;
+      mshr[index].thread = miss_req.thread;
+      mshr[index].due = cycle + memory.fill_latency();
+      if (verbose > 0) note($sformatf("miss request MSHR %0d line %h %0s thread %0d", index,
+                                      longint'(miss_req.line) << LineOffW, miss_req.kind == MissOwn ? "own" : "read", miss_req.thread));
+      entry.cycle = cycle;
+      entry.mshr = index;
+      entry.line = miss_req.line;
+      entry.kind = miss_req.kind;
+      entry.thread = miss_req.thread;
+      miss_log.push_back(entry);
+    end
+
+    // invalidation taken
+    if (!in_reset && inval_valid && inval_ready) begin
+      tb_inval_log_t entry;
+      inval_taken = 1;
+      invalidations++;
+      if (inval.line == last_own_line && cycle - last_own_fill <= OwnershipHoldCycles && !own_retried) begin
+        fail($sformatf("invalidation of line %h taken %0d cycles after its ownership fill, before the write retry",
+                       longint'(inval.line) << LineOffW, cycle - last_own_fill));
+      end
+      if (verbose > 0) note($sformatf("invalidation line %h taken", longint'(inval.line) << LineOffW));
+      entry.cycle = cycle;
+      entry.line = inval.line;
+      entry.kind = inval.kind;
+      inval_log.push_back(entry);
+    end
+    if (!in_reset && !inval_ready && cycle - last_fill > OwnershipHoldCycles && atomic_busy == 0) begin
+      fail(last_fill < 0 ? "inval_ready_o low with no fill before it and no atomic busy" :
+           $sformatf("inval_ready_o low %0d cycles after the last fill, no atomic busy",
+                     cycle - last_fill));
+    end
+  endfunction
+
+  // The miss handling is reset with the block, so requests outstanding at the
+  // reset are dropped. Line state and pending invalidations stay.
+  function void block_reset();
+    for (int index = 0; index < MshrEntries; index++) mshr[index].busy = 0;
+    fill_index = -1;
+    read_valid = '{default: 0};
+    write_valid = 0;
+    miss_held = 0;
+    miss_last_valid = 0;
+  endfunction
+
+  function void init_line_states(longint unsigned pa_page);
+    for (int index = 0; index < LinesPerPage; index++) begin
+      longint unsigned line;
+      int pick;
+      line = (pa_page >> LineOffW) + longint'(index);
+      pick = rng.range(0, 999);
+      if (pick < knobs.line_absent) set_line(line, LineAbsent);
+      else if (pick < knobs.line_absent + knobs.line_readable) set_line(line, LineReadable);
+      else set_line(line, LineWritable);
+    end
+  endfunction
+
+  function int outstanding_of(int thread);
+    int count;
+    count = 0;
+    foreach (mshr[index]) if (mshr[index].busy && int'(mshr[index].thread) == thread) count++;
+    return count;
+  endfunction
+
+  function int outstanding();
+    int count;
+    count = 0;
+    foreach (mshr[index]) if (mshr[index].busy) count++;
+    return count;
+  endfunction
+
+  // Strict mode: a request is presented only in its owner's slot. One not taken
+  // is withdrawn when the slot ends and comes back unchanged in the next one.
+  function void check_strict_miss(logic miss_valid, miss_req_t miss_req, logic ready);
+    if (miss_held && cycle == miss_held_cycle + NumThreads) begin
+      if (!miss_valid || miss_req != miss_held_req) begin
+        fail($sformatf("strict mode: thread %0d miss request on MSHR %0d not presented again in its next slot",
+                       miss_held_req.thread, miss_held_req.mshr));
+      end
+      miss_held = 0;
+    end
+    if (miss_valid && miss_last_valid && miss_req.thread == miss_last_thread) begin
+      fail($sformatf("strict mode: thread %0d miss requests in two consecutive cycles", miss_req.thread));
+    end
+    if (miss_valid && !ready) begin
+      miss_held = 1;
+      miss_held_req = miss_req;
+      miss_held_cycle = cycle;
+    end
+    miss_last_valid = miss_valid;
+    miss_last_thread = miss_req.thread;
+  endfunction
+endclass

@@ -1,0 +1,45 @@
+# TESTBENCH
+TB_BUILD ?= build/tb
+TB_JOBS ?= $(shell nproc)
+TB_TIMEOUT ?= 300
+TB_VERILATOR ?= verilator
+TB_PYTHON ?= python3
+
+# The RTL list falls back to the unit headers until rtl/blsu.f exists.
+TB_RTL_LIST := $(wildcard rtl/blsu.f)
+TB_RTL_ARGS := $(if $(TB_RTL_LIST),-f rtl/blsu.f,+incdir+rtl rtl/blsu_pkg.sv $(sort $(wildcard rtl/units_hdr/*.sv)) rtl/blsu_top.sv)
+TB_RTL_FILES := $(if $(TB_RTL_LIST),rtl/blsu.f $(wildcard rtl/*.sv rtl/*.svh rtl/*/*.sv),rtl/blsu_pkg.sv $(wildcard rtl/units_hdr/*.sv) rtl/blsu_top.sv)
+TB_SOURCES := dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c dv/model/blsu_ref.h dv/model/blsu_iss_trace.c
+TB_BIN := $(TB_BUILD)/tb_sim
+
+# Random initial state needs unique X values; +verilator+rand+reset+2 picks them at run time.
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+  --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
+  -CFLAGS "-O1 -I$(CURDIR)/dv/model" -Mdir $(TB_BUILD)/obj -o tb_sim
+
+.PHONY: tb-build tb-test
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_RTL_FILES) $(TB_SOURCES)
+	@mkdir -p $(TB_BUILD)
+	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_RTL_ARGS) -f dv/tb/tb.f \
+	  $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c
+	cp $(TB_BUILD)/obj/tb_sim $@
+
+# One replay run per program trace, on one thread and on both. ISS_TRACES is
+# read when this rule is parsed, so dv/iss/iss.mk must be included first.
+$(TB_BUILD)/iss_tests.txt: $(ISS_TRACES)
+	@mkdir -p $(TB_BUILD)
+	@rm -f $@.tmp
+	@touch $@.tmp
+	@for trace in $(ISS_TRACES); do \
+	  echo "iss_replay 1 +trace=$$trace +verilator+rand+reset+2 +verilator+seed+1" >> $@.tmp; \
+	  echo "iss_replay 2 +trace=$$trace +dual +verilator+rand+reset+2 +verilator+seed+2" >> $@.tmp; \
+	done
+	@mv $@.tmp $@
+
+tb-test: tb-build $(TB_BUILD)/iss_tests.txt $(UNIT_LIST)
+	$(TB_PYTHON) dv/scripts/run_tests.py --binary $(TB_BIN) --jobs $(TB_JOBS) \
+	  --timeout $(TB_TIMEOUT) --known dv/tests/known_issues.txt --logs $(TB_BUILD)/logs \
+	  $(UNIT_LIST) dv/tests/tests.txt $(TB_BUILD)/iss_tests.txt
