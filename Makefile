@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test unit-test model clean
+.PHONY: all lint lint-verilator lint-slang elab test model clean
 
 all: lint test elab
 
@@ -36,11 +36,12 @@ elab:
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 # TESTS
+.SECONDEXPANSION:
+include dv/iss/iss.mk
 include dv/tb/verilator.mk
--include dv/iss/iss.mk
 include dv/unit/unit.mk
 
-test: unit-test tb-test
+test: unit-build tb-test
 
 # MODELS (outside CI)
 model:
