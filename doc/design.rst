@@ -118,12 +118,16 @@ ready store.
 
 The replay cap counts a thread's waiting plus in-flight loads. A thread at its
 cap gets no first-time picks, while its woken replays still issue. The oldest
-pending load of each thread is always eligible. At most one first-time pick per
-thread is granted in a cycle in which the thread is one below its cap.
+pending load of each thread is exempt from the cap, though not from the strict
+slot or the fair share. A thread one below its cap gets a first-time pick on
+pipe 0 only. That keeps pipe 1's choice independent of pipe 0's thread, so the
+bank winners can be formed in parallel, at the cost of an idle pipe 1 when the
+only other candidate is such a load.
 
-Fair share in shared mode: when both threads have ready loads and a thread has
-loads waiting on cache misses, that thread gets at most one load-pipe pick every
-other cycle.
+Fair share in shared mode: when both threads have eligible loads and only one
+of them has loads waiting on cache misses, that thread picks on pipe 0 only and
+gets no pick in the cycle after one. When both threads wait on misses, neither
+is limited, because neither is the one being crowded out.
 
 Strict mode: an even slot picks only thread 0 on all three pipes and an odd slot
 only thread 1. The slot counter restarts when a mode takes effect.
@@ -243,6 +247,37 @@ own thread's entries. A new entry needs a free entry and its thread below its
 quota. One miss request leaves per cycle from the pending entries, oldest first,
 and in strict mode only in the owner's slot. Fill done frees the entry and wakes
 its waiters. Loads that found no MSHR within quota wake on any fill done.
+
+Rules for the units still to come
+---------------------------------
+
+The violation search, snoop replay, the store-set predictor and the atomics
+unit are not built yet. These rules are fixed now because the units above
+already leave room for them.
+
+* Violation search. At S3 the LQ finds the same-thread loads that are younger
+  than the store, overlap it, and have executed or are in P2 or P3, except
+  those whose data came from a younger store. The oldest is named in a replay
+  request in the next cycle, together with the store's completion at the
+  earliest. Loads then no longer wait for older store addresses.
+* Store-set prediction. The SSIT is read at dispatch and its result
+  registered. The LFST is also read at dispatch, in program order, with the
+  older stores of the same dispatch group applied first, and the load keeps
+  the tag of the store it names. P0 then only checks whether that store has
+  resolved its address. Reading the LFST in P0 instead can name a younger store
+  that waits for the load's own value, and the thread deadlocks.
+* Snoop replay. An invalidation, an eviction or a write by the other thread on
+  line X marks the executed uncommitted loads on X. Loads in P2 or P3 are
+  cancelled and picked again. Written-back loads are replayed through the ROB,
+  except the oldest uncommitted memory op of the thread. A load committed in
+  the notice cycle or the next keeps its value.
+* Atomics. AMO, LR and SC run at the ROB head once the thread's older stores
+  have drained. The hold window starts in the cycle of the atomic's cache read
+  and lasts through its write, so the other thread's writes to the line and
+  the invalidation port are held over the whole read-modify-write. Atomic-busy
+  stays asserted until the block receives the atomic's commit, so an interrupt
+  can never flush an atomic whose write is already visible. After the fill of
+  an ownership miss the invalidation port is held as for the CSB head.
 
 Flush, commit and reset
 -----------------------

@@ -174,6 +174,7 @@ module blsu_issue
 
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       fair_limited[thread] = !config_i.strict && miss_waiting_i[thread]
+          && !miss_waiting_i[NumThreads-1-thread]
           && has_eligible[thread] && has_eligible[NumThreads-1-thread];
       fair_blocked[thread] = fair_limited[thread] && !fair_token_q[thread];
     end

@@ -184,7 +184,7 @@ module tb_blsu_issue;
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       result.limited[thread] = !config_i.strict && miss_waiting_i[thread]
-          && has_eligible[0] && has_eligible[1];
+          && !miss_waiting_i[1-thread] && has_eligible[0] && has_eligible[1];
     end
     for (int entry = 0; entry < lq_size; entry++) begin
       if (result.limited[lq_thread_i[entry]] && !fair_token[lq_thread_i[entry]]) begin
@@ -617,6 +617,9 @@ module tb_blsu_issue;
     directed_step(1'b1, 0, 1'b1, 1, "other thread idle: no limit");
     lq_ready_i[34] = 1'b1;
     directed_step(1'b1, 0, 1'b1, 34, "limited after an unlimited cycle");
+    miss_waiting_i[1] = 1'b1;
+    directed_step(1'b1, 0, 1'b1, 1, "both threads on misses: no limit");
+    miss_waiting_i[1] = 1'b0;
     config_i.strict = 1'b1;
     slot_thread_i = 1'b0;
     directed_step(1'b1, 0, 1'b1, 1, "no fair share in strict mode");
