@@ -5,10 +5,8 @@ TB_TIMEOUT ?= 300
 TB_VERILATOR ?= verilator
 TB_PYTHON ?= python3
 
-# The RTL list falls back to the unit headers until rtl/blsu.f exists.
-TB_RTL_LIST := $(wildcard rtl/blsu.f)
-TB_RTL_ARGS := $(if $(TB_RTL_LIST),-f rtl/blsu.f,+incdir+rtl rtl/blsu_pkg.sv $(sort $(wildcard rtl/units_hdr/*.sv)) rtl/blsu_top.sv)
-TB_RTL_FILES := $(if $(TB_RTL_LIST),rtl/blsu.f $(wildcard rtl/*.sv rtl/*.svh rtl/*/*.sv),rtl/blsu_pkg.sv $(wildcard rtl/units_hdr/*.sv) rtl/blsu_top.sv)
+TB_RTL_ARGS := -f rtl/blsu.f
+TB_RTL_FILES := rtl/blsu.f $(wildcard rtl/*.sv rtl/*.svh)
 TB_SOURCES := dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c dv/model/blsu_ref.h dv/model/blsu_iss_trace.c
 TB_BIN := $(TB_BUILD)/tb_sim
 

@@ -1,0 +1,123 @@
+# bubup-LSU
+
+A two-thread out-of-order load-store unit for a 64-bit RISC-V server core, in
+SystemVerilog, for the ASAP7 flow at 400 MHz. Both threads keep a guaranteed
+share of every queue, and a strict partition mode makes one thread's timing
+independent of the other's.
+
+```
+            dispatch (2 lanes/thread)   late operands (2)     commit, flush, ROB head
+                     |                       |                        |
+                     v                       v                        v
+  +----------+   +---------+   +----------------------+   +-----------------------+
+  | blsu_csr |   | alloc   |-->| LQ (64)   SQ (48)    |<--| commit / flush by ROB |
+  | regs,    |   | credits |   | wait states, masks   |   +-----------------------+
+  | counters |   +---------+   +----------------------+
+  +----------+                   |      |        ^  ^
+                         ready   v      v ready  |  | forwarding search
+                         +--------------------+  |  |
+                         | issue: age matrices|  |  |
+                         | pickers, cap, slots|  |  |
+                         +--------------------+  |  |
+                           |        |        |   |  |
+                           v        v        v   |  |
+                    load pipe 0  load pipe 1  store-address pipe
+                    P0..P3       P0..P3       S0..S3
+                      |  |         |  |          |
+                TLB <-+  +-> cache read ports    +--> TLB
+                      |            |
+                      v            v
+                 writeback 0   writeback 1          store completion (per thread)
+
+   SQ --committed stores--> CSB (8 lines/thread) --line writes--> cache write port
+   load pipes, CSB --misses--> miss table (16 MSHRs) --miss requests--> L2; fill done
+```
+
+## What works today
+
+- Dispatch of two ops per thread per cycle with registered per-thread,
+  per-queue credits, reserves of 16 LQ and 12 SQ entries per thread, a shared
+  pool with borrow and return, and a strict split mode.
+- Allocation tags with a generation bit, stale late operands dropped and
+  counted, and killed entries held out of allocation for the 32-cycle operand
+  drain limit.
+- Age-ordered picks over both threads on two load pipes (the second on another
+  bank) and one store-address pipe, the per-thread replay cap with the oldest
+  load exempt, the shared-mode fair share and the strict-mode slots.
+- Load pipes with a four-cycle load-to-use on a hit and on a full forward,
+  byte-masked forwarding from the youngest older store of the same thread (SQ,
+  then the thread's CSB), partial-overlap and missing-data waits, and precise
+  page, access and word-crossing faults.
+- Store completion no earlier than the cycle after the store's S3, FENCE at the
+  ROB head with the W-before-R drain rule, FENCE.TSO.
+- The CSB with 8 line entries per thread, coalescing, in-order drain per
+  thread, alternating write-port arbitration, write misses with ownership
+  retry and the invalidation hold after the fill.
+- The miss table with same-line merging across both pipes and the CSB,
+  per-thread quotas, oldest-first miss requests and fill wake-ups.
+- Registers, per-thread counters, mode switch with the pending stall, status.
+
+## Not built yet
+
+These features have their ports and places in the structures, and the
+specification describes them, but the present build does not have them:
+
+- Violation detection and the store-set predictor. A load waits until every
+  older store of its thread has its address, so no replay request is ever
+  raised.
+- Snoop replay. Invalidations are accepted and do not affect loads, so
+  load-load order against other harts is not yet kept.
+- AMO, LR and SC. Dispatching one is a protocol error in this build.
+- Splitting of accesses that cross an 8-byte boundary. They raise
+  address-misaligned instead.
+- The RVWMO checker, the two-LSU litmus tests, the interrupt sweep over
+  programs, coverage, formal, mutants, synthesis and layout sign-off.
+
+## Measured results
+
+Measured by `make test` (the `latency` and `throughput` tests), targets from
+the requirements:
+
+| Figure | Result | Target |
+| --- | --- | --- |
+| Load-to-use, cache hit | 4 cycles | 4 cycles |
+| Load-to-use, full forward | 4 cycles | 4 cycles |
+| Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | 2.00 | at least 1.8 |
+| Stores per cycle, same stream | 1.00 | at least 0.9 |
+
+The shared-mode fairness and strict-mode trace targets are not measured yet.
+
+## Documents
+
+- `doc/interface.rst`: ports, handshakes, registers, reset, timing, and the
+  outcome wherever requests meet.
+- `doc/design.rst`: the microarchitecture.
+- `doc/design_review.rst`: review findings and the test or run covering each.
+- `doc/verification.rst`: the testbench, reference model and test plan.
+- `doc/iss_replay.rst`: program replay traces.
+- `doc/model.rst`: the Murphi models of the ordering protocol and pipeline.
+- `sw/blsu_regs.h`: the register header for software.
+
+## Running
+
+Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, and the
+Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
+`qemu-user`. `.ci/run` installs the Debian packages.
+
+The test command, which CI runs:
+
+```
+make lint test elab
+```
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang `-Wextra` on the chip build, waivers in `rtl/lint/waivers.vlt` and the Makefile, each with its reason |
+| `make test` | unit testbenches, then the top-level tests and program replays, closing with `N passed, N failed` |
+| `make elab` | Yosys elaboration with checks for latches, logic loops, undriven and multiply driven nets |
+| `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
+
+Spike is not served by the package registries that this project can reach, so
+the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
+instruction-set simulator. It runs the same static programs and its log gives
+every load value.
