@@ -15,7 +15,7 @@ YOSYS ?= yosys
 
 .PHONY: all lint lint-verilator lint-slang elab test model clean
 
-all: lint test elab
+all: lint elab test
 
 # LINT
 lint: lint-verilator lint-slang
@@ -41,7 +41,10 @@ include dv/iss/iss.mk
 include dv/tb/verilator.mk
 include dv/unit/unit.mk
 
-test: unit-build tb-test
+# The simulators build in parallel, then every run goes through one runner
+test:
+	$(MAKE) -j$(JOBS) unit-build tb-build iss-traces
+	$(MAKE) tb-test
 
 # MODELS (outside CI)
 model:
