@@ -469,6 +469,10 @@ outcome.
        take effect. A replay request presented in that cycle for a killed op is
        ignored by the ROB, and the block drops any pending request that the
        flush kills.
+   * - Flush and a writeback or completion of an op it kills
+     - A load is not written back in the cycle of the flush or later. A store
+       or fence completion can still be presented in the cycle of the flush,
+       and the ROB ignores it. None is presented after that cycle.
    * - Flush of one thread and traffic of the other
      - The other thread is not affected. Its dispatch, commits, completions and
        CSB drain go on in the same cycles as without the flush.
@@ -498,7 +502,14 @@ outcome.
        still visible to the load's forwarding search.
    * - Two loads missing on one line (both pipes), with or without a CSB write
        miss on that line
-     - One MSHR, one miss request. Every waiter wakes on its fill done.
+     - One MSHR, one miss request. Every waiter wakes on its fill done. With the
+       write miss the request is for ownership.
+   * - A CSB write miss on a line whose read miss is already in the table
+     - The write joins the entry. If the read request has not yet been
+       presented, it becomes an ownership request. If it has been presented
+       (even if it is still held waiting for ready), the write waits for the read
+       fill, is refused again and then requests ownership, so the line takes two
+       requests in turn but never two entries at once.
    * - Late operand and a flush that kills its entry
      - The operand is dropped and counted.
    * - Late operand with the tag of a freed and reallocated entry

@@ -68,10 +68,15 @@ module blsu_load_pipe
   logic                        p2_kill;
   logic                        p3_kill;
 
-  assign p0_kill = flush_valid_i[read_i.thread] && rob_killed(
-      read_i.rob_id, flush_rob_id_i[read_i.thread]
+  // A flush in the pick cycle is applied in P1 from registered copies, to keep the
+  // flush compare off the pick and LQ read path
+  logic       [NumThreads-1:0] flush_valid_q;
+  rob_id_t    [NumThreads-1:0] flush_rob_id_q;
+
+  assign p0_kill = flush_valid_q[p1_op_q.thread] && rob_killed(
+      p1_op_q.rob_id, flush_rob_id_q[p1_op_q.thread]
   );
-  assign p1_kill = flush_valid_i[p1_op_q.thread] && rob_killed(
+  assign p1_kill = p0_kill || flush_valid_i[p1_op_q.thread] && rob_killed(
       p1_op_q.rob_id, flush_rob_id_i[p1_op_q.thread]
   );
   assign p2_kill = flush_valid_i[p2_op_q.thread] && rob_killed(
@@ -84,7 +89,7 @@ module blsu_load_pipe
   // P0
   logic p1_valid_d;
 
-  assign p1_valid_d = pick_i.valid && !p0_kill;
+  assign p1_valid_d = pick_i.valid;
 
   // P1
   logic p1_misaligned;
@@ -214,7 +219,9 @@ module blsu_load_pipe
     end
   end
 
-  assign mshr_req_o.valid  = p3_live && p3_miss;
+  // The request skips the forwarding result and the flush to keep both off the miss
+  // table path. A load that forwards or dies leaves its MSHR to finish, like a flushed one.
+  assign mshr_req_o.valid  = p3_translated && cache_rd_resp_i.status == CacheMiss;
   assign mshr_req_o.thread = p3_op_q.thread;
   assign mshr_req_o.line   = p3_pa_q[PaW-1:LineOffW];
   assign mshr_req_o.kind   = MissRead;
@@ -285,20 +292,23 @@ module blsu_load_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
+      flush_valid_q <= '0;
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
-      events_q   <= '0;
+      events_q <= '0;
     end else begin
       p1_valid_q <= p1_valid_d;
+      flush_valid_q <= flush_valid_i;
       p2_valid_q <= p2_valid_d;
       p3_valid_q <= p3_valid_d;
-      events_q   <= events_d;
+      events_q <= events_d;
     end
   end
 
   // PAYLOAD FLOPS
   // Released SQ entries leave the older-store mask in every stage, as they do in the LQ
   always_ff @(posedge clk_i) begin
+    flush_rob_id_q <= flush_rob_id_i;
     p1_index_q <= pick_i.index;
     p1_op_q <= read_i;
     p1_op_q.older_stores <= read_i.older_stores & ~sq_release_i;
@@ -344,10 +354,8 @@ module blsu_load_pipe
   `BLSU_ASSERT(a_wb_is_done, load_wb_valid_o == (result_o.valid && result_o.outcome == LoadDone))
   `BLSU_ASSERT(a_wait_has_reason,
                result_o.valid && result_o.outcome == LoadWait |-> result_o.reason != WaitNone)
-  `BLSU_ASSERT(a_mshr_req_waits,
-               mshr_req_o.valid |-> result_o.valid && result_o.reason inside {WaitMiss, WaitNoMshr})
-  `BLSU_ASSERT(a_no_output_when_killed,
-               p3_kill |-> !load_wb_valid_o && !result_o.valid && !mshr_req_o.valid)
+  `BLSU_ASSERT(a_miss_wait_requested, p3_live && p3_miss |-> mshr_req_o.valid)
+  `BLSU_ASSERT(a_no_output_when_killed, p3_kill |-> !load_wb_valid_o && !result_o.valid)
   `BLSU_ASSERT(a_no_tlb_req_when_killed, p1_kill |-> !tlb_req_valid_o)
   `BLSU_ASSERT(a_no_cache_rd_when_killed, p2_kill |-> !cache_rd_valid_o)
 
