@@ -55,6 +55,9 @@ Flushes:
   or killed
 * directed, from a chosen op a fixed number of cycles after its dispatch, with
   commit of that op and younger held until the flush, as behind a mispredict
+* directed interrupt, from the head a fixed number of cycles after a chosen op
+  is dispatched, optionally with dispatch held afterwards until the test lets
+  the thread go on
 
 In a share of flush cycles the thread also presents its next ops on the
 dispatch lanes, within the credits. They must not be accepted, so they are
@@ -62,9 +65,16 @@ forgotten, and an entry taken by one would show up as a writeback or
 completion for an entry no live op holds, or as a thread that never goes
 quiet. After a flush the thread dispatches again from the flushed op, and the
 ROB tail goes back to its ID. A late operand of a killed op is still sent, at a random
-cycle up to the operand drain limit, by a knob-controlled share of killed ops.
+cycle up to the operand drain limit (or at a fixed delay, ``+knob_stale_delay``),
+by a knob-controlled share of killed ops.
 Each one must be dropped, and the per-thread count of these is compared with
 the dropped-operand counter at the end of the test.
+
+Directed tests steer the block through the core model. An operand can be
+given a long delay and released by the test in a chosen cycle, the store data
+of an op can wait for the writeback of a chosen load, and dispatch and commit
+can be stopped per thread. The model can also log every writeback and
+completion of a thread with its cycle, ROB ID, data and cause.
 
 TLB model
 ~~~~~~~~~
@@ -182,66 +192,121 @@ Tests
 A run is ``tb_sim +test=NAME +seed=N`` with optional plusargs and ends with
 ``TEST PASSED NAME`` or ``TEST FAILED NAME: reason``.
 
-==================  ======================================================================
-Test                What it checks
-==================  ======================================================================
-random              Random programs on both threads (``+threads=1`` for one), 2,500 ops
-                    each: loads of every size and sign, stores, fences, faulting pages,
-                    accesses misaligned within a word and crossing one, a hot set of lines
-                    for forwarding and partial overlaps, late operands, both flush kinds,
-                    TLB misses, cache misses, busy answers, evictions and invalidations,
-                    backpressure on the miss port. Profiles: ``flush`` (many flushes and
-                    late operands), ``miss`` (cold cache, slow fills, frequent evictions),
-                    ``tlb`` (two-entry TLB, long walks), ``stress`` (slow commit, full
-                    queues), ``strict`` (strict mode set before traffic)
-reset               Three resets of the block alone in mid-traffic. In the first cycle
-                    after each: a dispatch, a register read (MODE reads zero), an
-                    invalidation (must be taken) and, when one was in flight, a stale late
-                    operand (must be dropped)
-fwd_partial         A store covering bytes 3 to 6 (and other partial covers) of a younger
-                    8-byte load: the load is written back only after the store's line write
-                    and returns memory with the store's bytes. The partial-overlap counter
-fwd_full            Loads of every size and offset inside an older store, with commit held,
-                    so each value must come from the SQ. The forwarding counter
-fwd_wait_data       The same with the store data 20 cycles late: no load is written back
-                    before the data. The store-data wait counter
-miss                Cold lines on both threads under miss-port backpressure: values, read
-                    requests only, and a line requested again only by a load that read it
-                    in the cycle of its fill
-miss_same_line      Two loads on different banks of one absent line, picked together: both
-                    read the cache in one cycle and one miss request leaves
-csb_order           Runs of stores over four lines per thread, one line needing ownership:
-                    the line write order of each thread follows its store order
-write_miss          Stores to readable and absent lines: a refused write, an ownership
-                    request, the retry after the fill. An L2 invalidation arrives with every
-                    ownership fill and must wait for the retry. Lines only stores use get
-                    ownership requests only
-pool_borrow         Thread 0 alone reaches reserve plus pool (48 LQ, 36 SQ). Thread 1 then
-                    gets its reserve and, once thread 0 drains, borrows from the pool
-reserve             Thread 1 holds reserve and pool, thread 0 one below its reserve can
-                    dispatch one more, and at its reserve with the pool full has no credit
-flush_sweep         A flush from a load hit, a load miss, a store and a forwarded load, 1 to
-                    12 cycles after its dispatch. The killed op is never written back or
-                    written to the cache, and the op runs again correctly
-operand_flush       Loads killed while waiting for their base, the stale base sent within
-                    the drain limit and dropped, the entry allocated again after the hold
-operand_pair        Stores whose base and data arrive late in the same cycle on the two
-                    ports, each read back by a load
-exceptions          Load and store page faults and access faults and word-crossing loads
-                    and stores between other ops, on both threads. Cause and value from the
-                    model, exactly one exception per faulting op
-fence               Stores, some to lines needing ownership, then FENCE RW,RW, FENCE.TSO or
-                    FENCE W,R and loads, on both threads
-csr                 Reset values, unmapped addresses, clamping, read-only bits, a read in the
-                    cycle after a write, a mode change there and back, a counter cleared by
-                    a write while the other thread's stays
-latency             Load-to-use measurements, below
-throughput          Load and store rate measurements, below
-iss_replay          A program trace (``+trace=PATH``) replayed through thread 0, or with
-                    ``+dual`` the same program on both threads on their own physical pages,
-                    with the random delays and flushes of the random test. Each load value
-                    is checked against the trace and against the model
-==================  ======================================================================
+=====================  ======================================================================
+Test                   What it checks
+=====================  ======================================================================
+random                 Random programs on both threads (``+threads=1`` for one), 2,500 ops
+                       each: loads of every size and sign, stores, fences, faulting pages,
+                       accesses misaligned within a word and crossing one, a hot set of lines
+                       for forwarding and partial overlaps, late operands, both flush kinds,
+                       TLB misses, cache misses, busy answers, evictions and invalidations,
+                       backpressure on the miss port. Profiles: ``flush`` (many flushes and
+                       late operands), ``miss`` (cold cache, slow fills, frequent evictions),
+                       ``tlb`` (two-entry TLB, long walks), ``stress`` (slow commit, full
+                       queues), ``strict`` (strict mode set before traffic)
+reset                  Three resets of the block alone in mid-traffic. In the first cycle
+                       after each: a dispatch, a register read (MODE reads zero), an
+                       invalidation (must be taken) and, when one was in flight, a stale late
+                       operand (must be dropped)
+fwd_partial            A store covering bytes 3 to 6 (and other partial covers) of a younger
+                       8-byte load: the load is written back only after the store's line write
+                       and returns memory with the store's bytes. The partial-overlap counter
+fwd_full               Loads of every size and offset inside an older store, with commit held,
+                       so each value must come from the SQ. The forwarding counter
+fwd_wait_data          The same with the store data 20 cycles late: no load is written back
+                       before the data. The store-data wait counter
+miss                   Cold lines on both threads under miss-port backpressure: values, read
+                       requests only, and a line requested again only by a load that read it
+                       in the cycle of its fill
+miss_same_line         Two loads on different banks of one absent line, picked together: both
+                       read the cache in one cycle and one miss request leaves
+csb_order              Runs of stores over four lines per thread, one line needing ownership:
+                       the line write order of each thread follows its store order
+write_miss             Stores to readable and absent lines: a refused write, an ownership
+                       request, the retry after the fill. An L2 invalidation arrives with every
+                       ownership fill and must wait for the retry. Lines only stores use get
+                       ownership requests only
+pool_borrow            Thread 0 alone reaches reserve plus pool (48 LQ, 36 SQ). Thread 1 then
+                       gets its reserve and, once thread 0 drains, borrows from the pool
+reserve                Thread 1 holds reserve and pool, thread 0 one below its reserve can
+                       dispatch one more, and at its reserve with the pool full has no credit
+flush_sweep            A flush from a load hit, a load miss, a store and a forwarded load, 1 to
+                       12 cycles after its dispatch. The killed op is never written back or
+                       written to the cache, and the op runs again correctly
+operand_flush          Loads killed while waiting for their base, the stale base sent within
+                       the drain limit and dropped, the entry allocated again after the hold
+operand_pair           Stores whose base and data arrive late in the same cycle on the two
+                       ports, each read back by a load
+exceptions             Load and store page faults and access faults and word-crossing loads
+                       and stores between other ops, on both threads. Cause and value from the
+                       model, exactly one exception per faulting op
+fence                  Stores, some to lines needing ownership, then FENCE RW,RW, FENCE.TSO or
+                       FENCE W,R and loads, on both threads
+csr                    Reset values, unmapped addresses, clamping, read-only bits, a read in the
+                       cycle after a write, a mode change there and back, a counter cleared by
+                       a write while the other thread's stays
+dr3_cap_oldest         Thread 0 with ten loads waiting for forwarded store data and thread 1
+                       with twelve loads waiting on misses, both at their replay cap, when
+                       the base of thread 0's oldest load arrives last. That load must be
+                       written back within 8 cycles of its base and before any of the store
+                       data. In every second round the store data is presented only after
+                       that load's writeback, so a cap that held the oldest load would hang
+                       the thread
+dr5_miss_merge         A committed store to an absent line, refused by the cache, and two
+                       loads on other banks of the line that read it in one cycle, with
+                       ``miss_ready_i`` low for 45 cycles. The loads follow the store by 1 to 13
+                       cycles, so the misses meet in either order. One miss request and one
+                       fill per line, both loads written back after the fill, the store
+                       written once
+dr6_pool_return        Thread 0 alone takes reserve and pool of the LQ, then of the SQ.
+                       Thread 1 then reaches its reserve within half its reserve plus 4
+                       cycles, has credit whenever it is 3 or more below it, and takes
+                       nothing from the pool. While thread 0 commits two ops every four
+                       cycles and keeps dispatching, thread 1 must borrow beyond its reserve
+                       beside thread 0 doing the same. Then thread 0 one below its reserve
+                       beside a full pool has "can take one" and not "can take two", and
+                       exactly one more op is accepted
+dr8_interrupt_sweep    An interrupt on each thread at every cycle 1 to 48 after the start of
+                       a call and return sequence (pushes and pops on the stack, data loads
+                       and stores, late operands on most ops). Each cycle runs twice, once
+                       dispatching again at once and once holding dispatch until the thread's
+                       LQ and SQ are empty, which gives the flush-to-quiet time. Stale
+                       operands are sent within the drain limit and must be dropped
+r4_generation_reuse    Thread 0 is steered onto LQ 48 to 63 (thread 0 takes the lowest free
+                       entries, thread 1 the highest). Its load in LQ 63 waits for a base 30
+                       cycles late, is flushed 5 cycles after dispatch, and its stale base
+                       comes 30 cycles after the flush while thread 1 allocates as fast as
+                       entries free. LQ 63 must not be allocated within 32 cycles of the
+                       flush, the stale base must be dropped and counted, and after the hold
+                       thread 1 takes LQ 63 twice in a row, the second time with the stale
+                       generation, and loads its own values
+r5_ownership_hold      Store streams over three absent lines per thread, one thread at a
+                       time, with a fixed fill latency of 10 cycles. With every ownership
+                       fill the L2 presents an invalidation of the line, held until taken.
+                       The write retry must come within 4 cycles of the fill and be done, and
+                       the invalidation must be taken no earlier than the retry and no later
+                       than 5 cycles after the fill
+r6_quota_full          MSHR_QUOTA written with 16 for thread 0 reads back 15. With thread 0's
+                       replay cap at 64 and 400-cycle fills, 40 misses of thread 0 hold 15
+                       MSHRs and never more. Thread 1's first miss must then leave before any
+                       fill
+mode_switch            MODE set to strict during traffic of both threads: the pending bit,
+                       every credit low until both threads are quiet, and the mode read back
+                       within 4 cycles of that. In strict mode every cache read, taken miss
+                       request and line write of a cycle belongs to one thread, and the owner
+                       alternates cycle by cycle. Back to shared during traffic. Then
+                       REPLAY_CAP and MSHR_QUOTA writes during miss traffic (thread 0 cap 2,
+                       quota 2): read back, thread 0 holding at most 2 MSHRs at each new
+                       request from 40 cycles after the write and at most 3 waiting loads
+latency                Load-to-use measurements, below
+throughput             Load and store rate measurements, below
+fairness               Fairness measurements, below
+strict_trace           Strict-mode isolation measurement, below
+iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
+                       ``+dual`` the same program on both threads on their own physical pages,
+                       with the random delays and flushes of the random test. Each load value
+                       is checked against the trace and against the model
+=====================  ======================================================================
 
 The traces come from the single-thread programs, as described under program
 replay traces. The make target writes one line per trace and variant into
@@ -250,8 +315,10 @@ replay traces. The make target writes one line per trace and variant into
 Measurements
 ------------
 
-A measurement prints ``MEASURE name value target t MET`` or ``MISSED``. A
-missed target is reported and does not fail the test.
+A measurement prints ``MEASURE name value target t MET`` or ``MISSED``, or
+``target none INFO`` when it has no target. A missed target is reported and
+does not fail the test, and every value of the run is still checked. Missed
+targets are listed with their best value in the known-issues file as comments.
 
 ==========================  ===================================================  ========
 Name                        How                                                  Target
@@ -265,7 +332,42 @@ loads_per_cycle             Writebacks per cycle over 20,000 cycles of a 2:1    
                             load and store stream from both threads, every
                             access a hit, after 2,000 cycles of warm-up
 stores_per_cycle            Store completions per cycle over the same window     at least 0.9
+fairness_sequential_misses  Thread 1's writebacks per cycle, every access a      at least 0.9
+                            hit, beside thread 0 streaming sequential 8-byte
+                            loads over absent lines, divided by its rate alone.
+                            Shared mode, fill latency 1 (the shortest the model
+                            gives), 3,000 cycles after 500 of warm-up
+fairness_strided_misses     The same with thread 0 loading a new line with       at least 0.9
+                            every load
+flush_to_quiet_max          Most cycles from an interrupt until the thread's     none
+                            status shows no LQ and no SQ entry, with dispatch
+                            held, over the interrupt sweep on both threads.
+                            Entries in the operand drain hold and committed
+                            stores still in the SQ count, the CSB does not
+strict_trace_differences    Entries of thread 1's writeback and completion       0
+                            trace (cycle from its start, ROB ID, data, cause)
+                            that differ between a run alone and a run beside
+                            thread 0's loads, stores, cache misses and TLB
+                            misses, strict mode
 ==========================  ===================================================  ========
+
+The strict-mode comparison holds only while the models do not couple the
+threads, so ``strict_trace`` runs with these settings:
+
+* a fixed walk latency of 6 cycles and a TLB of 3 entries per thread, so both
+  threads take TLB misses
+* a fixed fill latency of 10 cycles. Strict mode sends each thread's miss
+  requests in its own slots, so with an even latency every fill done falls in
+  its owner's slot parity and the single fill port never delays one thread's
+  fill for the other's. The test fails if any fill done came later than due
+* no busy answers, evictions or L2 invalidations, and ``miss_ready_i`` always
+  high
+* each thread on its own pages, every operand with dispatch (the late-operand
+  ports are shared), and a core model without random stalls or flushes
+
+The second run of thread 1 uses fresh pages holding copies of the first run's
+data and line states, the same ROB IDs and an empty TLB, and starts in a cycle
+of the same slot parity.
 
 Settings
 --------
@@ -283,31 +385,39 @@ reported so that its line can go.
 Planned cases
 -------------
 
-These are not written yet:
+These need parts that are not built yet, or are not written yet:
 
-* Atomics, once built: AMO and SC never forward, a load behind an AMO or SC
-  waits for its completion, the atomic read-write window against the other
-  thread's store to the line and against an invalidation, an SC after its
-  reservation is invalidated, ``atomic_busy_o`` until commit and no flush while
-  it is asserted, misaligned LR, SC and AMO.
-* Violation replay and the store-set predictor, once built: a younger load
-  executed before an older store's address resolves, the replay request
-  naming the oldest such load in the cycle after S3, the store completing no
-  earlier, and the ROB committing both at the earliest cycle.
-* Snoop replay, once built: an invalidation between two same-address loads
-  that executed out of order, and each row of the meeting table for an
-  invalidation against a load in P0 to P3, written back, and committing.
-* Split accesses crossing an 8-byte word, with a fault on either half and on
-  both (the model has the mode).
-* An interrupt flush swept over every cycle of a window of a program trace,
-  with flush-to-quiet cycles measured per thread.
-* Mode changes during traffic (credits low while pending, the switch at the
-  first quiet cycle) and quota and cap writes during traffic. MSHR quota
-  exhaustion, including a thread whose misses find every MSHR taken by the
-  other thread.
-* Strict-mode isolation: thread 1's completion cycles unchanged whatever
-  thread 0 does, with a partitioned cache model and fixed latencies.
-* Fairness at the write port (a ready thread granted within two cycles) and
-  in the load pipes with one thread streaming misses.
-* Two LSU instances on the shared memory model with the RVWMO checker, and
-  the litmus tests that need it.
+* Violation search, once loads run ahead of unresolved older stores: a
+  younger overlapping load in P2, P3 or written back when the store reaches
+  S3, the replay request naming the oldest such load in the cycle after S3,
+  the store completing no earlier than that cycle, a load in P0 or P1 seeing
+  the store instead, a load that forwarded from a younger store not named,
+  and a replay request for an op killed or committed in that cycle ignored.
+* Store-set predictor: training by a violation, a load waiting on its
+  predicted store, clear by register and by interval, and per-thread sets in
+  strict mode. The loop ``L: p = p->next; S: store to [p]`` with L and S in
+  one set checks that the last fetched store is read at dispatch in program
+  order, including an older store of the same dispatch group, so that L waits
+  on the store before it and never on the younger store that needs its value.
+  The thread must not hang.
+* Snoop replay: an invalidation between two same-address loads that executed
+  out of order, and each row of the meeting table for an invalidation against
+  a load in P0 to P3, written back, committing in the notice cycle or the next,
+  and the oldest uncommitted memory op of a thread, which keeps its value.
+* Atomics: AMO and SC never forward, a load behind an AMO or SC waits for its
+  completion, an SC after its reservation is invalidated, misaligned LR, SC
+  and AMO. The read-write window starts in the cycle of the atomic's cache
+  read, so a write of the other thread to the line presented in that cycle
+  must be held until the atomic's write, and so must an invalidation.
+  ``atomic_busy_o`` stays high until the block receives the atomic's commit,
+  with an interrupt offered in every cycle from the completion to the commit:
+  the ROB must commit the atomic first and the atomic must never run twice.
+* Split accesses crossing an 8-byte word, each half translated on its own,
+  with a fault on either half and on both (the reference model has the mode).
+* An RVWMO checker over the record the reference model keeps (coherence order
+  per address, load value axiom, preserved program order with fences, LR and
+  SC atomicity), and two LSU instances on the shared memory model, where the
+  L2 takes a line from one L1 when the other gets ownership, with the litmus
+  tests that need it.
+* Fairness at the write port: a thread with a ready write granted within two
+  cycles while the other thread writes continuously.

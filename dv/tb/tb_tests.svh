@@ -1088,6 +1088,1189 @@ task automatic test_iss_replay();
   pass();
 endtask
 
+// STEERING
+// Late operands of program positions first to last of a thread fall due now.
+function automatic void release_operands(int thread, int first, int last);
+  foreach (env.core.operands[index]) begin
+    tb_operand_item item;
+    item = env.core.operands[index];
+    if (item.owner.thread == thread && item.owner.index >= first && item.owner.index <= last &&
+        !item.owner.killed) begin
+      item.due = cycle;
+      item.after = null;
+    end
+  end
+endfunction
+
+// Every held operand of a thread falls due now, and the ops still to come carry theirs.
+function automatic void release_program(int thread);
+  tb_thread th;
+  th = env.core.threads[thread];
+  release_operands(thread, 0, th.ops.size());
+  for (int index = th.next_index; index < th.ops.size(); index++) begin
+    th.ops[index].base_delay = OperandWithDispatch;
+    th.ops[index].data_delay = OperandWithDispatch;
+  end
+endfunction
+
+function automatic int held(int thread, bit queue_sq);
+  return queue_sq ? int'(status_o[thread].sq) : int'(status_o[thread].lq);
+endfunction
+
+function automatic bit thread_idle(int thread);
+  return env.core.threads[thread].finished();
+endfunction
+
+task automatic wait_thread_idle(int thread, int limit, string what);
+  int waited;
+  waited = 0;
+  while (!thread_idle(thread)) begin
+    @(cycle_done);
+    if (++waited > limit) fail($sformatf("thread %0d %0s not done after %0d cycles", thread, what, limit));
+  end
+endtask
+
+task automatic wait_held(int thread, bit queue_sq, int count, int limit, string what);
+  int waited;
+  waited = 0;
+  while (held(thread, queue_sq) != count) begin
+    @(cycle_done);
+    if (++waited > limit) begin
+      fail($sformatf("%0s: thread %0d holds %0d %0s entries after %0d cycles, %0d expected", what,
+                     thread, held(thread, queue_sq), queue_sq ? "SQ" : "LQ", limit, count));
+    end
+  end
+endtask
+
+function automatic void drop_unissued(int thread);
+  tb_thread th;
+  th = env.core.threads[thread];
+  while (th.ops.size() > th.next_index) void'(th.ops.pop_back());
+endfunction
+
+function automatic void lines_absent(int thread);
+  foreach (env.pa_pages[index]) begin
+    if (env.l1.page_thread[env.pa_pages[index]] != thread) continue;
+    for (int line = 0; line < LinesPerPage; line++) begin
+      env.l1.set_line((env.pa_pages[index] << (PageBits - LineOffW)) + longint'(line), LineAbsent);
+    end
+  end
+endfunction
+
+function automatic void info_measure(string name, real value);
+  $display("MEASURE %0s %0.3f target none INFO", name, value);
+endfunction
+
+// REVIEW CASES
+// Thread 0 at its replay cap with loads waiting for forwarded store data, its
+// oldest load arriving last, thread 1 at its cap on misses. The oldest load is
+// picked at once. In the odd rounds the store data waits for that load's value.
+task automatic test_dr3_cap_oldest();
+  int rounds;
+  int line;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.fill_min = 150;
+  knobs.fill_max = 150;
+  env.standard_pages(4, 0, 0);
+  env.warm_everything();
+  lines_absent(1);
+  rounds = 8;
+  line = 0;
+  start();
+  for (int round = 0; round < rounds; round++) begin
+    bit dependent;
+    int oldest;
+    int stores[$];
+    tb_flight load;
+    longint base_seen;
+    int waited;
+    dependent = round % 2;
+
+    // thread 1 on misses up to its cap
+    for (int index = 0; index < 12; index++) begin
+      env.add(1, with_operands(env.load(env.normal_pages[1][line / LinesPerPage] +
+                                        longint'(line % LinesPerPage) * LineBytes + longint'(rng.range(0, 7) * 8),
+                                        SizeDouble), OperandWithDispatch, 0));
+      line++;
+    end
+    waited = 0;
+    while (int'(status_o[1].rq) < ReplayCapDefault) begin
+      @(cycle_done);
+      if (++waited > 200) fail($sformatf("round %0d: thread 1 never reached its replay cap (%0d waiting)",
+                                         round, status_o[1].rq));
+    end
+
+    // thread 0: oldest load with a late base, then stores and their forwarded loads
+    oldest = program_size(0);
+    env.add(0, with_hold(with_operands(env.load(env.normal_pages[0][0] + longint'(round * 8 + 1) * LineBytes,
+                                                SizeDouble), 40, 0), HoldOlderIdle, 0));
+    for (int index = 0; index < 10; index++) begin
+      longint unsigned va;
+      tb_op_t op;
+      mem_size_e size;
+      va = env.normal_pages[0][1 + index % 3] + longint'(round * 10 + index) * 8 % PageBytes;
+      op = with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch, dependent ? 2 : 80);
+      if (dependent) op.data_after = oldest;
+      stores.push_back(program_size(0));
+      env.add(0, op);
+      size = mem_size_e'(rng.range(0, 3));
+      env.add(0, with_operands(env.load(va + longint'(rng.range(0, 8 / size_bytes(size) - 1) * size_bytes(size)),
+                                        size, 1'(rng.range(0, 1))), OperandWithDispatch, 0));
+    end
+
+    // both threads at their caps when the oldest base arrives
+    base_seen = -1;
+    waited = 0;
+    while (base_seen < 0) begin
+      @(cycle_done);
+      if (++waited > 300) fail($sformatf("round %0d: the oldest load's base was never presented", round));
+      if (!env.core.threads[0].incarnation.exists(oldest)) continue;
+      load = env.core.threads[0].incarnation[oldest];
+      if (load.base_cycle == cycle) begin
+        base_seen = cycle;
+        if (int'(status_o[0].rq) < ReplayCapDefault) begin
+          fail($sformatf("round %0d: thread 0 has %0d waiting loads when its oldest base arrives, cap %0d",
+                         round, status_o[0].rq, ReplayCapDefault));
+        end
+        if (int'(status_o[1].rq) < ReplayCapDefault) begin
+          fail($sformatf("round %0d: thread 1 has %0d waiting loads, below its cap", round, status_o[1].rq));
+        end
+      end
+    end
+    wait_thread_idle(0, 1500, $sformatf("round %0d (a deadlock)", round));
+
+    load = flight_of(0, oldest);
+    if (load.done_cycle - load.base_cycle > 8) begin
+      fail($sformatf("round %0d: oldest %0s written back %0d cycles after its base, held by the cap",
+                     round, load.text(), load.done_cycle - load.base_cycle));
+    end
+    foreach (stores[position]) begin
+      tb_flight store;
+      store = flight_of(0, stores[position]);
+      if (store.data_cycle <= load.done_cycle) begin
+        fail($sformatf("round %0d: %0s got its data in cycle %0d, before the oldest load's writeback in %0d",
+                       round, store.text(), store.data_cycle, load.done_cycle));
+      end
+    end
+  end
+  run_programs();
+  finish_checks();
+  pass();
+endtask
+
+// Both load pipes miss on one line in one cycle while a committed store to
+// that line is refused by the cache and the miss port is saturated.
+task automatic test_dr5_miss_merge();
+  int rounds;
+  string extra[$];
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.fill_min = 12;
+  knobs.fill_max = 12;
+  env.standard_pages(2, 0, 0);
+  env.warm_everything();
+  env.l1.keep_read_log = 1;
+  rounds = 26;
+  for (int round = 0; round < rounds; round++) begin
+    env.l1.set_line(line_pa(round % 2, env.normal_pages[round % 2][round % 2] + longint'(round * 2) * LineBytes),
+                    LineAbsent);
+  end
+  start();
+  for (int round = 0; round < rounds; round++) begin
+    int thread;
+    int gap;
+    int first;
+    int store_word;
+    int bank;
+    longint unsigned line_va;
+    longint unsigned line;
+    longint released;
+    longint round_start;
+    tb_flight store;
+    tb_flight loads[2];
+    longint reads[2];
+    longint refused;
+    longint fill;
+    int requests;
+    int fills;
+    int written;
+    int waited;
+    thread = round % 2;
+    gap = 1 + round / 2;
+    line_va = env.normal_pages[thread][round % 2] + longint'(round * 2) * LineBytes;
+    line = line_pa(thread, line_va);
+    store_word = rng.range(0, 7);
+    bank = (store_word + 1 + rng.range(0, 5)) % 8;
+    round_start = cycle;
+    knobs.miss_ready = 0;
+
+    first = program_size(thread);
+    env.add(thread, with_hold(with_operands(env.store(line_va + longint'(store_word * 8), SizeDouble, rng.next()),
+                                            OperandWithDispatch, OperandWithDispatch), HoldOlderIdle, 0));
+    env.add(thread, with_hold(with_operands(env.load(line_va + longint'(bank * 8), SizeDouble), OperandWithDispatch, 0),
+                              HoldNone, gap));
+    begin
+      int other;
+      other = (bank + 1) % 8;
+      if (other == store_word) other = (other + 1) % 8;
+      env.add(thread, with_operands(env.load(line_va + longint'(other * 8), SizeWord, 1), OperandWithDispatch, 0));
+    end
+
+    // the miss port refuses everything for 45 cycles from the store's dispatch
+    waited = 0;
+    while (!env.core.threads[thread].incarnation.exists(first) ||
+           env.core.threads[thread].incarnation[first].dispatch_cycle < round_start) begin
+      @(cycle_done);
+      if (++waited > 200) fail($sformatf("round %0d: the store was never dispatched", round));
+    end
+    wait_cycles(45);
+    released = cycle;
+    knobs.miss_ready = 1000;
+    wait_thread_idle(thread, 1000, $sformatf("round %0d", round));
+    wait_quiet(1000);
+
+    store = flight_of(thread, first);
+    loads[0] = flight_of(thread, first + 1);
+    loads[1] = flight_of(thread, first + 2);
+    if (loads[0].dispatch_cycle != loads[1].dispatch_cycle) fail($sformatf("round %0d: loads not dispatched together", round));
+    for (int index = 0; index < 2; index++) begin
+      reads[index] = -1;
+      foreach (env.l1.read_log[position]) begin
+        if (reads[index] < 0 && env.l1.read_log[position].cycle > round_start &&
+            env.l1.read_log[position].pa == env.translate(thread, loads[index].op.va)) begin
+          reads[index] = env.l1.read_log[position].cycle;
+        end
+      end
+    end
+    if (reads[0] < 0 || reads[0] != reads[1]) begin
+      fail($sformatf("round %0d: the two loads read line %h in cycles %0d and %0d, not together", round,
+                     line << LineOffW, reads[0], reads[1]));
+    end
+    refused = -1;
+    written = 0;
+    foreach (env.l1.write_log[position]) begin
+      if (env.l1.write_log[position].line != line || env.l1.write_log[position].cycle < round_start) continue;
+      if (!env.l1.write_log[position].done && refused < 0) refused = env.l1.write_log[position].cycle;
+      if (env.l1.write_log[position].done) written++;
+    end
+    if (refused < 0 || refused >= released) begin
+      fail($sformatf("round %0d: no refused store write on line %h while the miss port was held (%0d)",
+                     round, line << LineOffW, refused));
+    end
+    requests = 0;
+    foreach (env.l1.miss_log[position]) begin
+      if (env.l1.miss_log[position].line == line && env.l1.miss_log[position].cycle >= round_start) requests++;
+    end
+    fills = 0;
+    fill = -1;
+    foreach (env.l1.fill_log[position]) begin
+      if (env.l1.fill_log[position].line == line && env.l1.fill_log[position].cycle >= round_start) begin
+        fills++;
+        if (fill < 0) fill = env.l1.fill_log[position].cycle;
+      end
+    end
+    if (requests != 1 || fills != 1) begin
+      string kinds;
+      kinds = "";
+      foreach (env.l1.miss_log[position]) begin
+        if (env.l1.miss_log[position].line == line && env.l1.miss_log[position].cycle >= round_start) begin
+          kinds = {kinds, $sformatf(" %0s in %0d", env.l1.miss_log[position].kind == MissOwn ? "own" : "read",
+                                    env.l1.miss_log[position].cycle - round_start)};
+        end
+      end
+      extra.push_back($sformatf("gap %0d: store write refused in %0d, loads read in %0d, requests%0s", gap,
+                                refused - round_start, reads[0] - round_start, kinds));
+    end
+    for (int index = 0; index < 2; index++) begin
+      if (loads[index].done_cycle <= fill) begin
+        fail($sformatf("round %0d: %0s written back in cycle %0d, before the fill in %0d", round,
+                       loads[index].text(), loads[index].done_cycle, fill));
+      end
+    end
+    if (written != 1) fail($sformatf("round %0d: line %h written %0d times for one store", round, line << LineOffW, written));
+    if (verbose > 0) note($sformatf("round %0d: gap %0d, reads %0d, refused write %0d, fill %0d", round, gap,
+                                    reads[0], refused, fill));
+  end
+  finish_checks();
+  foreach (extra[index]) note(extra[index]);
+  if (extra.size() > 0) fail($sformatf("%0d of %0d rounds made more than one miss request for the line", extra.size(), rounds));
+  pass();
+endtask
+
+// Thread 0 borrows the whole pool while thread 1 is idle. Thread 1 then gets
+// its reserve at once, the pool comes back as thread 0 commits, and a thread
+// one below its reserve beside a full pool dispatches one op.
+task automatic test_dr6_pool_return();
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  env.standard_pages(3, 8, 0);
+  env.warm_everything();
+  start();
+  for (int queue = 0; queue < 2; queue++) begin
+    int reserve;
+    int pool;
+    int first[NumThreads];
+    int enabled;
+    int reached;
+    int both_borrowed;
+    int max_late;
+    int committed;
+    bit queue_sq;
+    string name;
+    queue_sq = queue == 1;
+    name = queue_sq ? "SQ" : "LQ";
+    reserve = queue_sq ? SqReserve : LqReserve;
+    pool = queue_sq ? SqEntries - 2 * SqReserve : LqEntries - 2 * LqReserve;
+
+    // operands held back until released
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      first[thread] = program_size(thread);
+      for (int index = 0; index < (thread == 0 ? 2 * (reserve + pool) : reserve + pool); index++) begin
+        tb_op_t op;
+        longint unsigned va;
+        va = env.random_va(thread, SizeDouble, 0) & ~longint'(7);
+        op = queue_sq ? with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch, 4000) :
+            with_operands(env.load(va, SizeDouble), 4000, 0);
+        env.add(thread, op);
+      end
+    end
+
+    // thread 0 alone takes reserve and pool
+    env.core.threads[1].dispatch_enable = 0;
+    wait_held(0, queue_sq, reserve + pool, 200, {name, " thread 0 alone"});
+    wait_cycles(10);
+    if (held(0, queue_sq) != reserve + pool) fail($sformatf("%0s: thread 0 went beyond reserve and pool", name));
+    if (!(queue_sq ? credit_o[1].sq_two : credit_o[1].lq_two)) begin
+      fail($sformatf("%0s: idle thread 1 has no credit for two beside thread 0's full pool", name));
+    end
+
+    // thread 1 starts: its reserve at once, nothing from the pool
+    env.core.threads[1].dispatch_enable = 1;
+    enabled = int'(cycle);
+    reached = -1;
+    repeat (reserve + 20) begin
+      @(cycle_done);
+      if (reached < 0 && held(1, queue_sq) == reserve) reached = int'(cycle);
+      if (held(1, queue_sq) <= reserve - 3 && !(queue_sq ? credit_o[1].sq_one : credit_o[1].lq_one)) begin
+        fail($sformatf("%0s: thread 1 holds %0d, below its reserve, and has no credit", name, held(1, queue_sq)));
+      end
+      if (held(1, queue_sq) > reserve) fail($sformatf("%0s: thread 1 took a pool entry held by thread 0", name));
+    end
+    if (reached < 0 || reached - enabled > reserve / 2 + 4) begin
+      fail($sformatf("%0s: thread 1 reached its reserve of %0d %0d cycles after it started", name, reserve,
+                     reached < 0 ? -1 : reached - enabled));
+    end
+
+    // thread 0 commits two ops every four cycles and keeps dispatching
+    both_borrowed = 0;
+    max_late = 0;
+    committed = env.core.threads[1].committed;
+    for (int index = 0; index < reserve + pool; index += 2) begin
+      release_operands(0, first[0] + index, first[0] + index + 1);
+      repeat (4) begin
+        @(cycle_done);
+        if (held(0, queue_sq) > reserve && held(1, queue_sq) > reserve) both_borrowed++;
+        if (held(1, queue_sq) > max_late) max_late = held(1, queue_sq);
+        if (held(0, queue_sq) + held(1, queue_sq) > (queue_sq ? SqEntries : LqEntries)) begin
+          fail($sformatf("%0s: %0d and %0d entries held", name, held(0, queue_sq), held(1, queue_sq)));
+        end
+      end
+      if (index == 8) release_operands(1, first[1], first[1] + reserve + pool);
+    end
+    note($sformatf("%0s: thread 1 reserve after %0d cycles, at most %0d while thread 0 committed, both borrowing in %0d cycles",
+                   name, reached - enabled, max_late, both_borrowed));
+    if (max_late <= reserve || both_borrowed == 0) begin
+      fail($sformatf("%0s: the pool did not come back while thread 0 committed (thread 1 at most %0d, both above reserve in %0d cycles)",
+                     name, max_late, both_borrowed));
+    end
+    if (env.core.threads[1].committed == committed) fail($sformatf("%0s: thread 1 made no progress", name));
+    release_program(0);
+    release_program(1);
+    run_programs();
+    wait_quiet(4000);
+
+    // one below the reserve beside a full pool: exactly one more op
+    for (int thread = 1; thread >= 0; thread--) begin
+      first[thread] = program_size(thread);
+      for (int index = 0; index < (thread == 0 ? reserve + 2 : reserve + pool); index++) begin
+        tb_op_t op;
+        longint unsigned va;
+        va = env.random_va(thread, SizeDouble, 0) & ~longint'(7);
+        op = queue_sq ? with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch, 4000) :
+            with_operands(env.load(va, SizeDouble), 4000, 0);
+        if (thread == 0 && index == reserve - 1) op = with_hold(op, HoldNone, 30);
+        env.add(thread, op);
+      end
+    end
+    env.core.threads[0].dispatch_enable = 0;
+    wait_held(1, queue_sq, reserve + pool, 200, {name, " thread 1 alone"});
+    env.core.threads[0].dispatch_enable = 1;
+    wait_held(0, queue_sq, reserve - 1, 100, {name, " thread 0 below its reserve"});
+    wait_cycles(6);
+    if (!(queue_sq ? credit_o[0].sq_one : credit_o[0].lq_one) || (queue_sq ? credit_o[0].sq_two : credit_o[0].lq_two)) begin
+      fail($sformatf("%0s: thread 0 one below its reserve beside a full pool has credits %b", name, credit_o[0]));
+    end
+    wait_held(0, queue_sq, reserve, 40, {name, " thread 0 at its reserve"});
+    wait_cycles(20);
+    if (held(0, queue_sq) != reserve) fail($sformatf("%0s: thread 0 went beyond its reserve beside a full pool", name));
+    release_program(0);
+    release_program(1);
+    run_programs();
+    wait_quiet(4000);
+  end
+  finish_checks();
+  pass();
+endtask
+
+// Interrupts, each flushing every uncommitted op of a thread, swept over 48
+// cycles of a call and return sequence with late operands. In the second run
+// of each cycle the thread waits until its LQ and SQ are empty, which gives
+// the flush-to-quiet time.
+task automatic test_dr8_interrupt_sweep();
+  int window;
+  int quiet_max[NumThreads];
+  int quiet_sum[NumThreads];
+  int quiet_runs;
+  window = 48;
+  knobs.quiet_core();
+  knobs.base_late = 400;
+  knobs.data_late = 500;
+  knobs.late_max = 20;
+  knobs.stale_keep = 1000;
+  knobs.evict_rate = 0;
+  knobs.l2_inval_rate = 0;
+  knobs.fill_min = 6;
+  knobs.fill_max = 20;
+  env.standard_pages(3, 0, 0);
+  env.tlb.set_capacity(64);
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    for (int line = 0; line < LinesPerPage; line++) begin
+      env.l1.set_line(line_pa(thread, env.normal_pages[thread][0] + longint'(line) * LineBytes), LineWritable);
+    end
+  end
+  quiet_max = '{default: 0};
+  quiet_sum = '{default: 0};
+  quiet_runs = 0;
+  start();
+  for (int delay = 1; delay <= window; delay++) begin
+    for (int hold = 0; hold < 2; hold++) begin
+      int first[NumThreads];
+      bit measured[NumThreads];
+      int waited;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        longint unsigned sp;
+        longint unsigned data_page;
+        sp = env.normal_pages[thread][0] + 64'h800 - longint'(rng.range(0, 15) * 64);
+        data_page = env.normal_pages[thread][1 + rng.range(0, 1)];
+        first[thread] = program_size(thread);
+        env.add(thread, with_hold(env.store(sp - 8, SizeDouble, rng.next()), HoldOlderIdle, 0));
+        env.add(thread, env.store(sp - 16, SizeDouble, rng.next()));
+        env.add(thread, env.store(sp - 24, SizeDouble, rng.next()));
+        env.add(thread, env.load(data_page + longint'(rng.range(0, 511) * 8), SizeDouble));
+        env.add(thread, env.load(data_page + longint'(rng.range(0, 1023) * 4), SizeWord, 1));
+        env.add(thread, env.store(data_page + longint'(rng.range(0, 511) * 8), SizeDouble, rng.next()));
+        env.add(thread, env.store(sp - 32, SizeDouble, rng.next()));
+        env.add(thread, env.store(sp - 40, SizeWord, rng.next()));
+        env.add(thread, env.load(data_page + longint'(rng.range(0, 2047) * 2), SizeHalf));
+        env.add(thread, env.load(sp - 40, SizeWord, 1));
+        env.add(thread, env.load(sp - 32, SizeDouble));
+        env.add(thread, env.store(data_page + longint'(rng.range(0, 4095)), SizeByte, rng.next()));
+        env.add(thread, env.load(sp - 24, SizeDouble));
+        env.add(thread, env.load(sp - 16, SizeDouble));
+        env.add(thread, env.load(sp - 8, SizeDouble));
+        env.add(thread, env.load(sp - 12, SizeWord));
+        env.add(thread, env.load(data_page + longint'(rng.range(0, 511) * 8), SizeDouble));
+        env.add(thread, env.store(sp - 8, SizeDouble, rng.next()));
+        env.core.threads[thread].interrupt_plan[first[thread]] = thread == 0 ? delay : window + 1 - delay;
+        env.core.threads[thread].interrupt_hold = hold;
+        env.core.threads[thread].interrupt_taken = -1;
+        measured[thread] = !hold;
+      end
+      waited = 0;
+      while (!(thread_idle(0) && thread_idle(1) && env.core.threads[0].interrupt_taken >= 0 &&
+               env.core.threads[1].interrupt_taken >= 0)) begin
+        @(cycle_done);
+        if (++waited > 3000) fail($sformatf("interrupt run at cycle %0d (hold %0d) did not finish", delay, hold));
+        for (int thread = 0; thread < NumThreads; thread++) begin
+          tb_thread th;
+          int quiet;
+          th = env.core.threads[thread];
+          if (measured[thread] || th.interrupt_taken < 0 || cycle <= th.interrupt_taken) continue;
+          if (status_o[thread].lq != 0 || status_o[thread].sq != 0) begin
+            if (cycle - th.interrupt_taken > 200) begin
+              fail($sformatf("thread %0d LQ %0d SQ %0d still held 200 cycles after an interrupt", thread,
+                             status_o[thread].lq, status_o[thread].sq));
+            end
+            continue;
+          end
+          quiet = int'(cycle - th.interrupt_taken);
+          measured[thread] = 1;
+          quiet_max[thread] = quiet > quiet_max[thread] ? quiet : quiet_max[thread];
+          quiet_sum[thread] += quiet;
+          th.dispatch_enable = 1;
+        end
+      end
+      if (hold) quiet_runs++;
+    end
+  end
+  run_programs();
+  finish_checks();
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    note($sformatf("thread %0d: flush to quiet at most %0d cycles, mean %0.1f over %0d interrupts, %0d stale operands dropped",
+                   thread, quiet_max[thread], real'(quiet_sum[thread]) / real'(quiet_runs), quiet_runs,
+                   env.core.threads[thread].dropped_expected));
+  end
+  if (env.core.threads[0].dropped_expected == 0 || env.core.threads[1].dropped_expected == 0) begin
+    fail("no stale operand of a killed op was sent");
+  end
+  $display("MEASURE flush_to_quiet_max %0d target none INFO", quiet_max[0] > quiet_max[1] ? quiet_max[0] : quiet_max[1]);
+  pass();
+endtask
+
+// A killed load's entry, its stale base and two allocations to thread 1.
+// Thread 0 is steered onto the top LQ entries (thread 0 takes the lowest free
+// entries and thread 1 the highest), so the killed entry is the highest free
+// one once its drain hold ends, and would be the first thread 1 gets without
+// the hold.
+task automatic test_r4_generation_reuse();
+  int held_back;
+  int victim;
+  int t1_first;
+  longint kill_cycle;
+  tb_flight killed;
+  int got[$];
+  longint value;
+  held_back = 5000;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.stale_keep = 1000;
+  knobs.stale_delay = OperandDrainCycles - 2;
+  env.standard_pages(3, 8, 0);
+  env.warm_everything();
+  env.core.keep_flights = 1;
+
+  // thread 0: X0..X47, then Z0..Z14 and the victim
+  for (int index = 0; index < LqEntries; index++) begin
+    tb_op_t op;
+    op = env.load(env.random_va(0, SizeDouble, 0) & ~longint'(7), SizeDouble);
+    op = with_operands(op, index == LqEntries - 1 ? 30 : held_back, 0);
+    env.add(0, op);
+  end
+  victim = LqEntries - 1;
+  env.core.threads[0].flush_plan[victim] = 5;
+
+  // thread 1: Y0..Y15, W0..W15, then T1 to T4
+  for (int index = 0; index < 2 * LqReserve; index++) begin
+    env.add(1, with_operands(env.load(env.random_va(1, SizeDouble, 0) & ~longint'(7), SizeDouble), held_back, 0));
+  end
+  t1_first = program_size(1);
+  env.add(1, with_operands(env.load(env.random_va(1, SizeDouble, 0) & ~longint'(7), SizeDouble), OperandWithDispatch, 0));
+  env.add(1, with_operands(env.load(env.random_va(1, SizeDouble, 0) & ~longint'(7), SizeDouble), 25, 0));
+  env.add(1, with_hold(with_operands(env.load(env.random_va(1, SizeDouble, 0) & ~longint'(7), SizeDouble),
+                                     OperandWithDispatch, 0), HoldOlderIdle, 0));
+  env.add(1, with_hold(with_operands(env.load(env.random_va(1, SizeDouble, 0) & ~longint'(7), SizeDouble), 25, 0),
+                       HoldOlderIdle, 4));
+
+  // X takes 0..47, Y 63..48
+  env.core.threads[1].dispatch_enable = 0;
+  start();
+  wait_held(0, 0, LqReserve + 2 * LqReserve, 200, "thread 0 alone");
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 1;
+  wait_held(1, 0, LqReserve, 200, "thread 1 reserve");
+
+  // X0..X15 commit, W takes 15..0
+  env.core.threads[1].dispatch_enable = 0;
+  release_operands(0, 0, LqReserve - 1);
+  wait_held(0, 0, 2 * LqReserve, 400, "thread 0 after X0..X15 commit");
+  env.core.threads[1].dispatch_enable = 1;
+  wait_held(1, 0, 2 * LqReserve, 400, "thread 1 in the freed low entries");
+  env.core.threads[1].dispatch_enable = 0;
+
+  // Y commits, Z and the victim take 48..63
+  release_operands(1, 0, LqReserve - 1);
+  wait_held(1, 0, LqReserve, 400, "thread 1 after Y commits");
+  env.core.threads[0].dispatch_enable = 1;
+  wait_held(0, 0, LqReserve + 2 * LqReserve, 400, "thread 0 in the top entries");
+  for (int index = 0; index < LqEntries; index++) begin
+    if (int'(flight_of(0, index).tag.index) != index) begin
+      fail($sformatf("steering: thread 0 op %0d got LQ %0d, the lowest-free rule gives %0d", index,
+                     flight_of(0, index).tag.index, index));
+    end
+  end
+  for (int index = 0; index < 2 * LqReserve; index++) begin
+    int expected;
+    expected = index < LqReserve ? LqEntries - 1 - index : LqReserve - 1 - (index - LqReserve);
+    if (int'(flight_of(1, index).tag.index) != expected) begin
+      fail($sformatf("steering: thread 1 op %0d got LQ %0d, the highest-free rule gives %0d", index,
+                     flight_of(1, index).tag.index, expected));
+    end
+  end
+
+  // the victim is killed 5 cycles after its dispatch, W commits at once
+  killed = flight_of(0, victim);
+  while (!killed.killed) @(cycle_done);
+  kill_cycle = killed.kill_cycle;
+  env.core.threads[1].dispatch_enable = 1;
+  release_operands(1, LqReserve, 2 * LqReserve - 1);
+  while (cycle < kill_cycle + OperandDrainCycles + 2) @(cycle_done);
+  if (killed.stale_operands != 1) fail($sformatf("%0d stale bases sent for the killed load", killed.stale_operands));
+  foreach (env.core.flights[index]) begin
+    tb_flight flight;
+    flight = env.core.flights[index];
+    if (flight.tag.sq || flight.dispatch_cycle <= kill_cycle || flight.tag.index != killed.tag.index) continue;
+    if (flight.dispatch_cycle < kill_cycle + OperandDrainCycles) begin
+      fail($sformatf("LQ %0d allocated to %0s %0d cycles after the flush, inside the drain limit",
+                     killed.tag.index, flight.text(), flight.dispatch_cycle - kill_cycle));
+    end
+  end
+
+  // after the hold thread 1 takes the victim's entry twice in a row
+  wait_thread_idle(1, 400, "T1 to T4");
+  release_program(0);
+  run_programs();
+  for (int index = 0; index < 4; index++) got.push_back(int'(flight_of(1, t1_first + index).tag.index));
+  note($sformatf("victim LQ %0d generation %0d killed in cycle %0d; thread 1 loads got LQ %p", killed.tag.index,
+                 killed.tag.gen, kill_cycle, got));
+  if (got[2] != int'(killed.tag.index) || got[3] != int'(killed.tag.index)) begin
+    fail($sformatf("thread 1 loads after the hold got LQ %0d and %0d, the highest-free rule gives %0d", got[2], got[3],
+                   killed.tag.index));
+  end
+  if (flight_of(1, t1_first + 3).tag.gen != killed.tag.gen) fail("the second reuse does not repeat the stale generation");
+  read_counter(0, 'h60, value);
+  if (value[31:0] == 0) fail("thread 0 dropped-operand counter is zero");
+  finish_checks();
+  pass();
+endtask
+
+// Steady fill latency, and an L2 invalidation of every line in the cycle of
+// its ownership fill, held until taken. Each retried write succeeds and the
+// invalidation is taken only after it.
+task automatic test_r5_ownership_hold();
+  longint unsigned lines[$];
+  int checked;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.inval_after_own = 1000;
+  knobs.fill_min = 10;
+  knobs.fill_max = 10;
+  env.standard_pages(2, 0, 0);
+  env.warm_everything();
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    longint unsigned vas[3];
+    for (int line = 0; line < 3; line++) begin
+      vas[line] = env.normal_pages[thread][1] + longint'(line * 5) * LineBytes;
+      env.l1.set_line(line_pa(thread, vas[line]), LineAbsent);
+      env.l1.store_only[line_pa(thread, vas[line])] = 1;
+      lines.push_back(line_pa(thread, vas[line]));
+    end
+    for (int index = 0; index < 60; index++) begin
+      mem_size_e size;
+      size = mem_size_e'(rng.range(0, 3));
+      env.add(thread, env.store(vas[rng.range(0, 2)] + longint'(rng.range(0, LineBytes / size_bytes(size) - 1) * size_bytes(size)),
+                                size, rng.next()));
+      if (rng.chance(300)) env.add(thread, env.load(env.normal_pages[thread][0] + longint'(rng.range(0, 511) * 8), SizeDouble));
+    end
+  end
+
+  // one thread at a time, because the port holds one notice
+  env.core.threads[1].dispatch_enable = 0;
+  start();
+  wait_thread_idle(0, 20000, "store stream");
+  wait_quiet(1000);
+  env.core.threads[1].dispatch_enable = 1;
+  run_programs();
+  finish_checks();
+  checked = 0;
+  foreach (env.l1.fill_log[index]) begin
+    longint fill;
+    longint unsigned line;
+    longint retried;
+    longint taken;
+    if (env.l1.fill_log[index].kind != MissOwn) continue;
+    fill = env.l1.fill_log[index].cycle;
+    line = env.l1.fill_log[index].line;
+    retried = -1;
+    taken = -1;
+    foreach (env.l1.write_log[other]) begin
+      if (retried < 0 && env.l1.write_log[other].line == line && env.l1.write_log[other].cycle > fill) begin
+        retried = env.l1.write_log[other].cycle;
+        if (!env.l1.write_log[other].done) begin
+          fail($sformatf("line %h: the retry in cycle %0d after the ownership fill in %0d was refused",
+                         line << LineOffW, retried, fill));
+        end
+      end
+    end
+    foreach (env.l1.inval_log[other]) begin
+      if (taken < 0 && env.l1.inval_log[other].line == line && env.l1.inval_log[other].cycle >= fill) begin
+        taken = env.l1.inval_log[other].cycle;
+      end
+    end
+    if (retried < 0 || retried - fill > OwnershipHoldCycles) begin
+      fail($sformatf("line %h: no write retry within %0d cycles of the ownership fill in cycle %0d (retry %0d)",
+                     line << LineOffW, OwnershipHoldCycles, fill, retried));
+    end
+    if (taken < retried || taken - fill > OwnershipHoldCycles + 1) begin
+      fail($sformatf("line %h: invalidation taken in cycle %0d, ownership fill %0d, retry %0d", line << LineOffW,
+                     taken, fill, retried));
+    end
+    checked++;
+  end
+  note($sformatf("%0d ownership fills each followed by an invalidation, every retry done first", checked));
+  if (checked < 40) fail($sformatf("only %0d ownership fills", checked));
+  pass();
+endtask
+
+// Thread 0's MSHR quota written as 16 reads back 15. Thread 0 takes 15 MSHRs
+// with a stream of misses, then thread 1's first load misses and must get the
+// last one at once.
+task automatic test_r6_quota_full();
+  longint unsigned value;
+  int most;
+  int first_fill;
+  int request;
+  tb_flight load;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.line_absent = 1000;
+  knobs.fill_min = 400;
+  knobs.fill_max = 400;
+  env.standard_pages(2, 0, 0);
+  env.tlb.set_capacity(64);
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  for (int index = 0; index < 40; index++) begin
+    env.add(0, with_operands(env.load(env.normal_pages[0][index % 2] + longint'(index) * LineBytes, SizeDouble),
+                             OperandWithDispatch, 0));
+  end
+  for (int index = 0; index < 4; index++) begin
+    env.add(1, with_operands(env.load(env.normal_pages[1][0] + longint'(index * 3) * LineBytes + 8, SizeDouble),
+                             OperandWithDispatch, 0));
+  end
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+  start();
+  csr_write('h008, 64'h0C10);
+  csr_read('h008, value);
+  if (value != 64'h0C0F) fail($sformatf("MSHR_QUOTA reads %h after writing 0C10, expected 0C0F", value));
+  csr_write('h010, 64'h0840);
+  csr_read('h010, value);
+  if (value != 64'h0840) fail($sformatf("REPLAY_CAP reads %h after writing 0840", value));
+
+  env.core.threads[0].dispatch_enable = 1;
+  most = 0;
+  repeat (200) begin
+    @(cycle_done);
+    most = env.l1.outstanding_of(0) > most ? env.l1.outstanding_of(0) : most;
+    if (env.l1.outstanding_of(0) > MshrQuotaMax) fail($sformatf("thread 0 holds %0d MSHRs", env.l1.outstanding_of(0)));
+  end
+  if (most != MshrQuotaMax) fail($sformatf("thread 0 reached only %0d MSHRs with its quota at %0d", most, MshrQuotaMax));
+  env.core.threads[1].dispatch_enable = 1;
+  while (!env.core.finished()) begin
+    @(cycle_done);
+    if (env.l1.outstanding_of(0) > MshrQuotaMax) fail($sformatf("thread 0 holds %0d MSHRs", env.l1.outstanding_of(0)));
+  end
+  first_fill = -1;
+  foreach (env.l1.fill_log[index]) if (first_fill < 0) first_fill = int'(env.l1.fill_log[index].cycle);
+  request = -1;
+  foreach (env.l1.miss_log[index]) begin
+    if (request < 0 && env.l1.miss_log[index].thread == 1) request = int'(env.l1.miss_log[index].cycle);
+  end
+  load = flight_of(1, 0);
+  note($sformatf("thread 1 miss request in cycle %0d, first fill in %0d, thread 1 load written back in %0d",
+                 request, first_fill, load.done_cycle));
+  if (request < 0 || request >= first_fill) begin
+    fail($sformatf("thread 1's first miss request in cycle %0d, not before thread 0's first fill in %0d", request,
+                   first_fill));
+  end
+  csr_write('h008, 64'h0C0C);
+  csr_write('h010, 64'h0808);
+  finish_checks();
+  pass();
+endtask
+
+// A MODE write during traffic: pending, every credit low until both threads
+// are quiet, then the mode. Returns the cycle in which MODE first read back
+// the new mode.
+task automatic switch_during_traffic(bit strict, output longint active);
+  int reads[$];
+  longint written;
+  longint quiet_seen;
+  bit pending_seen;
+  active = -1;
+  pending_seen = 0;
+  quiet_seen = -1;
+  env.core.mode_settled = 0;
+  void'(env.csr.request(1, 'h000, longint'(strict)));
+  @(cycle_done);
+  written = cycle;
+  while (active < 0) begin
+    reads.push_back(env.csr.request(0, 'h000, 0));
+    @(cycle_done);
+    if (cycle - written > 4000) fail($sformatf("mode %0d never took effect", strict));
+    if (status_o[0].quiet && status_o[1].quiet && quiet_seen < 0) quiet_seen = cycle;
+    if (cycle >= written + 2 && quiet_seen < 0 && credit_o != '0) begin
+      fail($sformatf("credits %b %b while a mode change is pending", credit_o[0], credit_o[1]));
+    end
+    while (reads.size() > 0 && env.csr.results.exists(reads[0])) begin
+      longint unsigned value;
+      value = env.csr.results[reads[0]];
+      env.csr.results.delete(reads[0]);
+      void'(reads.pop_front());
+      if (active >= 0) continue;
+      if (value[1]) pending_seen = 1;
+      if (value[0] == strict && !value[1]) active = cycle;
+      else if (value[0] != !strict) fail($sformatf("MODE reads %h while the change is pending", value));
+    end
+  end
+  while (reads.size() > 0) begin
+    @(cycle_done);
+    while (reads.size() > 0 && env.csr.results.exists(reads[0])) begin
+      env.csr.results.delete(reads[0]);
+      void'(reads.pop_front());
+    end
+  end
+  if (!pending_seen) fail("MODE never showed the pending bit");
+  if (quiet_seen < 0) fail("the mode changed before both threads were quiet");
+  if (active - quiet_seen > 4) begin
+    fail($sformatf("both threads quiet in cycle %0d, the mode read back only in %0d", quiet_seen, active));
+  end
+  env.core.strict_mode = strict;
+  env.l1.strict_mode = strict;
+  env.core.mode_settled = 1;
+  note($sformatf("mode %0d written in cycle %0d, both threads quiet in %0d, read back active in %0d", strict,
+                 written, quiet_seen, active));
+endtask
+
+// Strict mode: every cache read, taken miss request and line write of a cycle
+// belongs to one thread, and the owner alternates with the cycle.
+function automatic void check_slots(longint first, longint last);
+  int owner[longint];
+  int phase;
+  phase = -1;
+  foreach (env.l1.read_log[index]) begin
+    if (env.l1.read_log[index].cycle < first || env.l1.read_log[index].cycle > last) continue;
+    check_slot(owner, phase, env.l1.read_log[index].cycle, int'(env.l1.read_log[index].thread), "cache read");
+  end
+  foreach (env.l1.miss_log[index]) begin
+    if (env.l1.miss_log[index].cycle < first || env.l1.miss_log[index].cycle > last) continue;
+    check_slot(owner, phase, env.l1.miss_log[index].cycle, int'(env.l1.miss_log[index].thread), "miss request");
+  end
+  foreach (env.l1.write_log[index]) begin
+    if (env.l1.write_log[index].cycle < first || env.l1.write_log[index].cycle > last) continue;
+    check_slot(owner, phase, env.l1.write_log[index].cycle, int'(env.l1.write_log[index].thread), "line write");
+  end
+  note($sformatf("strict mode: %0d cycles with port traffic between cycles %0d and %0d", owner.num(), first, last));
+endfunction
+
+function automatic void check_slot(ref int owner[longint], ref int phase, input longint at, input int thread,
+                                   input string what);
+  if (owner.exists(at) && owner[at] != thread) begin
+    fail($sformatf("strict mode: %0s of thread %0d in cycle %0d, which thread %0d uses", what, thread, at, owner[at]));
+  end
+  owner[at] = thread;
+  if (phase < 0) phase = int'((at + thread) % 2);
+  if (int'((at + thread) % 2) != phase) begin
+    fail($sformatf("strict mode: %0s of thread %0d in cycle %0d, the other thread's slot", what, thread, at));
+  end
+endfunction
+
+// Mode changes during traffic both ways, strict-mode slots, and quota and cap
+// writes during traffic.
+task automatic test_mode_switch();
+  longint active;
+  longint strict_end;
+  longint written;
+  longint unsigned value;
+  knobs.flush_mispredict = 1;
+  knobs.flush_interrupt = 1;
+  knobs.fill_min = 6;
+  knobs.fill_max = 40;
+  env.standard_pages(4, 12, 0);
+  env.l1.keep_read_log = 1;
+  for (int thread = 0; thread < NumThreads; thread++) env.random_program(thread, 600);
+  start();
+
+  // to strict during traffic, then strict traffic
+  wait_cycles(300);
+  switch_during_traffic(1, active);
+  for (int thread = 0; thread < NumThreads; thread++) env.random_program(thread, 600);
+  run_programs();
+  wait_quiet(4000);
+  strict_end = cycle;
+  check_slots(active + 1, strict_end);
+
+  // back to shared during traffic
+  for (int thread = 0; thread < NumThreads; thread++) env.random_program(thread, 600);
+  wait_cycles(300);
+  switch_during_traffic(0, active);
+
+  // quota and cap writes during miss traffic
+  knobs.line_absent = 900;
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    for (int page = 0; page < 4; page++) begin
+      void'(env.map_page(thread, 64'h6000_0000 + longint'(thread) * 64'h0100_0000 + longint'(page) * PageBytes,
+                         PageOk));
+    end
+  end
+  env.tlb.set_capacity(64);
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  for (int thread = 0; thread < NumThreads; thread++) env.random_program(thread, 1200);
+  wait_cycles(200);
+  csr_write('h010, 64'h4002);
+  csr_write('h008, 64'h0F02);
+  written = cycle;
+  csr_read('h010, value);
+  if (value != 64'h4002) fail($sformatf("REPLAY_CAP reads %h after writing 4002 during traffic", value));
+  csr_read('h008, value);
+  if (value != 64'h0F02) fail($sformatf("MSHR_QUOTA reads %h after writing 0F02 during traffic", value));
+  begin
+    int seen;
+    int over;
+    int requests;
+    seen = env.l1.miss_log.size();
+    over = 0;
+    requests = 0;
+    repeat (2000) begin
+      @(cycle_done);
+      while (seen < env.l1.miss_log.size()) begin
+        if (env.l1.miss_log[seen].thread == 0 && env.l1.miss_log[seen].cycle > written + 40) begin
+          requests++;
+          if (env.l1.outstanding_of(0) > 2) over++;
+        end
+        seen++;
+      end
+      if (cycle > written + 40 && int'(status_o[0].rq) > 3) begin
+        fail($sformatf("thread 0 has %0d waiting loads with its replay cap at 2", status_o[0].rq));
+      end
+    end
+    note($sformatf("thread 0 made %0d miss requests under a quota of 2", requests));
+    if (over > 0) fail($sformatf("thread 0 held more than 2 MSHRs at %0d of its miss requests", over));
+    if (requests == 0) fail("thread 0 made no miss request under its new quota");
+  end
+  csr_write('h008, 64'h0C0C);
+  csr_write('h010, 64'h0808);
+  run_programs();
+  finish_checks();
+  pass();
+endtask
+
+// MEASUREMENTS
+// Thread 1's all-hit load rate alone and beside thread 0 streaming misses,
+// sequential and then one line per load, with the shortest fill latency.
+task automatic test_fairness();
+  int window;
+  int warmup;
+  real solo;
+  real rates[2];
+  longint unsigned seq_next;
+  longint unsigned stride_next;
+  window = 3000;
+  warmup = 500;
+  void'($value$plusargs("window=%d", window));
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.fill_min = 1;
+  knobs.fill_max = 1;
+  env.standard_pages(3, 0, 0);
+  env.warm_everything();
+  knobs.line_absent = 1000;
+  for (int page = 0; page < 64; page++) begin
+    void'(env.map_page(0, 64'h2000_0000 + longint'(page) * PageBytes, PageOk));
+  end
+  env.tlb.set_capacity(1024);
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  seq_next = 64'h2000_0000;
+  stride_next = 64'h2000_0000 + 64'd16 * PageBytes;
+  start();
+  for (int phase = 0; phase < 3; phase++) begin
+    int loads;
+    int others;
+    int picks;
+    for (int index = 0; index < (window + warmup) * 5 / 2; index++) begin
+      env.add(1, with_operands(env.load(env.normal_pages[1][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8),
+                                        SizeDouble), OperandWithDispatch, 0));
+    end
+    if (phase == 1) begin
+      for (int index = 0; index < 8000; index++) begin
+        env.add(0, with_operands(env.load(seq_next, SizeDouble), OperandWithDispatch, 0));
+        seq_next += 8;
+      end
+    end else if (phase == 2) begin
+      for (int index = 0; index < 48 * LinesPerPage; index++) begin
+        env.add(0, with_operands(env.load(stride_next + longint'(index % 8) * 8, SizeDouble), OperandWithDispatch, 0));
+        stride_next += LineBytes;
+      end
+    end
+    wait_cycles(warmup);
+    loads = 0;
+    others = 0;
+    picks = 0;
+    repeat (window) begin
+      @(cycle_done);
+      for (int port = 0; port < LoadPipes; port++) begin
+        if (tlb_req_valid_o[port] && tlb_req_o[port].thread == 0) picks++;
+      end
+      for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+        if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 1) loads++;
+        if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 0) others++;
+      end
+    end
+    if (env.core.threads[1].next_index >= program_size(1)) fail("thread 1's stream ran dry inside the window");
+    if (phase > 0 && env.core.threads[0].next_index >= program_size(0)) fail("thread 0's stream ran dry inside the window");
+    if (phase == 0) solo = real'(loads) / real'(window);
+    else rates[phase - 1] = real'(loads) / real'(window);
+    note($sformatf("phase %0d: thread 1 %0.3f loads per cycle, thread 0 %0.3f loads and %0.3f load-pipe picks per cycle",
+                   phase, real'(loads) / real'(window), real'(others) / real'(window), real'(picks) / real'(window)));
+    drop_unissued(0);
+    drop_unissued(1);
+    run_programs();
+    wait_quiet(4000);
+  end
+  measure("fairness_sequential_misses", rates[0] / solo, 0.9, 1);
+  measure("fairness_strided_misses", rates[1] / solo, 0.9, 1);
+  finish_checks();
+  pass();
+endtask
+
+// Strict mode with a cache model that does not couple the threads: thread
+// 1's writeback and completion trace alone and beside thread 0's traffic.
+task automatic test_strict_trace();
+  longint unsigned first_pages[$];
+  longint unsigned second_pages[$];
+  tb_op_t solo_ops[$];
+  rob_id_t start_id;
+  tb_done_t traces[2][$];
+  longint starts[2];
+  int differences;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.walk_min = 6;
+  knobs.walk_max = 6;
+  knobs.fill_min = 10;
+  knobs.fill_max = 10;
+  knobs.tlb_entries = 3;
+  env.tlb.set_capacity(3);
+
+  // thread 0 pages, thread 1 pages and their copies
+  for (int page = 0; page < 4; page++) void'(env.map_page(0, 64'h4000_0000 + longint'(page) * PageBytes, PageOk));
+  for (int page = 0; page < 4; page++) begin
+    longint unsigned va;
+    va = 64'h4100_0000 + longint'(page) * PageBytes;
+    void'(env.map_page(1, va, PageOk));
+    first_pages.push_back(va);
+  end
+  for (int line = 0; line < 8; line++) env.hot_lines[1].push_back(first_pages[line % 4] + longint'(line * 7) * LineBytes);
+  for (int line = 0; line < 8; line++) env.hot_lines[0].push_back(env.normal_pages[0][line % 4] + longint'(line * 5) * LineBytes);
+  env.mix_fence = 20;
+  env.mix_misaligned = 60;
+  env.mix_crossing = 10;
+  for (int index = 0; index < 400; index++) begin
+    tb_op_t op;
+    op = env.random_op(1);
+    op.base_delay = OperandWithDispatch;
+    op.data_delay = OperandWithDispatch;
+    solo_ops.push_back(op);
+  end
+  for (int page = 0; page < 4; page++) begin
+    longint unsigned va;
+    longint unsigned from;
+    longint unsigned to;
+    va = 64'h4200_0000 + longint'(page) * PageBytes;
+    to = env.map_page(1, va, PageOk);
+    second_pages.push_back(va);
+    from = env.translate(1, first_pages[page]);
+    for (int line = 0; line < LinesPerPage; line++) env.l1.set_line((to >> LineOffW) + longint'(line), LineAbsent);
+    for (int word = 0; word < PageBytes / 8; word++) begin
+      env.set_dword(to + longint'(word * 8), env.memory.get_dword(from + longint'(word * 8)));
+    end
+    for (int line = 0; line < LinesPerPage; line++) begin
+      env.l1.set_line((to >> LineOffW) + longint'(line), env.l1.line_state((from >> LineOffW) + longint'(line)));
+    end
+  end
+  for (int index = 0; index < 3000; index++) begin
+    tb_op_t op;
+    op = env.random_op(0);
+    op.base_delay = OperandWithDispatch;
+    op.data_delay = OperandWithDispatch;
+    env.add(0, op);
+  end
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+  start_id = env.core.threads[1].tail_id;
+  start();
+  set_mode(1);
+
+  for (int run = 0; run < 2; run++) begin
+    foreach (solo_ops[index]) begin
+      tb_op_t op;
+      op = solo_ops[index];
+      if (run == 1) begin
+        for (int page = 0; page < 4; page++) begin
+          if ((op.va >> PageBits) == (first_pages[page] >> PageBits)) op.va = op.va - first_pages[page] + second_pages[page];
+        end
+      end
+      env.add(1, op);
+      env.core.threads[1].ops[$].pc = solo_ops[index].pc;
+    end
+    env.core.threads[1].tail_id = start_id;
+    env.tlb.spaces[1].cached.delete();
+    env.core.threads[1].done_log.delete();
+    env.core.threads[1].keep_done = 1;
+    if (run == 1) begin
+      env.core.threads[0].dispatch_enable = 1;
+      wait_cycles(200);
+    end
+    while ((cycle + 1 - starts[0]) % 2 != 0 || cycle < 10) @(cycle_done);
+    env.core.threads[1].dispatch_enable = 1;
+    starts[run] = cycle + 1;
+    if (run == 0) begin
+      while (!env.core.threads[1].finished()) @(cycle_done);
+    end else begin
+      while (!env.core.threads[1].finished()) begin
+        @(cycle_done);
+        if (env.core.threads[0].finished()) fail("thread 0's traffic ended before thread 1's program");
+      end
+    end
+    env.core.threads[1].keep_done = 0;
+    traces[run] = env.core.threads[1].done_log;
+    if (run == 1) begin
+      drop_unissued(0);
+      run_programs();
+    end
+    wait_quiet(4000);
+    env.core.threads[0].dispatch_enable = 0;
+    env.core.threads[1].dispatch_enable = 0;
+  end
+  if (env.l1.late_fills != 0) fail($sformatf("%0d fills came late, so the cache model coupled the threads", env.l1.late_fills));
+
+  differences = traces[0].size() > traces[1].size() ? traces[0].size() - traces[1].size() :
+      traces[1].size() - traces[0].size();
+  for (int index = 0; index < traces[0].size() && index < traces[1].size(); index++) begin
+    tb_done_t alone;
+    tb_done_t beside;
+    alone = traces[0][index];
+    beside = traces[1][index];
+    if (alone.cycle - starts[0] != beside.cycle - starts[1] || alone.sq != beside.sq ||
+        alone.rob_id != beside.rob_id || alone.data != beside.data || alone.cause != beside.cause) begin
+      if (differences == 0) begin
+        note($sformatf("first difference at entry %0d: alone cycle %0d %0s ROB %h data %h, beside thread 0 cycle %0d %0s ROB %h data %h",
+                       index, alone.cycle - starts[0], alone.sq ? "completion" : "writeback", alone.rob_id, alone.data,
+                       beside.cycle - starts[1], beside.sq ? "completion" : "writeback", beside.rob_id, beside.data));
+      end
+      differences++;
+    end
+  end
+  note($sformatf("thread 1 trace: %0d entries alone, %0d beside thread 0 (%0d ops of thread 0 committed)",
+                 traces[0].size(), traces[1].size(), env.core.threads[0].committed));
+  if (traces[0].size() < solo_ops.size() / 2) fail("thread 1's trace is too short");
+  measure("strict_trace_differences", real'(differences), 0.0, 0);
+  set_mode(0);
+  finish_checks();
+  pass();
+endtask
+
 task automatic run_test();
   case (test_name)
     "random": test_random();
@@ -1110,6 +2293,16 @@ task automatic run_test();
     "latency": test_latency();
     "throughput": test_throughput();
     "iss_replay": test_iss_replay();
+    "dr3_cap_oldest": test_dr3_cap_oldest();
+    "dr5_miss_merge": test_dr5_miss_merge();
+    "dr6_pool_return": test_dr6_pool_return();
+    "dr8_interrupt_sweep": test_dr8_interrupt_sweep();
+    "r4_generation_reuse": test_r4_generation_reuse();
+    "r5_ownership_hold": test_r5_ownership_hold();
+    "r6_quota_full": test_r6_quota_full();
+    "mode_switch": test_mode_switch();
+    "fairness": test_fairness();
+    "strict_trace": test_strict_trace();
     default: fail($sformatf("no test named %0s", test_name));
   endcase
 endtask
