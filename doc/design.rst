@@ -122,7 +122,11 @@ pending load of each thread is exempt from the cap, though not from the strict
 slot or the fair share. A thread one below its cap gets a first-time pick on
 pipe 0 only. That keeps pipe 1's choice independent of pipe 0's thread, so the
 bank winners can be formed in parallel, at the cost of an idle pipe 1 when the
-only other candidate is such a load.
+only other candidate is such a load. To keep the count off the pick path, the cap
+state is formed from the count plus the thread's picks of any kind in one cycle
+and registered for the next. An entry only becomes capped by a pick, so this
+bounds the next count from above and costs at most one cycle of first-time picks
+after loads leave. A cycle in which the cap register changes counts as at the cap.
 
 Fair share in shared mode: when both threads have eligible loads and only one
 of them has loads waiting on cache misses, that thread picks on pipe 0 only and
@@ -221,8 +225,12 @@ bytes of data and a 64-bit byte mask. A store merges into the thread's youngest
 entry when it is on the same line and that entry has not been granted the write
 port. Otherwise it takes a new entry.
 
-Only a thread's oldest entry writes, and a thread has at most one write
-outstanding, so its stores reach the cache in order. In shared mode the port
+Only a thread's oldest entry writes, and a thread issues its next write only
+after the answer to the previous one, so its stores reach the cache in order.
+A thread therefore writes at most one line every two cycles, and two threads
+together fill the port. An entry answered not writable stays visible to
+forwarding until its write is done, so a younger load of the thread never reads
+the line past its own older store. In shared mode the port
 alternates when both threads request, so a thread with a ready request is
 granted within two cycles. In strict mode a thread writes only in its own slot.
 
@@ -276,8 +284,11 @@ already leave room for them.
   and lasts through its write, so the other thread's writes to the line and
   the invalidation port are held over the whole read-modify-write. Atomic-busy
   stays asserted until the block receives the atomic's commit, so an interrupt
-  can never flush an atomic whose write is already visible. After the fill of
-  an ownership miss the invalidation port is held as for the CSB head.
+  can never flush an atomic whose write is already visible. The atomic
+  accesses of the two threads are serialized: one does not start while the
+  other thread's atomic is between its read and its write. After the fill of
+  an ownership miss the invalidation port is held as for the CSB head, and
+  when both threads wait on one fill it stays held until each has tried once.
 
 Flush, commit and reset
 -----------------------

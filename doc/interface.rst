@@ -246,8 +246,11 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 
 A write merges the masked bytes into the line when the line is present and
-writable and answers done. Otherwise it changes nothing and answers not
-writable, and the block takes an MSHR for ownership and writes again after the
+writable and answers done. A write in the cycle in which an invalidation of its
+line is accepted is either ordered before the invalidation and answered done,
+or answered not writable. The order is free, and the block handles both. A line
+never has two writers in one cycle. A write to a line that is absent or not
+writable changes nothing and answers not writable, and the block takes an MSHR for ownership and writes again after the
 fill. A read and a write to one line in the same cycle return the data from
 before the write.
 
