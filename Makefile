@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test model clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal clean
 
 all: lint elab test
 
@@ -46,9 +46,12 @@ test:
 	$(MAKE) -j$(JOBS) unit-build tb-build iss-traces
 	$(MAKE) tb-test
 
-# MODELS (outside CI)
+# MODELS AND PROOFS (outside CI)
 model:
 	$(MAKE) -C model
+
+formal:
+	$(MAKE) -C formal
 
 clean:
 	rm -rf $(BUILD)

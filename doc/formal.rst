@@ -1,0 +1,169 @@
+Formal proofs
+=============
+
+Two units carry the ordering and fairness rules that the random tests reach only
+by chance: the allocation queue (``blsu_alloc_queue``), which hands out LQ and SQ
+entries and computes the credits, and the committed-store buffer (``blsu_csb``),
+which drains committed stores to the cache write port. We prove their rules with
+SymbiYosys on a harness per unit. Each harness wraps the unchanged RTL, drives
+every input freely within the unit's port rules, and keeps a small reference
+model beside the unit. The properties compare the unit with that model.
+
+The proofs run outside CI with ``make formal``. They are read through
+``read_slang``, which accepts clocked assertions of one expression only, so every
+property is written as a single expression over the reference model and
+registered flags. The same properties are also written in temporal form
+(``|->``, ``|=>``) in a bind file, and both forms run in a random simulation of
+each harness under Verilator.
+
+Allocation queue
+----------------
+
+The harness instantiates the queue with 8 entries and a reserve of 2 per thread,
+which leaves a pool of 4. The reference model records which entries are held and
+by which thread, from the lane takes and the releases.
+
+The inputs are constrained as follows:
+
+* A release names only entries that are held, so an entry is released once per
+  allocation.
+* A lone take uses the first candidate of its thread, and two takes use the
+  first and second, as the allocation unit connects them.
+* One take needs "can take one" and two takes need "can take two", both gated
+  while a mode change is pending, as in the allocation unit.
+* A mode change follows the register block: a write requests a mode, pending is
+  the difference between requested and active mode, and the change takes effect
+  only when no entry is held.
+
+Properties:
+
+==================  ===================================================================
+Property            Rule
+==================  ===================================================================
+``p_take_free``     a lane that takes an entry gets one that is not held
+``p_take_distinct`` no two lanes of one cycle, of either thread, get the same entry
+``p_reserve_one``   a thread holding fewer entries than its reserve, in shared mode with
+                    no change pending, never lacks "can take one" in two cycles in a row
+``p_held_count``    the per-thread held count of the unit equals the held entries
+``p_free_vector``   the free vector is the complement of the held entries
+``p_owner_vector``  the owner of every held entry is the thread that took it
+==================  ===================================================================
+
+Induction needs two supporting invariants, which are proved as well: a thread
+never holds more than its reserve plus the pool (``p_pool_bound``), and in
+strict mode every held entry lies in its owner's half (``p_strict_halves``).
+
+Note that the reserve property holds in the stronger form that the unit's own
+assertion states. "Can take one" is missing for one cycle only, the first cycle
+after a pending mode change has ended, because the credits are registered.
+
+Committed-store buffer
+----------------------
+
+The buffer is proved at the full package size, 8 line entries per thread with
+48-bit physical addresses, because the data and masks fall outside the cone of
+the properties and the line addresses only decide merging. The reference model
+numbers every new entry of a thread in transfer order (a 4-bit number per
+entry, twice the ring size), counts the completed writes, and marks entries
+that have been granted the port or have been written.
+
+The inputs are free except for these rules:
+
+* A transfer names a word inside its line and writes at least one byte.
+* The mode changes only after a cycle in which both rings were empty and
+  nothing was transferred, as the register block requires.
+
+The cache answer, ownership grants, MSHR indices, fills, invalidations and the
+strict-mode slot are free in every cycle.
+
+Properties:
+
+====================  =================================================================
+Property              Rule
+====================  =================================================================
+``p_drain_oldest``    a write grant sends the oldest unwritten entry of its thread, so
+                      each thread's line writes leave in transfer order
+``p_done_reported``   the write-done output matches the answer to the granted write
+``p_write_wait``      in shared mode a thread whose write request was not granted is
+                      granted in the next cycle, as no atomic window exists yet
+``p_no_rewrite``      an entry whose write completed is never sent again
+``p_no_late_merge``   no store merges into an entry after its first grant
+``p_valid_matches``   the valid bits are exactly the entries not yet written
+====================  =================================================================
+
+The bounded wait is stated on the unit's write request (entry present and head
+ready). A head waiting for ownership does not request, so the time to refill
+the line is not covered.
+
+Induction needs the ring shape (tail is head plus count, live entries are
+contiguous from the head), the numbering of the live entries from the head, and
+the head state that goes with an outstanding answer. These are proved along
+with the properties.
+
+Results
+-------
+
+Both proofs close by k-induction with the smtbmc engine and Yices. The abc pdr
+engine did not close the allocation proof within 10 minutes, so it is not used.
+
+==================  ========================  =========  ===============  ============
+Proof               Size                      Engine     Result           Run time
+==================  ========================  =========  ===============  ============
+allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s
+CSB                 full size                 smtbmc     proved, k = 6    10 s
+==================  ========================  =========  ===============  ============
+
+The whole of ``make formal``, with the cover runs and both random runs, takes
+about 80 seconds.
+
+Every cover statement of both harnesses is reached within 10 cycles (both
+threads taking two entries, a full queue, a take in strict mode, a full ring, a
+retried write completing, a merge after a write and a one-cycle wait at the
+write port), so the constraints leave the interesting states reachable.
+
+The random runs use a fixed seed. The allocation run has 5,000 cycles with
+phases of low and high release rates and phases in which one thread takes the
+whole pool. The CSB run has 6,000 cycles with four mode changes, refused writes
+and retries. Both runs keep the units' own assertions enabled.
+
+Broken lines
+~~~~~~~~~~~~
+
+To show that each property can fail, ``make -C formal mutants`` copies the RTL
+into the build directory, changes one line in the copy, and runs a bounded check
+(depth 16) with only the property under test. Every change below is caught by
+its property. The random run of the same copy fires both forms of the property
+in every case except the one marked.
+
+==============================================  ===================  ==========
+Change in the copy                              Property that fails  Step
+==============================================  ===================  ==========
+taken entries stay in the free vector           ``p_take_free``      3
+pool of one entry offered to both threads       ``p_take_distinct``  4
+"can take one" needs two entries available      ``p_reserve_one``    7 (random run misses it)
+reserve owed computed one short                 ``p_reserve_one``    7
+releases not subtracted from the held count     ``p_held_count``     4
+entry freed on a refused write                  ``p_drain_oldest``   6
+a lone request of the last writer not granted   ``p_write_wait``     4
+head not advanced after a completed write       ``p_no_rewrite``     5
+granted entry not sealed against merging        ``p_no_late_merge``  4
+==============================================  ===================  ==========
+
+What is not proved
+------------------
+
+* The allocation queue at the chip sizes (LQ 64 entries with reserve 16, SQ 48
+  with reserve 12). The proof covers the logic at 8 entries only.
+* Generation bits of the allocation tags, and the 32-cycle hold of killed
+  entries, which lives in the LQ and SQ entries.
+* Merged write data and masks (the write carries the union of its stores), and
+  the forwarding search of the CSB.
+* Progress of a refused write: the ownership request, the fill and the retry
+  depend on the miss table, and the invalidation hold is not proved.
+* The strict-mode slot rule of the write and ownership ports.
+* Anything across units. The harnesses assume the port rules that the
+  allocation unit, the SQ and the register block keep, without proving them.
+
+The harnesses read internal signals of the units (held count, free and owner
+vectors, ring pointers, valid and sealed bits, head state, write request, merge
+and target), so a rename in either unit needs the same rename in its harness.

@@ -1,0 +1,64 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+BUILD ?= ../build/formal
+export TMPDIR ?= /tmp
+
+SBY ?= sby
+VERILATOR ?= verilator
+PROOF_TIMEOUT ?= 600
+
+PROOFS := alloc csb
+TASKS := prove cover
+
+.PHONY: all prove sim mutants clean $(PROOFS)
+
+all: prove sim
+
+# PROOFS
+# A task passes only when SymbiYosys reports PASS. Fail, unknown, error and time-out
+# all stop the run.
+prove: $(PROOFS)
+
+$(PROOFS): %: %.sby
+	@mkdir -p $(BUILD)
+	@for task in $(TASKS); do \
+	  rm -rf $(BUILD)/$@_$$task; \
+	  status=0; \
+	  timeout $(PROOF_TIMEOUT) $(SBY) -f -d $(BUILD)/$@_$$task $< $$task \
+	    > $(BUILD)/$@_$$task.log 2>&1 || status=$$?; \
+	  grep -E "summary:|DONE" $(BUILD)/$@_$$task.log | sed 's/^SBY *[0-9:]* //' || true; \
+	  if [ $$status -ne 0 ] || [ ! -f $(BUILD)/$@_$$task/PASS ]; then \
+	    echo "$@ $$task: FAILED (exit $$status)"; exit 1; \
+	  fi; \
+	  echo "$@ $$task: passed"; \
+	done
+
+# RANDOM RUNS
+# The harnesses with their properties and the bound temporal forms, under Verilator
+SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -I../rtl ../rtl/lint/waivers.vlt
+
+ALLOC_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_find_first.sv ../rtl/blsu_popcount.sv \
+  ../rtl/blsu_alloc_queue.sv alloc/blsu_alloc_queue_formal.sv alloc/blsu_alloc_queue_sva.sv \
+  alloc/tb_blsu_alloc_queue_formal.sv
+CSB_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_csb.sv \
+  csb/blsu_csb_formal.sv csb/blsu_csb_sva.sv csb/tb_blsu_csb_formal.sv
+
+sim: $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal $(BUILD)/sim_csb/Vtb_blsu_csb_formal
+	$(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal
+	$(BUILD)/sim_csb/Vtb_blsu_csb_formal
+
+$(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal: $(ALLOC_SIM)
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_alloc_queue_formal \
+	  -Mdir $(BUILD)/sim_alloc -o Vtb_blsu_alloc_queue_formal $(ALLOC_SIM) > $(BUILD)/sim_alloc.log 2>&1
+
+$(BUILD)/sim_csb/Vtb_blsu_csb_formal: $(CSB_SIM)
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_csb_formal \
+	  -Mdir $(BUILD)/sim_csb -o Vtb_blsu_csb_formal $(CSB_SIM) > $(BUILD)/sim_csb.log 2>&1
+
+# BROKEN-LINE CHECKS (not part of all)
+mutants:
+	python3 mutants.py $(BUILD)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,235 @@
+// Formal harness of one allocation queue with a reference model of the held entries.
+module blsu_alloc_queue_formal
+  import blsu_pkg::*;
+#(
+    parameter  int unsigned Entries = 8,
+    parameter  int unsigned Reserve = 2,
+    localparam int unsigned IndexW  = $clog2(Entries),
+    localparam int unsigned CountW  = $clog2(Entries + 1)
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      mode_write_i,
+    input logic                                      mode_value_i,
+    input logic [NumThreads-1:0][LanesPerThread-1:0] lane_second_i,
+    input logic [NumThreads-1:0][LanesPerThread-1:0] lane_take_i,
+    input logic [   Entries-1:0]                     release_i
+);
+
+  localparam int unsigned Half = Entries / NumThreads;
+
+  logic [NumThreads-1:0][LanesPerThread-1:0][IndexW-1:0] lane_index;
+  logic [NumThreads-1:0][LanesPerThread-1:0] lane_gen;
+  logic [NumThreads-1:0] credit_one;
+  logic [NumThreads-1:0] credit_two;
+
+  logic unused_gen;
+  assign unused_gen = ^lane_gen;
+
+  // MODE REGISTER
+  // Mirrors the register block: a change waits until the queue is empty, and the
+  // credits are gated while it waits.
+  logic requested_q;
+  logic strict_q;
+  logic pending;
+  logic quiet;
+
+  assign pending = requested_q != strict_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      requested_q <= 1'b0;
+      strict_q    <= 1'b0;
+    end else begin
+      if (mode_write_i) begin
+        requested_q <= mode_value_i;
+      end
+      if (pending && quiet) begin
+        strict_q <= requested_q;
+      end
+    end
+  end
+
+  // UNIT UNDER PROOF
+  blsu_alloc_queue #(
+      .Entries(Entries),
+      .Reserve(Reserve)
+  ) u_queue (
+      .clk_i,
+      .rst_ni,
+      .strict_i      (strict_q),
+      .mode_pending_i(pending),
+      .lane_second_i,
+      .lane_take_i,
+      .release_i,
+      .lane_index_o  (lane_index),
+      .lane_gen_o    (lane_gen),
+      .credit_one_o  (credit_one),
+      .credit_two_o  (credit_two)
+  );
+
+  // REFERENCE MODEL
+  logic [Entries-1:0] held_q;
+  logic [Entries-1:0] held_d;
+  logic [Entries-1:0] owner_q;  // thread 1 when set
+  logic [Entries-1:0] owner_d;
+  logic [NumThreads-1:0][CountW-1:0] held_count;
+  logic [NumThreads-1:0][1:0] take_count;
+
+  always_comb begin
+    held_d  = held_q & ~release_i;
+    owner_d = owner_q;
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      take_count[thread] = '0;
+      for (int unsigned lane = 0; lane < LanesPerThread; lane++) begin
+        if (lane_take_i[thread][lane]) begin
+          held_d[lane_index[thread][lane]] = 1'b1;
+          owner_d[lane_index[thread][lane]] = thread[0];
+          take_count[thread] = take_count[thread] + 2'd1;
+        end
+      end
+    end
+
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      held_count[thread] = '0;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (held_q[entry] && (owner_q[entry] == thread[0])) begin
+          held_count[thread] = held_count[thread] + CountW'(1);
+        end
+      end
+    end
+    quiet = held_q == '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= '0;
+      owner_q <= '0;
+    end else begin
+      held_q  <= held_d;
+      owner_q <= owner_d;
+    end
+  end
+
+  // ENVIRONMENT
+  // Lanes follow the dispatch rules of the allocation unit: a lone take uses the
+  // first candidate, two takes use both, and every take is covered by a credit
+  // that the pending mode change has not gated.
+  // The run starts in reset, which needs an initial value in this harness.
+  logic started_q;
+
+  initial started_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  a_start_in_reset :
+  assume property (@(posedge clk_i) started_q || !rst_ni);
+  a_idle_in_reset :
+  assume property (@(posedge clk_i) rst_ni || ((lane_take_i == '0) && (release_i == '0)));
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_env
+    a_lane_candidates :
+    assume property (@(posedge clk_i)
+        !(lane_take_i[thread][0] && lane_take_i[thread][1])
+        || (lane_second_i[thread][0] != lane_second_i[thread][1]));
+    a_lone_first :
+    assume property (@(posedge clk_i)
+        (lane_take_i[thread] != 2'b01 || !lane_second_i[thread][0])
+        && (lane_take_i[thread] != 2'b10 || !lane_second_i[thread][1]));
+    a_take_one_credit :
+    assume property (@(posedge clk_i)
+        (take_count[thread] == 2'd0) || (credit_one[thread] && !pending));
+    a_take_two_credit :
+    assume property (@(posedge clk_i)
+        (take_count[thread] != 2'd2) || (credit_two[thread] && !pending));
+  end
+
+  a_release_held :
+  assume property (@(posedge clk_i) (release_i & ~held_q) == '0);
+
+  // EXCLUSIVE ALLOCATION
+  for (genvar lane = 0; lane < NumThreads * LanesPerThread; lane++) begin : g_lane
+    localparam int unsigned Thread = lane / LanesPerThread;
+    localparam int unsigned Lane = lane % LanesPerThread;
+
+    p_take_free :
+    assert property (@(posedge clk_i)
+        !rst_ni || !lane_take_i[Thread][Lane] || !held_q[lane_index[Thread][Lane]]);
+
+    for (genvar other = lane + 1; other < NumThreads * LanesPerThread; other++) begin : g_other
+      localparam int unsigned OtherThread = other / LanesPerThread;
+      localparam int unsigned OtherLane = other % LanesPerThread;
+
+      p_take_distinct :
+      assert property (@(posedge clk_i)
+          !rst_ni || !lane_take_i[Thread][Lane] || !lane_take_i[OtherThread][OtherLane]
+          || (lane_index[Thread][Lane] != lane_index[OtherThread][OtherLane]));
+    end
+  end
+
+  // RESERVE GUARANTEE
+  // A thread below its reserve in shared mode may miss "can take one" for one cycle
+  // at most, the first cycle after a pending mode change has ended.
+  logic [NumThreads-1:0] below_reserve;
+  logic [NumThreads-1:0] reserve_waited_q;
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_reserve
+    assign below_reserve[thread] = !strict_q && !pending && (held_count[thread] < CountW'(Reserve));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reserve_waited_q[thread] <= 1'b0;
+      end else begin
+        reserve_waited_q[thread] <= below_reserve[thread] && !credit_one[thread];
+      end
+    end
+
+    p_reserve_one :
+    assert property (@(posedge clk_i)
+        !rst_ni || !(reserve_waited_q[thread] && below_reserve[thread] && !credit_one[thread]));
+  end
+
+  // COUNTS
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_count
+    p_held_count :
+    assert property (@(posedge clk_i) !rst_ni || (u_queue.held_q[thread] == held_count[thread]));
+  end
+
+  p_free_vector :
+  assert property (@(posedge clk_i) !rst_ni || (u_queue.free_q == ~held_q));
+  p_owner_vector :
+  assert property (@(posedge clk_i) !rst_ni || ((u_queue.owner_q & held_q) == (owner_q & held_q)));
+
+  // SUPPORTING INVARIANTS
+  // Induction needs the pool bound and, in strict mode, that each thread holds only
+  // its own half. Both follow from the mode change waiting for an empty queue.
+  logic [Entries-1:0] lower_half;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      lower_half[entry] = entry < Half;
+    end
+  end
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_support
+    p_pool_bound :
+    assert property (@(posedge clk_i)
+        !rst_ni || (held_count[thread] <= CountW'(Entries - Reserve)));
+  end
+
+  p_strict_halves :
+  assert property (@(posedge clk_i)
+      !rst_ni || !strict_q
+      || ((held_q & ((owner_q & lower_half) | (~owner_q & ~lower_half))) == '0));
+
+  // COVER
+  c_both_threads_two :
+  cover property (@(posedge clk_i) rst_ni && (take_count[0] == 2'd2) && (take_count[1] == 2'd2));
+  c_full :
+  cover property (@(posedge clk_i) rst_ni && (held_q == '1));
+  c_strict_take :
+  cover property (@(posedge clk_i) rst_ni && strict_q && (take_count[1] != 2'd0));
+
+endmodule
