@@ -129,7 +129,9 @@ bounds the next count from above and costs at most one cycle of first-time picks
 after loads leave. A cycle in which the cap register changes counts as at the cap.
 
 Fair share in shared mode: when both threads have eligible loads and only one
-of them has loads waiting on cache misses, that thread picks on pipe 0 only and
+of them is on misses (a load waiting on a miss, or a miss outcome in the last
+16 cycles, because with short fills a streaming thread often has no load
+waiting at the moment of a pick), that thread picks on pipe 0 only and
 gets no pick in the cycle after one. When both threads wait on misses, neither
 is limited, because neither is the one being crowded out.
 

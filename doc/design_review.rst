@@ -25,7 +25,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - AMO and SC are never forwarding sources. A load whose youngest older
        overlapping op is one of them waits until it completes.
-     - Not yet written (atomics not built).
+     - Model run ``make model`` (protocol model). RTL test not yet written
+       (atomics not built).
    * - DR-2
      - A store completes at S2 and the ROB commits it together with a younger
        stale load one cycle before the S3 violation request arrives. For snoops,
@@ -34,8 +35,11 @@ A second reading of the plan later found the cases R-1 to R-6.
      - A store completes no earlier than the cycle after its S3 search. The ROB
        acts on requests from the next cycle and ignores requests for committed
        ops. A load committed in the notice cycle or the next keeps its value.
-     - Store part: not yet written. Snoop part: not yet written (snoop replay
-       not built).
+     - Model run ``make model`` (pipeline model, store completion and the
+       commit window). RTL: every top-level test checks that a store
+       completes no earlier than five cycles after its base operand, the
+       bound of the S3 rule seen at the ports. Snoop
+       part: not yet written (snoop replay not built).
    * - DR-3
      - With a 16-entry replay queue, caps of 8 and the cap checked at P0 but
        entries taken at P3, a thread picks loads unseen by the cap and the queue
@@ -45,7 +49,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - Wait state lives in every LQ entry, so no load lacks a place. The cap
        counts waiting plus in-flight loads. The oldest pending load of each
        thread is always eligible.
-     - Not yet written.
+     - ``dr3_cap_oldest``, issue unit testbench (cap and oldest-pending
+       checks).
    * - DR-4
      - Thread 0 streams sequential misses with a 12 to 16-cycle fill. Woken
        loads are the oldest, so age order gives thread 0 a pipe slot or more
@@ -53,7 +58,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - In shared mode a thread with loads waiting on misses gets at most one
        load-pipe pick every other cycle while the other thread has ready loads.
-     - Not yet written (fairness measurement).
+     - ``fairness`` measurement (fill latency 1, sequential and strided
+       misses). See the README for the result.
    * - DR-5
      - Two loads on one line miss in one cycle. Each pipe allocates its own
        MSHR and two requests leave on a one-wide port. A dropped request hangs
@@ -62,7 +68,7 @@ A second reading of the plan later found the cases R-1 to R-6.
      - Misses of one cycle are compared with each other and with the table, so
        a line takes one entry. Requests leave one per cycle from pending bits.
        A request for a present line leaves it unchanged.
-     - Not yet written.
+     - ``dr5_miss_merge``, ``miss_same_line``.
    * - DR-6
      - Thread 1 is idle and thread 0 borrows the whole pool. With frees
        returning to the reserve first, thread 0 never gives the pool back. With
@@ -70,7 +76,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - Count-based accounting returns frees to the pool above the reserve.
        Per-thread, per-queue "can take one" and "can take two" credits.
-     - Not yet written.
+     - ``dr6_pool_return``, ``pool_borrow``, ``reserve``, alloc assertions
+       on exclusivity and the reserve.
    * - DR-7
      - Thread 0's AMO reads line X, thread 1's CSB write to X is granted next,
        then the AMO writes and thread 1's store is lost. An SC whose line is
@@ -79,7 +86,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - The atomic's write follows its read with priority. The invalidation
        ready and the other thread's writes to the line are held through the
        window. A clearing event restarts an AMO and fails an SC.
-     - Not yet written (atomics not built).
+     - Model run ``make model`` (protocol model). RTL test not yet written
+       (atomics not built).
    * - DR-8
      - Thread 0's store at SQ 9 waits for data. A flush frees SQ 9 and thread 1
        takes it. Thread 0's late data arrives and is written into thread 1's
@@ -87,28 +95,30 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - Allocation tags with a generation bit. Late operands carry the tag and
        the thread, and a stale one is dropped and counted. See also R-4.
-     - Not yet written.
+     - ``dr8_interrupt_sweep``, ``operand_flush``, ``flush_sweep``.
    * - DR-9
      - In strict mode thread 0 trains an SSIT entry that aliases thread 1's,
        and thread 1's completion trace changes.
      - high
      - In strict mode the SSIT is split by thread, set IDs are per thread, and
        the clear interval restarts with the mode.
-     - Not yet written (predictor not built).
+     - Not yet written (predictor not built). ``strict_trace`` runs without
+       the predictor.
    * - DR-10
      - In strict mode three thread 0 TLB misses finish together and a shared
        wake-up port spreads them into thread 1's slot.
      - high
      - One wake-up port per thread with a mask of walk tags. Miss requests leave
        only in the owner's slot.
-     - Not yet written (strict-mode trace comparison).
+     - ``strict_trace`` (TLB misses on both threads, fixed latencies).
    * - DR-11
      - With an operand arriving at dispatch in t and picked in t+1, the hash,
        SSIT read, tag check, LFST read, bypass and ready write exceed a cycle.
      - medium
      - The SSIT result is registered at dispatch. The store-set check moves to
        dispatch (see R-1), so P0 reads one stored tag.
-     - Not yet run (first full-size synthesis).
+     - Not yet run for the predictor (not built). The first full-size
+       synthesis of the present build is recorded in the README.
    * - R-1
      - Loop ``L: p = p->next; S: store to [p]`` with L and S in one store set.
        The LFST is read in P0 and names S(i+1), which is younger than L(i+1)
@@ -117,7 +127,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - The LFST is read at dispatch in program order, including older stores
        of the same dispatch group, and the store's tag is kept in the load's
        entry. P0 checks only whether that store has resolved.
-     - Not yet written (predictor not built).
+     - Model run ``make model`` (pipeline model, pointer chase). RTL test not
+       yet written (predictor not built).
    * - R-2
      - An AMO completes in cycle n and atomic-busy ends. An interrupt in n+1
        flushes the uncommitted AMO after its write, and the AMO runs twice. An
@@ -125,7 +136,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - Atomic-busy lasts until the block receives the atomic's commit, and the
        ROB commits a completed atomic before taking an interrupt.
-     - Not yet written (atomics not built).
+     - Model run ``make model`` (protocol model). RTL test not yet written
+       (atomics not built).
    * - R-3
      - Thread 0's AMO reads X in cycle c while thread 1's CSB writes X in c.
        The read sees the old value, the window starts only in c+1, and the
@@ -133,7 +145,8 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - The window starts in the cycle of the atomic's cache read, so the other
        thread's writes to the line are held from the read through the write.
-     - Not yet written (atomics not built).
+     - Model run ``make model`` (protocol model). RTL test not yet written
+       (atomics not built).
    * - R-4
      - A flushed load waits for a base from a 30-cycle divide. Its LQ entry is
        allocated twice in the meantime, so the one-bit generation matches again
@@ -142,7 +155,7 @@ A second reading of the plan later found the cases R-1 to R-6.
      - The core presents no operand of a killed op later than 32 cycles after
        the flush, and the block keeps a killed entry that lacks an operand out of
        allocation for those 32 cycles.
-     - Not yet written.
+     - ``r4_generation_reuse``, LQ and SQ unit testbenches (drain hold).
    * - R-5
      - Two cores contend for line X with steady latencies. Each loses the line
        to the other's ownership request in the cycle after its fill, before its
@@ -151,11 +164,12 @@ A second reading of the plan later found the cases R-1 to R-6.
      - From the cycle of the fill that a CSB head or atomic waits on, the
        invalidation ready is held low until the waiter has tried its access
        once, for at most 4 cycles after the fill.
-     - Not yet written.
+     - ``r5_ownership_hold``, ``write_miss``, model run ``make model``. The
+       atomic part is not built.
    * - R-6
      - Thread 0's quota is set to 16 and it takes every MSHR. Thread 1's first
        miss waits for its own thread to free an entry, which never happens.
      - high
      - A load that found no MSHR within quota wakes on any fill done. The quota
        register is clamped to 15, so the other thread can always get an entry.
-     - Not yet written.
+     - ``r6_quota_full``, model run ``make model``.

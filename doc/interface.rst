@@ -508,7 +508,9 @@ outcome.
      - One MSHR, one miss request. Every waiter wakes on its fill done. With the
        write miss the request is for ownership.
    * - A CSB write miss on a line whose read miss is already in the table
-     - The write joins the entry. If the read request has not yet been
+     - A load's miss reaches the table in P3, the cycle after its cache read. A
+       CSB write miss reaches it in the cycle after the not-writable answer,
+       two cycles after the write. The write joins the entry. If the read request has not yet been
        presented, it becomes an ownership request. If it has been presented
        (even if it is still held waiting for ready), the write waits for the read
        fill, is refused again and then requests ownership, so the line takes two

@@ -383,10 +383,39 @@ module blsu_lq
     assign read_o[p].older_stores = entry_older[pick_i[p].index] & ~sq_release_i;
   end
 
+  // RECENT MISSES
+  // With short fills a miss-streaming thread often has no load waiting at the moment of
+  // a pick, so a miss in the last RecentMissCycles cycles also counts for the fair share.
+  localparam int unsigned RecentMissCycles = 16;
+  localparam int unsigned RecentW = $clog2(RecentMissCycles);
+
+  logic [NumThreads-1:0][RecentW-1:0] miss_recent_d, miss_recent_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      miss_recent_d[t] = (miss_recent_q[t] != '0) ? miss_recent_q[t] - RecentW'(1) : '0;
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (result_i[p].valid && result_i[p].outcome == LoadWait
+            && result_i[p].reason inside {WaitMiss, WaitNoMshr}
+            && entry_thread[result_i[p].index] == thread_t'(t)) begin
+          miss_recent_d[t] = RecentW'(RecentMissCycles - 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_recent_q <= '0;
+    end else begin
+      miss_recent_q <= miss_recent_d;
+    end
+  end
+
   // COUNTS
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      miss_waiting_o[t] = 1'b0;
+      miss_waiting_o[t] = miss_recent_q[t] != '0;
       lq_count_o[t]     = '0;
       rq_count_o[t]     = '0;
       for (int unsigned i = 0; i < LqEntries; i++) begin

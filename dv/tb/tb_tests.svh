@@ -1263,7 +1263,9 @@ endtask
 // that line is refused by the cache and the miss port is saturated.
 task automatic test_dr5_miss_merge();
   int rounds;
+  int sequential_rounds;
   string extra[$];
+  sequential_rounds = 0;
   knobs.quiet_core();
   knobs.quiet_memory();
   knobs.fill_min = 12;
@@ -1370,6 +1372,29 @@ task automatic test_dr5_miss_merge();
         if (fill < 0) fill = env.l1.fill_log[position].cycle;
       end
     end
+    // A write miss that joins a read request already on the port waits for the read fill
+    // and then asks for ownership: two requests in turn, never two entries at once. The
+    // loads reach the miss table the cycle after their read and the write miss two cycles
+    // after its write, so this is allowed only when the write was not earlier than the reads.
+    if (requests == 2 && fills == 2) begin
+      tb_miss_log_t first_request;
+      tb_miss_log_t second_request;
+      int found;
+      found = 0;
+      foreach (env.l1.miss_log[position]) begin
+        if (env.l1.miss_log[position].line == line && env.l1.miss_log[position].cycle >= round_start) begin
+          if (found == 0) first_request = env.l1.miss_log[position];
+          else second_request = env.l1.miss_log[position];
+          found++;
+        end
+      end
+      if (first_request.kind == MissRead && second_request.kind == MissOwn &&
+          second_request.cycle > fill && reads[0] <= refused) begin
+        requests = 1;
+        fills = 1;
+        sequential_rounds++;
+      end
+    end
     if (requests != 1 || fills != 1) begin
       string kinds;
       kinds = "";
@@ -1394,6 +1419,9 @@ task automatic test_dr5_miss_merge();
   end
   finish_checks();
   foreach (extra[index]) note(extra[index]);
+  note($sformatf("%0d of %0d rounds: read request on the port before the write miss, then ownership",
+                 sequential_rounds, rounds));
+  if (sequential_rounds == rounds) fail("no round merged the write miss into the loads' request");
   if (extra.size() > 0) fail($sformatf("%0d of %0d rounds made more than one miss request for the line", extra.size(), rounds));
   pass();
 endtask
@@ -2062,8 +2090,8 @@ endtask
 task automatic test_fairness();
   int window;
   int warmup;
-  real solo;
-  real rates[2];
+  real solo[2];
+  real rates[2][2];
   longint unsigned seq_next;
   longint unsigned stride_next;
   window = 3000;
@@ -2076,60 +2104,74 @@ task automatic test_fairness();
   env.standard_pages(3, 0, 0);
   env.warm_everything();
   knobs.line_absent = 1000;
-  for (int page = 0; page < 64; page++) begin
+  for (int page = 0; page < 128; page++) begin
     void'(env.map_page(0, 64'h2000_0000 + longint'(page) * PageBytes, PageOk));
   end
   env.tlb.set_capacity(1024);
   foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
-  seq_next = 64'h2000_0000;
-  stride_next = 64'h2000_0000 + 64'd16 * PageBytes;
   start();
-  for (int phase = 0; phase < 3; phase++) begin
-    int loads;
-    int others;
-    int picks;
-    for (int index = 0; index < (window + warmup) * 5 / 2; index++) begin
-      env.add(1, with_operands(env.load(env.normal_pages[1][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8),
-                                        SizeDouble), OperandWithDispatch, 0));
+  // Stream 0 is the 2:1 all-hit stream of the throughput target, stream 1 loads only.
+  // Each stream's misses go to pages the other has not touched.
+  for (int stream = 0; stream < 2; stream++) begin
+    seq_next = 64'h2000_0000 + longint'(stream * 64) * PageBytes;
+    stride_next = seq_next + 64'd16 * PageBytes;
+    for (int phase = 0; phase < 3; phase++) begin
+      int ops;
+      int others;
+      int picks;
+      for (int index = 0; index < (window + warmup) * 5 / 2; index++) begin
+        longint unsigned va;
+        va = env.normal_pages[1][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8);
+        if (stream == 0 && index % 3 == 2) begin
+          env.add(1, with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch,
+                                   OperandWithDispatch));
+        end else begin
+          env.add(1, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
+        end
+      end
+      if (phase == 1) begin
+        for (int index = 0; index < 8000; index++) begin
+          env.add(0, with_operands(env.load(seq_next, SizeDouble), OperandWithDispatch, 0));
+          seq_next += 8;
+        end
+      end else if (phase == 2) begin
+        for (int index = 0; index < 48 * LinesPerPage; index++) begin
+          env.add(0, with_operands(env.load(stride_next + longint'(index % 8) * 8, SizeDouble),
+                                   OperandWithDispatch, 0));
+          stride_next += LineBytes;
+        end
+      end
+      wait_cycles(warmup);
+      ops = 0;
+      others = 0;
+      picks = 0;
+      repeat (window) begin
+        @(cycle_done);
+        for (int port = 0; port < LoadPipes; port++) begin
+          if (tlb_req_valid_o[port] && tlb_req_o[port].thread == 0) picks++;
+        end
+        for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+          if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 1) ops++;
+          if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 0) others++;
+        end
+        if (complete_valid_o[1]) ops++;
+      end
+      if (env.core.threads[1].next_index >= program_size(1)) fail("thread 1's stream ran dry inside the window");
+      if (phase > 0 && env.core.threads[0].next_index >= program_size(0)) fail("thread 0's stream ran dry inside the window");
+      if (phase == 0) solo[stream] = real'(ops) / real'(window);
+      else rates[stream][phase - 1] = real'(ops) / real'(window);
+      note($sformatf("stream %0d phase %0d: thread 1 %0.3f ops per cycle, thread 0 %0.3f loads and %0.3f load-pipe picks per cycle",
+                     stream, phase, real'(ops) / real'(window), real'(others) / real'(window), real'(picks) / real'(window)));
+      drop_unissued(0);
+      drop_unissued(1);
+      run_programs();
+      wait_quiet(4000);
     end
-    if (phase == 1) begin
-      for (int index = 0; index < 8000; index++) begin
-        env.add(0, with_operands(env.load(seq_next, SizeDouble), OperandWithDispatch, 0));
-        seq_next += 8;
-      end
-    end else if (phase == 2) begin
-      for (int index = 0; index < 48 * LinesPerPage; index++) begin
-        env.add(0, with_operands(env.load(stride_next + longint'(index % 8) * 8, SizeDouble), OperandWithDispatch, 0));
-        stride_next += LineBytes;
-      end
-    end
-    wait_cycles(warmup);
-    loads = 0;
-    others = 0;
-    picks = 0;
-    repeat (window) begin
-      @(cycle_done);
-      for (int port = 0; port < LoadPipes; port++) begin
-        if (tlb_req_valid_o[port] && tlb_req_o[port].thread == 0) picks++;
-      end
-      for (int pipe = 0; pipe < LoadPipes; pipe++) begin
-        if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 1) loads++;
-        if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 0) others++;
-      end
-    end
-    if (env.core.threads[1].next_index >= program_size(1)) fail("thread 1's stream ran dry inside the window");
-    if (phase > 0 && env.core.threads[0].next_index >= program_size(0)) fail("thread 0's stream ran dry inside the window");
-    if (phase == 0) solo = real'(loads) / real'(window);
-    else rates[phase - 1] = real'(loads) / real'(window);
-    note($sformatf("phase %0d: thread 1 %0.3f loads per cycle, thread 0 %0.3f loads and %0.3f load-pipe picks per cycle",
-                   phase, real'(loads) / real'(window), real'(others) / real'(window), real'(picks) / real'(window)));
-    drop_unissued(0);
-    drop_unissued(1);
-    run_programs();
-    wait_quiet(4000);
   end
-  measure("fairness_sequential_misses", rates[0] / solo, 0.9, 1);
-  measure("fairness_strided_misses", rates[1] / solo, 0.9, 1);
+  measure("fairness_sequential_misses", rates[0][0] / solo[0], 0.9, 1);
+  measure("fairness_strided_misses", rates[0][1] / solo[0], 0.9, 1);
+  info_measure("fairness_loads_only_sequential_misses", rates[1][0] / solo[1]);
+  info_measure("fairness_loads_only_strided_misses", rates[1][1] / solo[1]);
   finish_checks();
   pass();
 endtask

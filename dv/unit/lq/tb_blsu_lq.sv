@@ -213,6 +213,19 @@ module tb_blsu_lq;
     return base + offset;
   endfunction
 
+  // a miss wait of the thread within the last 16 cycles keeps miss_waiting high
+  int m_recent[NumThreads] = '{0, 0};
+
+  function automatic void model_recent();
+    for (int t = 0; t < NumThreads; t++) if (m_recent[t] > 0) m_recent[t]--;
+    for (int p = 0; p < LoadPipes; p++) begin
+      if (result[p].valid && result[p].outcome == LoadWait &&
+          result[p].reason inside {WaitMiss, WaitNoMshr}) begin
+        m_recent[mthread[int'(result[p].index)]] = 15;
+      end
+    end
+  endfunction
+
   function automatic void model_step();
     bit             taken        [ LqEntries];
     logic    [63:0] taken_va     [ LqEntries];
@@ -355,7 +368,7 @@ module tb_blsu_lq;
     exp_replay = '0;
     exp_pending = '0;
     exp_capped = '0;
-    exp_miss = '0;
+    for (int t = 0; t < NumThreads; t++) exp_miss[t] = m_recent[t] > 0;
     exp_count = '{0, 0};
     exp_rq = '{0, 0};
     thread_ok = 1'b1;
@@ -463,6 +476,7 @@ module tb_blsu_lq;
     if (rst_n) begin
       check_outputs();
       track_releases();
+      model_recent();
       model_step();
     end
   end
@@ -748,8 +762,8 @@ module tb_blsu_lq;
     end else begin
       check(!lq_ready[index] && lq_capped[index] && rq_count[t] == 1, $sformatf(
             "%s waits", reason.name()));
-      check(miss_waiting[t] == (reason inside {WaitMiss, WaitNoMshr}) && !miss_waiting[1-t],
-            $sformatf("%s miss_waiting", reason.name()));
+      check(miss_waiting[t] == ((reason inside {WaitMiss, WaitNoMshr}) || m_recent[t] > 0)
+            && miss_waiting[1-t] == (m_recent[1-t] > 0), $sformatf("%s miss_waiting", reason.name()));
       // events that must not wake it
       clear_inputs();
       case (reason)
