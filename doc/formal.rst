@@ -37,17 +37,17 @@ The inputs are constrained as follows:
 
 Properties:
 
-==================  ===================================================================
-Property            Rule
-==================  ===================================================================
-``p_take_free``     a lane that takes an entry gets one that is not held
-``p_take_distinct`` no two lanes of one cycle, of either thread, get the same entry
-``p_reserve_one``   a thread holding fewer entries than its reserve, in shared mode with
-                    no change pending, never lacks "can take one" in two cycles in a row
-``p_held_count``    the per-thread held count of the unit equals the held entries
-``p_free_vector``   the free vector is the complement of the held entries
-``p_owner_vector``  the owner of every held entry is the thread that took it
-==================  ===================================================================
+===================  ===================================================================
+Property             Rule
+===================  ===================================================================
+``p_take_free``      a lane that takes an entry gets one that is not held
+``p_take_distinct``  no two lanes of one cycle, of either thread, get the same entry
+``p_reserve_one``    a thread holding fewer entries than its reserve, in shared mode with
+                     no change pending, never lacks "can take one" in two cycles in a row
+``p_held_count``     the per-thread held count of the unit equals the held entries
+``p_free_vector``    the free vector is the complement of the held entries
+``p_owner_vector``   the owner of every held entry is the thread that took it
+===================  ===================================================================
 
 Induction needs two supporting invariants, which are proved as well: a thread
 never holds more than its reserve plus the pool (``p_pool_bound``), and in

@@ -332,7 +332,7 @@ loads_per_cycle             Writebacks per cycle over 20,000 cycles of a 2:1    
                             load and store stream from both threads, every
                             access a hit, after 2,000 cycles of warm-up
 stores_per_cycle            Store completions per cycle over the same window     at least 0.9
-fairness_sequential_misses  Thread 1's writebacks and store completions per     at least 0.9
+fairness_sequential_misses  Thread 1's writebacks and store completions per      at least 0.9
                             cycle on the 2:1 all-hit stream of the throughput
                             target, beside thread 0 streaming sequential 8-byte
                             loads over absent lines, divided by its rate alone.
@@ -340,8 +340,8 @@ fairness_sequential_misses  Thread 1's writebacks and store completions per     
                             gives), 3,000 cycles after 500 of warm-up
 fairness_strided_misses     The same with thread 0 loading a new line with       at least 0.9
                             every load
-fairness_loads_only_*       The same two with thread 1 running loads only, which none
-                            alone fill both load pipes. Reported for
+fairness_loads_only_*       The same two with thread 1 running loads only,       none
+                            which alone fill both load pipes. Reported for
                             information
 flush_to_quiet_max          Most cycles from an interrupt until the thread's     none
                             status shows no LQ and no SQ entry, with dispatch
