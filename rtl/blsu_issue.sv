@@ -110,10 +110,22 @@ module blsu_issue
   end
 
   // REPLAY CAP
+  // The capped count is too slow for the pick path, so the cap state is registered.
+  // It is formed from this cycle's count plus this cycle's picks of the thread, which
+  // bounds next cycle's count from above because an entry only becomes capped by a pick.
+  localparam int unsigned PickCountW = $clog2(LoadPipes + 1);
+  localparam int unsigned BoundSteps = LoadPipes + 2;  // count plus 0 to LoadPipes+1
+
   logic [NumThreads-1:0][LqCountW-1:0] capped_count;
   logic [NumThreads-1:0][ReplayCapW-1:0] replay_cap;
+  logic [NumThreads-1:0][BoundSteps-1:0] cap_reached;  // count plus step at or above the cap
+  logic [NumThreads-1:0][PickCountW-1:0] thread_picks;
+  logic [NumThreads-1:0] cap_changed;
   logic [NumThreads-1:0] at_cap;
   logic [NumThreads-1:0] one_below_cap;
+  logic [NumThreads-1:0] at_cap_d, at_cap_q;
+  logic [NumThreads-1:0] one_below_cap_d, one_below_cap_q;
+  logic [NumThreads-1:0][ReplayCapW-1:0] replay_cap_q;
 
   assign replay_cap[0] = config_i.replay_cap_0;
   assign replay_cap[1] = config_i.replay_cap_1;
@@ -128,9 +140,20 @@ module blsu_issue
         .count_o(capped_count[thread])
     );
 
-    assign at_cap[thread] = capped_count[thread] >= replay_cap[thread];
-    assign one_below_cap[thread] =
-        ({1'b0, capped_count[thread]} + 1'b1) == {1'b0, replay_cap[thread]};
+    for (genvar step = 0; step < BoundSteps; step++) begin : g_step
+      assign cap_reached[thread][step] =
+          ({1'b0, capped_count[thread]} + (LqCountW + 1)'(step))
+          >= (LqCountW + 1)'(replay_cap[thread]);
+    end
+  end
+
+  // A new cap holds a thread at its cap for one cycle, until the flags see it
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      cap_changed[thread] = replay_cap[thread] != replay_cap_q[thread];
+      at_cap[thread] = at_cap_q[thread] || cap_changed[thread];
+      one_below_cap[thread] = one_below_cap_q[thread] && !cap_changed[thread];
+    end
   end
 
   // OLDEST PENDING LOAD PER THREAD
@@ -278,6 +301,32 @@ module blsu_issue
   assign load_pick_o[1].valid = pipe1_valid;
   assign load_pick_o[1].index = pipe1_index;
 
+  // NEXT CAP STATE
+  // Every pick counts, replays and exempt loads included, since each one goes in flight.
+  // The picks arrive late and only select among flags formed from the count.
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      thread_picks[thread] = PickCountW'(|(pipe0_onehot & lq_of_thread[thread]))
+          + PickCountW'(|(pipe1_onehot & lq_of_thread[thread]));
+      at_cap_d[thread] = cap_reached[thread][thread_picks[thread]];
+      one_below_cap_d[thread] = cap_reached[thread][thread_picks[thread]+1]
+          && !cap_reached[thread][thread_picks[thread]];
+    end
+  end
+
+  // The cap copy resets to the register's reset value, so no cycle is held after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      at_cap_q        <= '0;
+      one_below_cap_q <= '0;
+      replay_cap_q    <= {NumThreads{ReplayCapW'(ReplayCapDefault)}};
+    end else begin
+      at_cap_q        <= at_cap_d;
+      one_below_cap_q <= one_below_cap_d;
+      replay_cap_q    <= replay_cap;
+    end
+  end
+
   // FAIR SHARE TOKEN
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
@@ -335,6 +384,26 @@ module blsu_issue
                  || oldest_pending[load_pick_o[pipe].index] || !at_cap[pick_thread[pipe]])
     `BLSU_ASSERT(PickNotFairBlocked, !load_pick_o[pipe].valid || !fair_blocked[pick_thread[pipe]])
     `BLSU_ASSERT_KNOWN(PickKnown, load_pick_o[pipe])
+  end
+
+  // First-time picks against the capped count of this cycle
+  logic [NumThreads-1:0][PickCountW-1:0] first_time_picks;
+
+  always_comb begin
+    first_time_picks = '0;
+    for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (load_pick_o[pipe].valid && !lq_replay_i[load_pick_o[pipe].index]
+          && !oldest_pending[load_pick_o[pipe].index]) begin
+        first_time_picks[pick_thread[pipe]] = first_time_picks[pick_thread[pipe]] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_thread
+    `BLSU_ASSERT(FirstTimePicksUnderCap,
+                 first_time_picks[thread] == '0
+                 || ({1'b0, capped_count[thread]} + (LqCountW + 1)'(first_time_picks[thread]))
+                 <= (LqCountW + 1)'(replay_cap[thread]))
   end
 
   `BLSU_ASSERT(PipeOneNeedsPipeZero, !load_pick_o[1].valid || load_pick_o[0].valid)

@@ -126,12 +126,14 @@ module blsu_sq
 
   // LATE OPERANDS
   logic    [OperandPorts-1:0][SqEntries-1:0] operand_select;  // tag decode
+  logic    [OperandPorts-1:0][SqEntries-1:0] operand_match;  // accepted unless killed now
   logic    [OperandPorts-1:0][SqEntries-1:0] operand_accept;
   logic    [OperandPorts-1:0][     ImmW-1:0] operand_imm;
   va_t     [OperandPorts-1:0]                operand_va;
   logic    [OperandPorts-1:0]                operand_drop;
   sq_vec_t                                   base_write;
   sq_vec_t                                   data_write;
+  sq_vec_t                                   data_match;
   va_t     [   SqEntries-1:0]                base_va;
   xdata_t  [   SqEntries-1:0]                data_value;
 
@@ -141,9 +143,10 @@ module blsu_sq
       for (int unsigned entry = 0; entry < SqEntries; entry++) begin
         operand_select[p][entry] = operand_valid_i[p] && operand_i[p].tag.sq &&
             operand_i[p].tag.index == QueueIdxW'(entry);
-        operand_accept[p][entry] = operand_select[p][entry] && live[entry] && !kill[entry] &&
+        operand_match[p][entry] = operand_select[p][entry] && live[entry] &&
             gen[entry] == operand_i[p].tag.gen && thread[entry] == operand_i[p].thread &&
             (operand_i[p].kind == OperandBase ? !base_valid[entry] : !data_valid[entry]);
+        operand_accept[p][entry] = operand_match[p][entry] && !kill[entry];
         if (operand_select[p][entry]) begin
           operand_imm[p] = imm[entry];
         end
@@ -157,10 +160,14 @@ module blsu_sq
   always_comb begin
     base_write = '0;
     data_write = '0;
+    data_match = '0;
     base_va    = '0;
     data_value = '0;
     for (int unsigned p = 0; p < OperandPorts; p++) begin
       for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        if (operand_match[p][entry] && operand_i[p].kind == OperandData) begin
+          data_match[entry] = 1'b1;
+        end
         if (operand_accept[p][entry]) begin
           if (operand_i[p].kind == OperandBase) begin
             base_write[entry] = 1'b1;
@@ -207,6 +214,27 @@ module blsu_sq
       sta_pick[entry]  = sta_pick_i.valid && sta_pick_i.index == sq_idx_t'(entry);
       sta_write[entry] = sta_write_i.valid && sta_write_i.index == sq_idx_t'(entry) && live[entry];
       sta_done[entry]  = sta_done_i.valid && sta_done_i.index == sq_idx_t'(entry) && live[entry];
+    end
+  end
+
+  // S3 EXPECTATION
+  // S3 follows every S2 write that resolves an address by exactly one cycle. Completion readiness
+  // takes it from this register instead of sta_done_i, whose valid carries the flush kill of the
+  // pipe's S3 stage.
+  sq_vec_t s3_next;
+  sq_vec_t s3_now_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      s3_next[entry] = sta_write[entry] && sta_write_i.outcome != StaTlbMiss;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_now_q <= '0;
+    end else begin
+      s3_now_q <= s3_next;
     end
   end
 
@@ -309,6 +337,7 @@ module blsu_sq
 
   // COMPLETION READINESS
   // S3 and arriving data count in their own cycle, so a store is presented in the cycle after S3.
+  // Nothing here depends on the flush of this cycle, which is applied after the pick.
   sq_vec_t older_live;  // a live same-thread entry is older
   sq_vec_t store_ready;
   sq_vec_t fence_ready;
@@ -323,17 +352,21 @@ module blsu_sq
       end
 
       store_ready[entry] = op[entry] == OpStore && translated[entry] &&
-          (searched[entry] || sta_done[entry]) &&
-          (fault[entry] || data_valid[entry] || data_write[entry]);
+          (searched[entry] || s3_now_q[entry]) &&
+          (fault[entry] || data_valid[entry] || data_match[entry]);
       fence_ready[entry] = is_fence_op(op[entry]) && rob_head_valid_i[thread[entry]] &&
           rob_head_i[thread[entry]] == rob_id[entry] &&
           (!fence_drain[entry] || (!older_live[entry] && csb_empty_i[thread[entry]]));
-      complete_ready[entry] = live[entry] && !kill[entry] && !completed[entry] &&
+      complete_ready[entry] = live[entry] && !completed[entry] &&
           (store_ready[entry] || fence_ready[entry]);
     end
   end
 
   // COMPLETION PICK
+  // A picked op that the flush kills in this cycle is dropped. Every younger op of its thread
+  // dies in the same flush, so no other completion was due.
+  logic        [NumThreads-1:0] complete_picked;
+  logic        [NumThreads-1:0] complete_killed;
   logic        [NumThreads-1:0] complete_valid_d;
   completion_t [NumThreads-1:0] complete_d;
   logic        [NumThreads-1:0] complete_store_d;
@@ -355,10 +388,13 @@ module blsu_sq
         .rst_ni,
         .req_i   (request),
         .older_i (sq_older_i),
-        .valid_o (complete_valid_d[t]),
+        .valid_o (complete_picked[t]),
         .onehot_o(complete_onehot[t]),
         .index_o (index)
     );
+
+    assign complete_killed[t]  = |(complete_onehot[t] & kill);
+    assign complete_valid_d[t] = complete_picked[t] && !complete_killed[t];
 
     always_comb begin
       complete_d[t]          = '0;
@@ -383,6 +419,7 @@ module blsu_sq
     for (int unsigned t = 0; t < NumThreads; t++) begin
       complete_pick = complete_pick | complete_onehot[t];
     end
+    complete_pick = complete_pick & ~kill;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -551,8 +588,14 @@ module blsu_sq
   `BLSU_ASSERT(a_count_bound, int'(sq_count_o[0]) + int'(sq_count_o[1]) <= SqEntries)
   `BLSU_ASSERT(a_xfer_ready_only_offered, (xfer_move & ~committed) == '0)
   `BLSU_ASSERT(a_complete_threads, (complete_onehot[0] & complete_onehot[1]) == '0)
+  `BLSU_ASSERT(a_s3_expected, (s3_now_q & ~kill) == sta_done)
   `BLSU_ASSERT_KNOWN(a_complete_valid_known, complete_valid_o)
   `BLSU_ASSERT_KNOWN(a_release_known, sq_release_o)
   `BLSU_ASSERT_KNOWN(a_ready_known, sta_ready_o)
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_complete_assert
+    `BLSU_ASSERT(a_drop_whole_thread,
+                 complete_killed[t] |-> (complete_ready & of_thread[t] & ~kill) == '0)
+  end
 
 endmodule

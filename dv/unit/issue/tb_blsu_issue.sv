@@ -67,6 +67,11 @@ module tb_blsu_issue;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] fair_token;  // thread may take its one pick this cycle
   logic [NumThreads-1:0] picked_last;  // limited thread picked in the cycle before
+  logic [NumThreads-1:0] bound_at_cap;  // capped count plus picks of the cycle before
+  logic [NumThreads-1:0] bound_one_below;
+  int unsigned cap_before[NumThreads];  // cap of the cycle before
+  lq_vec_t lq_flight;  // picked and not yet left, so capped
+  lq_vec_t lq_picked;  // picked since allocation, so a replay
 
   int unsigned passed;
   int unsigned failed;
@@ -85,6 +90,8 @@ module tb_blsu_issue;
   int unsigned seen_strict_pick;
   int unsigned seen_two_picks;
   int unsigned seen_four_inserts;
+  int unsigned seen_cap_change;
+  int unsigned seen_bound_above_count;
 
   typedef struct {
     logic pipe0_valid;
@@ -96,6 +103,7 @@ module tb_blsu_issue;
     logic [NumThreads-1:0] token_next;
     logic [NumThreads-1:0] limited;
     logic [NumThreads-1:0] at_cap;
+    logic [NumThreads-1:0] one_below;
     int unsigned capped[NumThreads];
     int oldest_pending[NumThreads];
   } expect_t;
@@ -116,6 +124,19 @@ module tb_blsu_issue;
 
   function automatic int unsigned thread_cap(input int unsigned thread);
     return (thread == 0) ? int'(config_i.replay_cap_0) : int'(config_i.replay_cap_1);
+  endfunction
+
+  // A first-time load of the thread other than its oldest pending one is ready
+  function automatic logic first_time_ready(input int thread);
+    int oldest;
+    oldest = oldest_lq(lq_pending_i & ((thread == 0) ? ~lq_thread_i : lq_thread_i));
+    for (int entry = 0; entry < lq_size; entry++) begin
+      if (lq_ready_i[entry] && !lq_replay_i[entry] && int'(lq_thread_i[entry]) == thread
+          && entry != oldest) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Oldest set entry of a vector by sequence number, or -1
@@ -145,14 +166,15 @@ module tb_blsu_issue;
   // Pipe 0 takes the oldest eligible load. Pipe 1 takes the oldest eligible load on
   // another bank, where a thread one below its cap may not place a first-time load
   // and a fair-share limited thread may not place any load. The cap stops first-time
-  // picks except for the oldest pending load of the thread.
+  // picks except for the oldest pending load of the thread. The cap is checked against
+  // the capped count plus the thread's picks of the cycle before, and a cycle in
+  // which the cap differs from the cycle before counts as at the cap.
   function automatic expect_t predict();
     expect_t result;
     lq_vec_t eligible;
     lq_vec_t pipe1_candidates;
     sq_vec_t store_candidates;
     logic [NumThreads-1:0] has_eligible;
-    logic [NumThreads-1:0] one_below;
     int pick;
 
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -164,8 +186,13 @@ module tb_blsu_issue;
       end
       result.oldest_pending[thread] = oldest_lq(lq_pending_i
           & ((thread == 0) ? ~lq_thread_i : lq_thread_i));
-      result.at_cap[thread] = result.capped[thread] >= thread_cap(thread);
-      one_below[thread] = result.capped[thread] + 1 == thread_cap(thread);
+      if (thread_cap(thread) != cap_before[thread]) begin
+        result.at_cap[thread] = 1'b1;
+        result.one_below[thread] = 1'b0;
+      end else begin
+        result.at_cap[thread] = bound_at_cap[thread];
+        result.one_below[thread] = bound_one_below[thread];
+      end
     end
 
     eligible = '0;
@@ -204,7 +231,7 @@ module tb_blsu_issue;
         pipe1_candidates[entry] = eligible[entry]
             && (lq_bank_i[entry] != lq_bank_i[result.pipe0_index])
             && !result.limited[thread]
-            && !(one_below[thread] && !lq_replay_i[entry]
+            && !(result.one_below[thread] && !lq_replay_i[entry]
                  && entry != result.oldest_pending[thread]);
       end
     end
@@ -280,7 +307,8 @@ module tb_blsu_issue;
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       int unsigned room;
-      room = expected.at_cap[thread] ? 0 : thread_cap(thread) - expected.capped[thread];
+      room = (expected.capped[thread] >= thread_cap(thread)) ? 0
+          : thread_cap(thread) - expected.capped[thread];
       check(first_time[thread] <= room, $sformatf(
             "thread %0d took %0d first-time picks with room for %0d", thread,
             first_time[thread], room));
@@ -315,9 +343,15 @@ module tb_blsu_issue;
           end
         end
       end
-      if (expected.capped[thread] + 1 == thread_cap(thread) && first_time[thread] == 1
-          && picks_of[thread] == 1) begin
+      if (expected.one_below[thread] && first_time[thread] == 1 && picks_of[thread] == 1) begin
         seen_below_cap_single++;
+      end
+      if (thread_cap(thread) != cap_before[thread] && first_time_ready(thread)) begin
+        seen_cap_change++;
+      end
+      if (expected.at_cap[thread] && expected.capped[thread] < thread_cap(thread)
+          && first_time_ready(thread)) begin
+        seen_bound_above_count++;
       end
       if (expected.limited[thread]) begin
         if (fair_token[thread]) seen_fair_limit++;
@@ -364,9 +398,11 @@ module tb_blsu_issue;
   // model takes the allocations and the fair-share token at the rising edge.
   task automatic step();
     int unsigned inserts;
+    lq_pick_t [LoadPipes-1:0] picks;
     #1;
     compare_age();
     compare_cycle();
+    picks = load_pick_o;
     @(posedge clk_i);
     inserts = 0;
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -383,6 +419,8 @@ module tb_blsu_issue;
             lq_sequence[entry] = next_sequence;
             lq_live[entry] = 1'b1;
             lq_owner[entry] = thread_t'(thread);
+            lq_flight[entry] = 1'b0;
+            lq_picked[entry] = 1'b0;
           end
           next_sequence++;
         end
@@ -394,6 +432,21 @@ module tb_blsu_issue;
           && int'(lq_thread_i[expected.pipe0_index]) == thread;
     end
     fair_token = expected.token_next;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      int unsigned bound;
+      bound = expected.capped[thread];
+      if (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread) bound++;
+      if (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread) bound++;
+      bound_at_cap[thread] = bound >= thread_cap(thread);
+      bound_one_below[thread] = bound + 1 == thread_cap(thread);
+      cap_before[thread] = thread_cap(thread);
+    end
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (picks[pipe].valid) begin
+        lq_flight[picks[pipe].index] = 1'b1;
+        lq_picked[picks[pipe].index] = 1'b1;
+      end
+    end
     @(negedge clk_i);
     lane_alloc_i = '0;
   endtask
@@ -413,6 +466,11 @@ module tb_blsu_issue;
     sq_live = '0;
     fair_token = '1;
     picked_last = '0;
+    bound_at_cap = '0;
+    bound_one_below = '0;
+    for (int thread = 0; thread < NumThreads; thread++) cap_before[thread] = ReplayCapDefault;
+    lq_flight = '0;
+    lq_picked = '0;
   endtask
 
   function automatic void set_mode(input logic strict, input int unsigned cap_0,
@@ -477,6 +535,15 @@ module tb_blsu_issue;
     step();
   endtask
 
+  // A cycle without ready loads, after which the cap state follows the count again
+  task automatic idle_step(input string name);
+    lq_vec_t ready;
+    ready = lq_ready_i;
+    lq_ready_i = '0;
+    directed_step(1'b0, 0, 1'b0, 0, name);
+    lq_ready_i = ready;
+  endtask
+
   // DIRECTED CASES
   task automatic directed_age_and_banks();
     apply_reset();
@@ -535,17 +602,23 @@ module tb_blsu_issue;
     directed_step(1'b0, 0, 1'b0, 0, "allocate");
 
     // 20 waits for its base, 21 and 22 are capped: thread 0 is one below a cap of 3
+    // once the registered cap state has seen the count
     lq_pending_i[20] = 1'b1;
     lq_pending_i[21] = 1'b1;
     lq_capped_i[21] = 1'b1;
     lq_pending_i[22] = 1'b1;
     lq_capped_i[22] = 1'b1;
+    directed_step(1'b0, 0, 1'b0, 0, "count reaches the cap state");
     ready_load(23, 0, 1'b0);
     ready_load(24, 1, 1'b0);
     ready_load(25, 2, 1'b1);
     directed_step(1'b1, 23, 1'b1, 25, "one below cap: replay on pipe 1");
+
+    // two picks on a count of 2 bound the next count at 4, so the next cycle is at the cap
     lq_replay_i[25] = 1'b0;
+    directed_step(1'b0, 0, 1'b0, 0, "bound at cap after two picks");
     directed_step(1'b1, 23, 1'b0, 0, "one below cap: one first-time pick");
+    directed_step(1'b0, 0, 1'b0, 0, "bound at cap after one pick");
     ready_load(40, 3, 1'b0);
     directed_step(1'b1, 23, 1'b1, 40, "one below cap: other thread on pipe 1");
 
@@ -562,6 +635,20 @@ module tb_blsu_issue;
     directed_step(1'b1, 20, 1'b0, 0, "at cap: oldest pending, replay on its bank");
     lq_bank_i[24] = 5;
     directed_step(1'b1, 20, 1'b1, 24, "at cap: oldest pending and replay");
+
+    // a new cap holds the thread at its cap for one cycle
+    lq_ready_i[20] = 1'b0;
+    lq_replay_i[24] = 1'b0;
+    lq_ready_i[25] = 1'b1;
+    config_i.replay_cap_0 = 8;
+    directed_step(1'b0, 0, 1'b0, 0, "new cap: held for a cycle");
+    directed_step(1'b1, 24, 1'b1, 25, "new cap: two first-time picks");
+    config_i.replay_cap_0 = 4;
+    directed_step(1'b0, 0, 1'b0, 0, "lower cap: held for a cycle");
+    directed_step(1'b1, 24, 1'b0, 0, "lower cap: one below");
+    lq_capped_i[24] = 1'b1;
+    lq_ready_i[24] = 1'b0;
+    directed_step(1'b0, 0, 1'b0, 0, "lower cap: at cap");
   endtask
 
   task automatic directed_second_winner();
@@ -577,13 +664,16 @@ module tb_blsu_issue;
     directed_step(1'b0, 0, 1'b0, 0, "allocate");
     lq_pending_i[1] = 1'b1;
     lq_capped_i[1] = 1'b1;
+    directed_step(1'b0, 0, 1'b0, 0, "count reaches the cap state");
     ready_load(2, 3, 1'b0);
     ready_load(50, 3, 1'b0);
     ready_load(51, 5, 1'b0);
     // 2 is on pipe 0 only, and the oldest pipe 1 candidate shares its bank
     directed_step(1'b1, 2, 1'b1, 51, "skip the winner on pipe 0's bank");
+    idle_step("bound back to the count");
     lq_bank_i[50] = 4;
     directed_step(1'b1, 2, 1'b1, 50, "oldest pipe 1 winner");
+    idle_step("bound back to the count");
     lq_bank_i[50] = 5;
     lq_bank_i[51] = 3;
     directed_step(1'b1, 2, 1'b1, 50, "older winner on another bank");
@@ -662,8 +752,7 @@ module tb_blsu_issue;
   int unsigned alloc_percent;
   int unsigned free_per_mille;
   int unsigned ready_percent;
-  int unsigned replay_percent;
-  int unsigned capped_percent;
+  int unsigned leave_percent;
   int unsigned bank_range;
 
   function automatic int free_entry(input logic store, input logic [63:0] taken);
@@ -684,9 +773,13 @@ module tb_blsu_issue;
     logic [63:0] lq_taken;
     logic [63:0] sq_taken;
 
-    // frees
+    // frees, and loads leaving flight or wait
     for (int entry = 0; entry < lq_size; entry++) begin
-      if (lq_live[entry] && $urandom_range(999) < free_per_mille) lq_live[entry] = 1'b0;
+      if (lq_live[entry] && $urandom_range(999) < free_per_mille) begin
+        lq_live[entry] = 1'b0;
+        lq_flight[entry] = 1'b0;
+      end
+      if (lq_flight[entry] && $urandom_range(99) < leave_percent) lq_flight[entry] = 1'b0;
     end
     for (int entry = 0; entry < sq_size; entry++) begin
       if (sq_live[entry] && $urandom_range(999) < free_per_mille) sq_live[entry] = 1'b0;
@@ -715,7 +808,8 @@ module tb_blsu_issue;
       end
     end
 
-    // load vectors: only live entries are ready, pending, capped or replays
+    // Load vectors: only live entries are ready, pending, capped or replays. An entry is
+    // capped only after a pick, as in the LQ, which the registered cap state relies on.
     for (int entry = 0; entry < lq_size; entry++) begin
       lq_thread_i[entry] = lq_live[entry] ? lq_owner[entry] : 1'($urandom_range(1));
       lq_bank_i[entry] = lq_live[entry] ? lq_entry_bank[entry] : BankW'($urandom_range(7));
@@ -724,13 +818,15 @@ module tb_blsu_issue;
       lq_capped_i[entry] = 1'b0;
       lq_pending_i[entry] = 1'b0;
       if (lq_live[entry]) begin
-        if ($urandom_range(99) < ready_percent) begin
+        if (lq_flight[entry]) begin
+          lq_capped_i[entry] = 1'b1;
+          lq_pending_i[entry] = 1'b1;
+        end else if ($urandom_range(99) < ready_percent) begin
           lq_ready_i[entry] = 1'b1;
-          lq_replay_i[entry] = $urandom_range(99) < replay_percent;
+          lq_replay_i[entry] = lq_picked[entry];
           lq_pending_i[entry] = 1'b1;
         end else begin
-          lq_capped_i[entry] = $urandom_range(99) < capped_percent;
-          lq_pending_i[entry] = lq_capped_i[entry] || ($urandom_range(1) == 0);
+          lq_pending_i[entry] = $urandom_range(1) == 0;
         end
       end
       if ($urandom_range(99) < 5) lq_entry_bank[entry] = BankW'($urandom_range(bank_range - 1));
@@ -752,8 +848,7 @@ module tb_blsu_issue;
         alloc_percent = $urandom_range(20, 90);
         free_per_mille = $urandom_range(5, 120);
         ready_percent = $urandom_range(5, 60);
-        replay_percent = $urandom_range(0, 60);
-        capped_percent = $urandom_range(0, 70);
+        leave_percent = $urandom_range(2, 40);
         bank_range = ($urandom_range(2) == 0) ? 2 : 8;
       end
       if (cycle != 0 && cycle % 9973 == 0) begin
@@ -789,6 +884,8 @@ module tb_blsu_issue;
     seen_strict_pick = 0;
     seen_two_picks = 0;
     seen_four_inserts = 0;
+    seen_cap_change = 0;
+    seen_bound_above_count = 0;
     @(negedge clk_i);
 
     directed_age_and_banks();
@@ -804,11 +901,14 @@ module tb_blsu_issue;
              seen_second_pick, seen_cap_block, seen_oldest_pending_at_cap);
     $display("  single first-time below cap %0d, fair limited %0d, fair blocked %0d,",
              seen_below_cap_single, seen_fair_limit, seen_fair_block);
-    $display("  strict picks %0d, two picks %0d, four inserts %0d", seen_strict_pick,
+    $display("  strict picks %0d, two picks %0d, four inserts %0d,", seen_strict_pick,
              seen_two_picks, seen_four_inserts);
+    $display("  cap changes %0d, bound at cap above the count %0d", seen_cap_change,
+             seen_bound_above_count);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
         || seen_below_cap_single == 0 || seen_fair_limit == 0 || seen_fair_block == 0
-        || seen_strict_pick == 0 || seen_two_picks == 0 || seen_four_inserts == 0) begin
+        || seen_strict_pick == 0 || seen_two_picks == 0 || seen_four_inserts == 0
+        || seen_cap_change == 0 || seen_bound_above_count == 0) begin
       failed++;
       $display("FAIL: a situation of the random phase was never reached");
     end

@@ -106,6 +106,7 @@ module tb_blsu_sq;
     SeenDropped,
     SeenBackpressure,
     SeenTwoCompletions,
+    SeenKilledReady,
     SeenKinds
   } seen_e;
 
@@ -1133,9 +1134,9 @@ module tb_blsu_sq;
   endtask
 
   // MODEL UPDATE
-  function automatic bit complete_ready(int j, bit done_now);
+  function automatic bit complete_candidate(int j, bit done_now);
     bit t;
-    if (!live(j) || kill_now[j] || m[j].completed) return 1'b0;
+    if (!live(j) || m[j].completed) return 1'b0;
     t = m[j].thread;
     if (m[j].op == OpStore) begin
       return m[j].translated && (m[j].searched || done_now) &&
@@ -1151,6 +1152,11 @@ module tb_blsu_sq;
     return 1'b1;
   endfunction
 
+  // An op killed in the cycle it would be picked is never presented
+  function automatic bit complete_ready(int j, bit done_now);
+    return !kill_now[j] && complete_candidate(j, done_now);
+  endfunction
+
   task automatic update_model();
     int chosen   [NumThreads];
     bit done_now [ SqEntries];
@@ -1163,6 +1169,12 @@ module tb_blsu_sq;
     end
 
     // completion choice, presented next cycle
+    for (int j = 0; j < SqEntries; j++) begin
+      if (kill_now[j] && complete_candidate(j, done_now[j])) begin
+        seen[SeenKilledReady]++;
+        break;
+      end
+    end
     for (int t = 0; t < NumThreads; t++) begin
       chosen[t] = -1;
       for (int j = 0; j < SqEntries; j++) begin
@@ -1717,6 +1729,47 @@ module tb_blsu_sq;
     wait_idle();
   endtask
 
+  // DIRECTED: FLUSH OF A STORE READY TO COMPLETE
+  task automatic case_flush_ready();
+    longint flush_cycle;
+    knobs_directed();
+    p_commit = 0;
+
+    // flush in the S3 cycle of a store with its data
+    store(36, 1'b0, SizeDouble, LineA, 1'b1, 1'b1, 64'd36);
+    step();
+    translate(36, LineA);
+    for (int k = 0; k < 8 && !(sta_write_i.valid && sta_write_i.index == 36); k++) step();
+    check(sta_write_i.valid && sta_write_i.index == 36, "S2 write of the flushed store");
+    directed_flush[0] = 1'b1;
+    directed_flush_id[0] = m[36].rob;
+    step();
+    flush_cycle = cycle - 1;
+    step(3);
+    check(complete_cycle[36] < 0, "store killed at S3 is not presented");
+    check(release_cycle[36] == flush_cycle + 1, "store killed at S3 is released after the flush");
+
+    // flush in the cycle its last data arrives
+    store(37, 1'b0, SizeDouble, LineA, 1'b1, 1'b0, '0);
+    step();
+    translate(37, LineA);
+    step(8);
+    check(m[37].searched && complete_cycle[37] < 0, "store waits for its data");
+    operand(37, OperandData, 64'd37);
+    directed_flush[0] = 1'b1;
+    directed_flush_id[0] = m[37].rob;
+    step();
+    flush_cycle = cycle - 1;
+    check(events_o[0].dropped_operand == 2'd1, "data of the killed store dropped");
+    step(3);
+    check(complete_cycle[37] < 0, "store killed with its data arriving is not presented");
+    step(int'(flush_cycle + longint'(OperandDrainCycles) - cycle) + 1);
+    check(release_cycle[37] == flush_cycle + longint'(OperandDrainCycles),
+          "store killed without data is held for the drain");
+    p_commit = 100;
+    wait_idle();
+  endtask
+
   // DIRECTED: COMMITTED STORE FAR BEHIND THE FLUSH ID
   task automatic case_rob_distance();
     knobs_directed();
@@ -1816,6 +1869,7 @@ module tb_blsu_sq;
     case_fence();
     case_transfer();
     case_flush();
+    case_flush_ready();
     case_rob_distance();
     run_random(RandomCycles);
     final_checks();
