@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal synth clean
 
 all: lint elab test
 
@@ -52,6 +52,13 @@ model:
 
 formal:
 	$(MAKE) -C formal
+
+# Full-size synthesis with the OpenROAD flow, in a work folder outside the repository
+SYNTH_WORK ?= /tmp/blsu-synth
+synth:
+	mkdir -p $(SYNTH_WORK)
+	cd $(SYNTH_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  BLSU_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) synth
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,17 @@
+current_design blsu_top
+
+# 400 MHz, ASAP7 times in picoseconds
+set clk_period 2500
+set io_max [expr {$clk_period * 0.2}]
+set io_min 50
+
+create_clock -name core_clock -period $clk_period [get_ports clk_i]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_max -clock core_clock $data_inputs
+set_input_delay -min $io_min -clock core_clock $data_inputs
+set_output_delay -max $io_max -clock core_clock [all_outputs]
+set_output_delay -min $io_min -clock core_clock [all_outputs]
+
+# The reset is asynchronous on assertion and released on a clock edge outside the block
+set_false_path -from [get_ports rst_ni]
