@@ -556,8 +556,11 @@ write port serve the oldest or the alternating thread.
 
 In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
 slots to thread 1, counted from the cycle after the mode took effect. Picks on
-all three pipes, cache reads, the write port, miss requests and atomic accesses
-of a cycle belong to its owner. The queues and the CSB split in fixed halves and
+all three pipes, the write port, miss requests and atomic accesses of a slot
+belong to its owner. A pick reads the cache three cycles later, so the cache
+reads of a cycle belong to the other thread than its write. The threads never
+share a port in one cycle, but a cache in which a write delays a read of the
+same cycle would couple them. The queues and the CSB split in fixed halves and
 each thread has 8 MSHRs. Thread 1's completion cycles then depend only on its
 own traffic, provided that the TLB, cache and L2 models do not couple the
 threads (a cache partitioned by thread and fixed latencies).

@@ -70,22 +70,51 @@ specification describes them, but the present build does not have them:
 - AMO, LR and SC. Dispatching one is a protocol error in this build.
 - Splitting of accesses that cross an 8-byte boundary. They raise
   address-misaligned instead.
+- In strict mode the cache reads of a cycle belong to the other thread than
+  the cycle's write and miss request, because a load reads the cache three
+  cycles after its pick. The plan has every cache access of a cycle belong to
+  one thread. The trace comparison holds with the cache model used, whose read
+  and write ports do not delay each other.
 - The RVWMO checker, the two-LSU litmus tests, the interrupt sweep over
-  programs, coverage, formal, mutants, synthesis and layout sign-off.
+  compiled programs (the present sweep runs over generated code), coverage,
+  mutants, timing closure and layout.
 
 ## Measured results
 
-Measured by `make test` (the `latency` and `throughput` tests), targets from
-the requirements:
+Measured by `make test`, targets from the requirements:
 
-| Figure | Result | Target |
-| --- | --- | --- |
-| Load-to-use, cache hit | 4 cycles | 4 cycles |
-| Load-to-use, full forward | 4 cycles | 4 cycles |
-| Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | 2.00 | at least 1.8 |
-| Stores per cycle, same stream | 1.00 | at least 0.9 |
+| Figure | Test | Result | Target |
+| --- | --- | --- | --- |
+| Load-to-use, cache hit | `latency` | 4 cycles | 4 cycles |
+| Load-to-use, full forward | `latency` | 4 cycles | 4 cycles |
+| Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
+| Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
+| Thread 1's 2:1 all-hit rate beside thread 0 streaming sequential misses, relative to alone | `fairness` | 1.00 | at least 0.9 |
+| The same beside strided misses | `fairness` | 1.01 | at least 0.9 |
+| Thread 1's completion trace in strict mode, differences with and without thread 0 | `strict_trace` | 0 | 0 |
 
-The shared-mode fairness and strict-mode trace targets are not measured yet.
+For information, the `fairness` test also runs thread 1 on loads only, which
+alone fill both load pipes at 2.0 loads per cycle. Beside thread 0's misses it
+then keeps 0.84 (sequential) and 0.94 (strided) of that rate, because the fair
+share leaves the miss-streaming thread one pick every other cycle.
+
+`make model` runs both Murphi models to completion with no error (protocol
+model 599,936 states, pipeline model 231,895 states). `make formal` proves
+allocation exclusivity and the reserve guarantee (allocation queue at 8
+entries) and per-thread drain order and the write-port wait (CSB at full size)
+by k-induction. Neither target is part of CI.
+
+## Timing
+
+One synthesis of the full-size block with the OpenROAD flow scripts on ASAP7
+(slow corner, ideal clocks, before placement) was run outside CI on an earlier
+state of the RTL. It gave 69,573 um2 of cell area and missed the 2,500 ps
+clock by 818 ps. The failing paths were the replay-cap count in front of the
+load picker, the flush compare behind the LQ read, the forwarding result in
+front of the miss table, and the flush input in front of the store-completion
+pick. Each was moved off its path in the RTL. The block has not been
+synthesized again since, so whether it now meets 400 MHz is not known. The
+flow configuration is in `syn/`.
 
 ## Documents
 
@@ -96,6 +125,7 @@ The shared-mode fairness and strict-mode trace targets are not measured yet.
 - `doc/verification.rst`: the testbench, reference model and test plan.
 - `doc/iss_replay.rst`: program replay traces.
 - `doc/model.rst`: the Murphi models of the ordering protocol and pipeline.
+- `doc/formal.rst`: the formal proofs.
 - `sw/blsu_regs.h`: the register header for software.
 
 ## Running
@@ -107,7 +137,7 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
 The test command, which CI runs:
 
 ```
-make lint test elab
+make lint elab test
 ```
 
 | Target | What it does |
@@ -116,6 +146,7 @@ make lint test elab
 | `make test` | unit testbenches, then the top-level tests and program replays, closing with `N passed, N failed` |
 | `make elab` | Yosys elaboration with checks for latches, logic loops, undriven and multiply driven nets |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
+| `make formal` | the SymbiYosys proofs (outside CI) |
 
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
