@@ -126,7 +126,10 @@ only other candidate is such a load. To keep the count off the pick path, the ca
 state is formed from the count plus the thread's picks of any kind in one cycle
 and registered for the next. An entry only becomes capped by a pick, so this
 bounds the next count from above and costs at most one cycle of first-time picks
-after loads leave. A cycle in which the cap register changes counts as at the cap.
+after loads leave. Loads of the thread written back in P3 in the same cycle are
+subtracted, which lets a single thread streaming hits keep both load pipes busy
+with six loads in flight under the default cap. A cycle in which the cap register
+changes counts as at the cap.
 
 Fair share in shared mode: when both threads have eligible loads and only one
 of them is on misses (a load waiting on a miss, or a miss outcome in the last

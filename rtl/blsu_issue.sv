@@ -2,26 +2,29 @@
 module blsu_issue
   import blsu_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */  // mode and replay caps only
-    input  config_t                                          config_i,
+    input  config_t                                           config_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  thread_t                                          slot_thread_i,
-    input  lane_alloc_t [NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
-    input  lq_vec_t                                          lq_ready_i,
-    input  lq_vec_t                                          lq_replay_i,
-    input  lq_vec_t                                          lq_thread_i,
-    input  logic        [ LqEntries-1:0][         BankW-1:0] lq_bank_i,
-    input  lq_vec_t                                          lq_pending_i,
-    input  lq_vec_t                                          lq_capped_i,
-    input  logic        [NumThreads-1:0]                     miss_waiting_i,
-    input  sq_vec_t                                          sta_ready_i,
-    input  sq_vec_t                                          sq_thread_i,
-    output lq_pick_t    [ LoadPipes-1:0]                     load_pick_o,
-    output sq_pick_t                                         sta_pick_o,
-    output logic        [ LqEntries-1:0][     LqEntries-1:0] lq_older_o,
-    output logic        [ SqEntries-1:0][     SqEntries-1:0] sq_older_o
+    input  thread_t                                           slot_thread_i,
+    input  lane_alloc_t  [NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
+    input  lq_vec_t                                           lq_ready_i,
+    input  lq_vec_t                                           lq_replay_i,
+    input  lq_vec_t                                           lq_thread_i,
+    input  logic         [ LqEntries-1:0][         BankW-1:0] lq_bank_i,
+    input  lq_vec_t                                           lq_pending_i,
+    input  lq_vec_t                                           lq_capped_i,
+    input  logic         [NumThreads-1:0]                     miss_waiting_i,
+    input  sq_vec_t                                           sta_ready_i,
+    input  sq_vec_t                                           sq_thread_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // valid and outcome only
+    input  load_result_t [ LoadPipes-1:0]                     load_result_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output lq_pick_t     [ LoadPipes-1:0]                     load_pick_o,
+    output sq_pick_t                                          sta_pick_o,
+    output logic         [ LqEntries-1:0][     LqEntries-1:0] lq_older_o,
+    output logic         [ SqEntries-1:0][     SqEntries-1:0] sq_older_o
 );
 
   `include "blsu_assert.svh"
@@ -111,15 +114,21 @@ module blsu_issue
 
   // REPLAY CAP
   // The capped count is too slow for the pick path, so the cap state is registered.
-  // It is formed from this cycle's count plus this cycle's picks of the thread, which
-  // bounds next cycle's count from above because an entry only becomes capped by a pick.
+  // It is formed from this cycle's count plus this cycle's picks of the thread, less
+  // the thread's loads written back in P3. That bounds next cycle's count from above
+  // because an entry only becomes capped by a pick, and a written-back load is capped
+  // now and done in the next cycle.
   localparam int unsigned PickCountW = $clog2(LoadPipes + 1);
-  localparam int unsigned BoundSteps = LoadPipes + 2;  // count plus 0 to LoadPipes+1
+  localparam int unsigned BoundSteps = 2 * LoadPipes + 2;  // -LoadPipes to LoadPipes+1
+  localparam int unsigned StepW = $clog2(BoundSteps);
+  localparam int unsigned PickDepth = 3;  // pick to P3
 
   logic [NumThreads-1:0][LqCountW-1:0] capped_count;
   logic [NumThreads-1:0][ReplayCapW-1:0] replay_cap;
-  logic [NumThreads-1:0][BoundSteps-1:0] cap_reached;  // count plus step at or above the cap
+  logic [NumThreads-1:0][BoundSteps-1:0] cap_reached;  // count plus step reaches the cap plus LoadPipes
   logic [NumThreads-1:0][PickCountW-1:0] thread_picks;
+  logic [NumThreads-1:0][PickCountW-1:0] thread_leaves;
+  logic [NumThreads-1:0][StepW-1:0] bound_step;
   logic [NumThreads-1:0] cap_changed;
   logic [NumThreads-1:0] at_cap;
   logic [NumThreads-1:0] one_below_cap;
@@ -143,7 +152,7 @@ module blsu_issue
     for (genvar step = 0; step < BoundSteps; step++) begin : g_step
       assign cap_reached[thread][step] =
           ({1'b0, capped_count[thread]} + (LqCountW + 1)'(step))
-          >= (LqCountW + 1)'(replay_cap[thread]);
+          >= ((LqCountW + 1)'(replay_cap[thread]) + (LqCountW + 1)'(LoadPipes));
     end
   end
 
@@ -301,16 +310,51 @@ module blsu_issue
   assign load_pick_o[1].valid = pipe1_valid;
   assign load_pick_o[1].index = pipe1_index;
 
+  // PICK HISTORY
+  // The load pipes never stall, so the op in P3 is the pick of three cycles before.
+  logic [PickDepth-1:0][LoadPipes-1:0] history_valid_q;
+  logic [PickDepth-1:0][LoadPipes-1:0] history_thread_q;
+  logic [LoadPipes-1:0] pick_thread_now;
+  logic [LoadPipes-1:0] leaves_in_p3;
+
+  assign pick_thread_now[0] = |(pipe0_onehot & lq_thread_i);
+  assign pick_thread_now[1] = |(pipe1_onehot & lq_thread_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q  <= '0;
+      history_thread_q <= '0;
+    end else begin
+      history_valid_q  <= {history_valid_q[PickDepth-2:0], pipe1_valid, pipe0_valid};
+      history_thread_q <= {history_thread_q[PickDepth-2:0], pick_thread_now};
+    end
+  end
+
+  // Only a write-back is counted. An op killed in P3 also leaves, but one killed
+  // earlier reaches P3 without a result after its entry has already left the count.
+  for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_leave
+    assign leaves_in_p3[pipe] = history_valid_q[PickDepth-1][pipe]
+        && load_result_i[pipe].valid && (load_result_i[pipe].outcome == LoadDone);
+  end
+
   // NEXT CAP STATE
   // Every pick counts, replays and exempt loads included, since each one goes in flight.
-  // The picks arrive late and only select among flags formed from the count.
+  // The picks and results arrive late and only select among flags formed from the count.
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      thread_leaves[thread] = '0;
+      for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
+        if (history_thread_q[PickDepth-1][pipe] == 1'(thread) && leaves_in_p3[pipe]) begin
+          thread_leaves[thread] = thread_leaves[thread] + 1'b1;
+        end
+      end
       thread_picks[thread] = PickCountW'(|(pipe0_onehot & lq_of_thread[thread]))
           + PickCountW'(|(pipe1_onehot & lq_of_thread[thread]));
-      at_cap_d[thread] = cap_reached[thread][thread_picks[thread]];
-      one_below_cap_d[thread] = cap_reached[thread][thread_picks[thread]+1]
-          && !cap_reached[thread][thread_picks[thread]];
+      bound_step[thread] = StepW'(thread_picks[thread]) + StepW'(LoadPipes)
+          - StepW'(thread_leaves[thread]);
+      at_cap_d[thread] = cap_reached[thread][bound_step[thread]];
+      one_below_cap_d[thread] = cap_reached[thread][bound_step[thread]+1]
+          && !cap_reached[thread][bound_step[thread]];
     end
   end
 
@@ -404,6 +448,13 @@ module blsu_issue
                  first_time_picks[thread] == '0
                  || ({1'b0, capped_count[thread]} + (LqCountW + 1)'(first_time_picks[thread]))
                  <= (LqCountW + 1)'(replay_cap[thread]))
+  end
+
+  for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_assert_history
+    `BLSU_ASSERT(ResultHasPick, !load_result_i[pipe].valid || history_valid_q[PickDepth-1][pipe])
+    `BLSU_ASSERT(ResultThreadMatches,
+                 !load_result_i[pipe].valid
+                 || (history_thread_q[PickDepth-1][pipe] == lq_thread_i[load_result_i[pipe].index]))
   end
 
   `BLSU_ASSERT(PipeOneNeedsPipeZero, !load_pick_o[1].valid || load_pick_o[0].valid)

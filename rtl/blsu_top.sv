@@ -201,6 +201,7 @@ module blsu_top
     .miss_waiting_i (miss_waiting),
     .sta_ready_i    (sta_ready),
     .sq_thread_i    (sq_thread),
+    .load_result_i  (load_result),
     .load_pick_o    (load_pick),
     .sta_pick_o     (sta_pick),
     .lq_older_o     (lq_older),

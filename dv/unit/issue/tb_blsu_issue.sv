@@ -5,6 +5,8 @@ module tb_blsu_issue;
   localparam int unsigned Seed = 32'h5EED_0017;
   localparam int unsigned RandomCycles = 40000;
   localparam int unsigned ReportLimit = 20;
+  localparam int unsigned PickDepth = 3;  // pick to P3
+  localparam int unsigned StreamCycles = 200;
 
   // CLOCK AND RESET
   logic clk_i;
@@ -28,6 +30,7 @@ module tb_blsu_issue;
   logic [NumThreads-1:0] miss_waiting_i;
   sq_vec_t sta_ready_i;
   sq_vec_t sq_thread_i;
+  load_result_t [LoadPipes-1:0] load_result_i;
   lq_pick_t [LoadPipes-1:0] load_pick_o;
   sq_pick_t sta_pick_o;
   logic [LqEntries-1:0][LqEntries-1:0] lq_older_o;
@@ -48,6 +51,7 @@ module tb_blsu_issue;
     .miss_waiting_i,
     .sta_ready_i,
     .sq_thread_i,
+    .load_result_i,
     .load_pick_o,
     .sta_pick_o,
     .lq_older_o,
@@ -70,8 +74,17 @@ module tb_blsu_issue;
   logic [NumThreads-1:0] bound_at_cap;  // capped count plus picks of the cycle before
   logic [NumThreads-1:0] bound_one_below;
   int unsigned cap_before[NumThreads];  // cap of the cycle before
-  lq_vec_t lq_flight;  // picked and not yet left, so capped
+  lq_vec_t lq_flight;  // picked and no result yet, so capped
+  lq_vec_t lq_waiting;  // wait result and not yet woken, so capped
   lq_vec_t lq_picked;  // picked since allocation, so a replay
+  int bound_value[NumThreads];  // bound on this cycle's capped count
+  logic bound_known;  // bound formed from a random cycle, so checked
+
+  // Pick history of the load pipes, index 0 picked in the cycle before
+  logic [PickDepth-1:0][LoadPipes-1:0] history_valid;
+  int unsigned history_index[PickDepth][LoadPipes];
+  longint unsigned history_sequence[PickDepth][LoadPipes];
+  logic [LoadPipes-1:0] kill_in_p3;  // P3 op killed, entry freed after this cycle
 
   int unsigned passed;
   int unsigned failed;
@@ -92,6 +105,11 @@ module tb_blsu_issue;
   int unsigned seen_four_inserts;
   int unsigned seen_cap_change;
   int unsigned seen_bound_above_count;
+  int unsigned seen_leave_credit;
+  int unsigned seen_wait_result;
+  int unsigned seen_wait_woken;
+  int unsigned seen_p3_kill;
+  int unsigned seen_stale_p3;
 
   typedef struct {
     logic pipe0_valid;
@@ -307,6 +325,11 @@ module tb_blsu_issue;
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       int unsigned room;
+      if (bound_known) begin
+        check(int'(expected.capped[thread]) <= bound_value[thread], $sformatf(
+              "thread %0d capped count %0d above the bound %0d", thread,
+              expected.capped[thread], bound_value[thread]));
+      end
       room = (expected.capped[thread] >= thread_cap(thread)) ? 0
           : thread_cap(thread) - expected.capped[thread];
       check(first_time[thread] <= room, $sformatf(
@@ -399,11 +422,48 @@ module tb_blsu_issue;
   task automatic step();
     int unsigned inserts;
     lq_pick_t [LoadPipes-1:0] picks;
+    load_result_t [LoadPipes-1:0] results;
+    int leaves_of[NumThreads];
     #1;
     compare_age();
     compare_cycle();
     picks = load_pick_o;
+    results = load_result_i;
+    for (int thread = 0; thread < NumThreads; thread++) leaves_of[thread] = 0;
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (results[pipe].valid && results[pipe].outcome == LoadDone) begin
+        leaves_of[lq_thread_i[results[pipe].index]]++;
+      end
+    end
     @(posedge clk_i);
+
+    // results and P3 kills take effect
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (results[pipe].valid) begin
+        lq_flight[results[pipe].index] = 1'b0;
+        lq_waiting[results[pipe].index] = results[pipe].outcome == LoadWait
+            && !results[pipe].wake_seen;
+      end
+      if (kill_in_p3[pipe]) begin
+        lq_live[history_index[PickDepth-1][pipe]] = 1'b0;
+        lq_flight[history_index[PickDepth-1][pipe]] = 1'b0;
+      end
+    end
+    kill_in_p3 = '0;
+
+    // picks enter the history
+    for (int depth = PickDepth - 1; depth > 0; depth--) begin
+      history_valid[depth] = history_valid[depth-1];
+      for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+        history_index[depth][pipe] = history_index[depth-1][pipe];
+        history_sequence[depth][pipe] = history_sequence[depth-1][pipe];
+      end
+    end
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      history_valid[0][pipe] = picks[pipe].valid;
+      history_index[0][pipe] = int'(picks[pipe].index);
+      history_sequence[0][pipe] = lq_sequence[picks[pipe].index];
+    end
     inserts = 0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       for (int lane = 0; lane < LanesPerThread; lane++) begin
@@ -420,6 +480,7 @@ module tb_blsu_issue;
             lq_live[entry] = 1'b1;
             lq_owner[entry] = thread_t'(thread);
             lq_flight[entry] = 1'b0;
+            lq_waiting[entry] = 1'b0;
             lq_picked[entry] = 1'b0;
           end
           next_sequence++;
@@ -433,12 +494,18 @@ module tb_blsu_issue;
     end
     fair_token = expected.token_next;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      int unsigned bound;
-      bound = expected.capped[thread];
+      int bound;
+      bound = int'(expected.capped[thread]);
       if (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread) bound++;
       if (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread) bound++;
-      bound_at_cap[thread] = bound >= thread_cap(thread);
-      bound_one_below[thread] = bound + 1 == thread_cap(thread);
+      if (leaves_of[thread] != 0 && bound >= int'(thread_cap(thread))
+          && bound - leaves_of[thread] < int'(thread_cap(thread))) begin
+        seen_leave_credit++;
+      end
+      bound = bound - leaves_of[thread];
+      bound_at_cap[thread] = bound >= int'(thread_cap(thread));
+      bound_one_below[thread] = bound + 1 == int'(thread_cap(thread));
+      bound_value[thread] = bound;
       cap_before[thread] = thread_cap(thread);
     end
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
@@ -458,6 +525,7 @@ module tb_blsu_issue;
     lq_replay_i = '0;
     lq_pending_i = '0;
     lq_capped_i = '0;
+    load_result_i = '0;
     sta_ready_i = '0;
     miss_waiting_i = '0;
     repeat (2) @(negedge clk_i);
@@ -470,7 +538,11 @@ module tb_blsu_issue;
     bound_one_below = '0;
     for (int thread = 0; thread < NumThreads; thread++) cap_before[thread] = ReplayCapDefault;
     lq_flight = '0;
+    lq_waiting = '0;
     lq_picked = '0;
+    history_valid = '0;
+    kill_in_p3 = '0;
+    bound_known = 1'b0;
   endtask
 
   function automatic void set_mode(input logic strict, input int unsigned cap_0,
@@ -487,6 +559,7 @@ module tb_blsu_issue;
     lq_replay_i = '0;
     lq_pending_i = '0;
     lq_capped_i = '0;
+    load_result_i = '0;
     sta_ready_i = '0;
     miss_waiting_i = '0;
   endfunction
@@ -753,6 +826,8 @@ module tb_blsu_issue;
   int unsigned free_per_mille;
   int unsigned ready_percent;
   int unsigned leave_percent;
+  int unsigned wait_percent;
+  int unsigned kill_percent;
   int unsigned bank_range;
 
   function automatic int free_entry(input logic store, input logic [63:0] taken);
@@ -769,21 +844,58 @@ module tb_blsu_issue;
     return -1;
   endfunction
 
+  // P3 results for the picks of three cycles before. An op whose entry was freed
+  // since its pick was killed on the way and has no result.
+  function automatic void drive_results(input int unsigned wait_chance,
+                                        input int unsigned kill_chance);
+    load_result_i = '0;
+    kill_in_p3 = '0;
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      int entry;
+      if (!history_valid[PickDepth-1][pipe]) continue;
+      entry = int'(history_index[PickDepth-1][pipe]);
+      if (!lq_live[entry] || lq_sequence[entry] != history_sequence[PickDepth-1][pipe]) begin
+        seen_stale_p3++;
+        continue;
+      end
+      check(lq_flight[entry], $sformatf("P3 entry %0d not in flight", entry));
+      if ($urandom_range(99) < kill_chance) begin
+        kill_in_p3[pipe] = 1'b1;
+        seen_p3_kill++;
+        continue;
+      end
+      load_result_i[pipe].valid = 1'b1;
+      load_result_i[pipe].index = lq_idx_t'(entry);
+      if ($urandom_range(99) < wait_chance) begin
+        load_result_i[pipe].outcome = LoadWait;
+        load_result_i[pipe].reason = WaitMiss;
+        load_result_i[pipe].wake_seen = $urandom_range(3) == 0;
+        if (load_result_i[pipe].wake_seen) seen_wait_woken++;
+        else seen_wait_result++;
+      end else begin
+        load_result_i[pipe].outcome = LoadDone;
+      end
+    end
+  endfunction
+
   function automatic void random_inputs();
     logic [63:0] lq_taken;
     logic [63:0] sq_taken;
 
-    // frees, and loads leaving flight or wait
+    // frees, which stand for flushes and commits, and wake-ups
     for (int entry = 0; entry < lq_size; entry++) begin
       if (lq_live[entry] && $urandom_range(999) < free_per_mille) begin
         lq_live[entry] = 1'b0;
         lq_flight[entry] = 1'b0;
+        lq_waiting[entry] = 1'b0;
       end
-      if (lq_flight[entry] && $urandom_range(99) < leave_percent) lq_flight[entry] = 1'b0;
+      if (lq_waiting[entry] && $urandom_range(99) < leave_percent) lq_waiting[entry] = 1'b0;
     end
     for (int entry = 0; entry < sq_size; entry++) begin
       if (sq_live[entry] && $urandom_range(999) < free_per_mille) sq_live[entry] = 1'b0;
     end
+
+    drive_results(wait_percent, kill_percent);
 
     // allocations in lane order
     lane_alloc_i = '0;
@@ -818,7 +930,7 @@ module tb_blsu_issue;
       lq_capped_i[entry] = 1'b0;
       lq_pending_i[entry] = 1'b0;
       if (lq_live[entry]) begin
-        if (lq_flight[entry]) begin
+        if (lq_flight[entry] || lq_waiting[entry]) begin
           lq_capped_i[entry] = 1'b1;
           lq_pending_i[entry] = 1'b1;
         end else if ($urandom_range(99) < ready_percent) begin
@@ -849,6 +961,8 @@ module tb_blsu_issue;
         free_per_mille = $urandom_range(5, 120);
         ready_percent = $urandom_range(5, 60);
         leave_percent = $urandom_range(2, 40);
+        wait_percent = $urandom_range(0, 80);
+        kill_percent = $urandom_range(0, 10);
         bank_range = ($urandom_range(2) == 0) ? 2 : 8;
       end
       if (cycle != 0 && cycle % 9973 == 0) begin
@@ -856,7 +970,57 @@ module tb_blsu_issue;
       end
       random_inputs();
       step();
+      bound_known = 1'b1;
     end
+  endtask
+
+  // SINGLE-THREAD HIT STREAM
+  // Thread 0 allocates two loads a cycle on different banks, every load hits in P3
+  // and commits in the cycle after. With six loads in flight and the default cap the
+  // thread must keep two first-time picks a cycle.
+  task automatic stream_phase();
+    int unsigned stream_picks;
+    apply_reset();
+    set_mode(1'b0, ReplayCapDefault, ReplayCapDefault);
+    clear_vectors();
+    slot_thread_i = '0;
+    stream_picks = 0;
+    for (int unsigned cycle = 0; cycle < StreamCycles + 10; cycle++) begin
+      logic [63:0] lq_taken;
+      drive_results(0, 0);
+      for (int entry = 0; entry < lq_size; entry++) begin
+        if (lq_live[entry] && lq_picked[entry] && !lq_flight[entry]) lq_live[entry] = 1'b0;
+      end
+      lane_alloc_i = '0;
+      lq_taken = '0;
+      for (int lane = 0; lane < LanesPerThread; lane++) begin
+        int entry;
+        entry = free_entry(1'b0, lq_taken);
+        if (entry < 0) continue;
+        lq_taken[entry] = 1'b1;
+        allocate(0, lane, 1'b0, entry);
+        lq_entry_bank[entry] = BankW'(2 * $urandom_range(3) + lane);
+      end
+      for (int entry = 0; entry < lq_size; entry++) begin
+        lq_thread_i[entry] = lq_live[entry] ? lq_owner[entry] : 1'b0;
+        lq_bank_i[entry] = lq_entry_bank[entry];
+        lq_capped_i[entry] = lq_live[entry] && lq_flight[entry];
+        lq_ready_i[entry] = lq_live[entry] && !lq_flight[entry];
+        lq_pending_i[entry] = lq_live[entry];
+        lq_replay_i[entry] = 1'b0;
+      end
+      #1;
+      if (cycle >= 10) begin
+        for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+          if (load_pick_o[pipe].valid) stream_picks++;
+        end
+      end
+      step();
+      bound_known = 1'b1;
+    end
+    $display("hit stream: %0d loads in %0d cycles", stream_picks, StreamCycles);
+    check(stream_picks == LoadPipes * StreamCycles, $sformatf(
+          "hit stream picked %0d loads in %0d cycles", stream_picks, StreamCycles));
   endtask
 
   // MAIN
@@ -886,6 +1050,11 @@ module tb_blsu_issue;
     seen_four_inserts = 0;
     seen_cap_change = 0;
     seen_bound_above_count = 0;
+    seen_leave_credit = 0;
+    seen_wait_result = 0;
+    seen_wait_woken = 0;
+    seen_p3_kill = 0;
+    seen_stale_p3 = 0;
     @(negedge clk_i);
 
     directed_age_and_banks();
@@ -893,6 +1062,7 @@ module tb_blsu_issue;
     directed_second_winner();
     directed_fair_share();
     directed_strict();
+    stream_phase();
 
     apply_reset();
     random_phase(RandomCycles);
@@ -905,10 +1075,15 @@ module tb_blsu_issue;
              seen_two_picks, seen_four_inserts);
     $display("  cap changes %0d, bound at cap above the count %0d", seen_cap_change,
              seen_bound_above_count);
+    $display("  cap kept by a write-back %0d, wait results %0d, woken wait results %0d,",
+             seen_leave_credit, seen_wait_result, seen_wait_woken);
+    $display("  P3 kills %0d, P3 ops of freed entries %0d", seen_p3_kill, seen_stale_p3);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
         || seen_below_cap_single == 0 || seen_fair_limit == 0 || seen_fair_block == 0
         || seen_strict_pick == 0 || seen_two_picks == 0 || seen_four_inserts == 0
-        || seen_cap_change == 0 || seen_bound_above_count == 0) begin
+        || seen_cap_change == 0 || seen_bound_above_count == 0 || seen_leave_credit == 0
+        || seen_wait_result == 0 || seen_wait_woken == 0 || seen_p3_kill == 0
+        || seen_stale_p3 == 0) begin
       failed++;
       $display("FAIL: a situation of the random phase was never reached");
     end
