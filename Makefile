@@ -43,8 +43,8 @@ include dv/unit/unit.mk
 
 # The simulators build in parallel, then every run goes through one runner
 test:
-	$(MAKE) -j$(JOBS) unit-build tb-build iss-traces
-	$(MAKE) tb-test
+	$(MAKE) --no-print-directory -j$(JOBS) unit-build tb-build iss-traces
+	$(MAKE) --no-print-directory tb-test
 
 # MODELS AND PROOFS (outside CI)
 model:

@@ -140,15 +140,23 @@ module blsu_csb
 
   // WRITE PORT ARBITER
   // Shared mode alternates between two requests. Strict mode follows the slot.
-  always_comb begin
-    write_grant = '0;
-    if (config_i.strict) begin
-      write_grant[slot_thread_i] = write_req[slot_thread_i];
-    end else if (&write_req) begin
-      write_grant[~last_write_q] = 1'b1;
+  // Strict mode grants the slot owner, shared mode alternates when both threads ask
+  function automatic logic [NumThreads-1:0] thread_grant(
+      logic strict, thread_t slot, logic [NumThreads-1:0] request, thread_t last);
+    logic [NumThreads-1:0] grant;
+    grant = '0;
+    if (strict) begin
+      grant[slot] = request[slot];
+    end else if (&request) begin
+      grant[~last] = 1'b1;
     end else begin
-      write_grant = write_req;
+      grant = request;
     end
+    return grant;
+  endfunction
+
+  always_comb begin
+    write_grant  = thread_grant(config_i.strict, slot_thread_i, write_req, last_write_q);
     write_thread = thread_t'(write_grant[1]);
   end
 
@@ -171,14 +179,7 @@ module blsu_csb
 
   // OWNERSHIP REQUEST PORT
   always_comb begin
-    own_sel = '0;
-    if (config_i.strict) begin
-      own_sel[slot_thread_i] = own_req[slot_thread_i];
-    end else if (&own_req) begin
-      own_sel[~last_own_q] = 1'b1;
-    end else begin
-      own_sel = own_req;
-    end
+    own_sel    = thread_grant(config_i.strict, slot_thread_i, own_req, last_own_q);
     own_thread = thread_t'(own_sel[1]);
   end
 
