@@ -117,8 +117,9 @@ A second reading of the plan later found the cases R-1 to R-6.
      - medium
      - The SSIT result is registered at dispatch. The store-set check moves to
        dispatch (see R-1), so P0 reads one stored tag.
-     - Not yet run for the predictor (not built). The first full-size
-       synthesis of the present build is recorded in the README.
+     - Not yet run for the predictor (not built). Two full-size syntheses of
+       the present build (``make synth``) are recorded in the README. Timing
+       is not yet met.
    * - R-1
      - Loop ``L: p = p->next; S: store to [p]`` with L and S in one store set.
        The LFST is read in P0 and names S(i+1), which is younger than L(i+1)

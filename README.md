@@ -106,15 +106,23 @@ by k-induction. Neither target is part of CI.
 
 ## Timing
 
-One synthesis of the full-size block with the OpenROAD flow scripts on ASAP7
-(slow corner, ideal clocks, before placement) was run outside CI on an earlier
-state of the RTL. It gave 69,573 um2 of cell area and missed the 2,500 ps
-clock by 818 ps. The failing paths were the replay-cap count in front of the
-load picker, the flush compare behind the LQ read, the forwarding result in
-front of the miss table, and the flush input in front of the store-completion
-pick. Each was moved off its path in the RTL. The block has not been
-synthesized again since, so whether it now meets 400 MHz is not known. The
-flow configuration is in `syn/`.
+The full-size block was synthesized twice with `make synth` (OpenROAD flow
+scripts, ASAP7, slow corner, ideal clocks, before placement), outside CI, and
+timed with OpenSTA on the synthesized netlist. Timing is not met.
+
+| Run | Cell area | Worst slack at 2,500 ps | Total negative slack |
+| --- | --- | --- | --- |
+| First RTL | 69,573 um2 | -818 ps | -353,886 ps |
+| Present RTL | 69,870 um2 | -431 ps | -148,164 ps |
+
+The first run showed four paths, which were moved in the RTL: the replay-cap
+count in front of the load picker, the flush compare behind the LQ read, the
+forwarding result in front of the miss table, and the flush input in front of
+the store-completion pick. The worst path of the present RTL runs from the SQ's
+address-resolved vector through the LQ's older-store check, both load picks and
+the LQ's in-flight marking. Registering the older-store check, so that a load
+sees a resolved store address one cycle later, is the next step. No placement
+or routing has been run.
 
 ## Documents
 
