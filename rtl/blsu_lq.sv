@@ -413,19 +413,35 @@ module blsu_lq
   end
 
   // COUNTS
+  lq_vec_t [NumThreads-1:0] of_thread;
+
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      miss_waiting_o[t] = miss_recent_q[t] != '0;
-      lq_count_o[t]     = '0;
-      rq_count_o[t]     = '0;
       for (int unsigned i = 0; i < LqEntries; i++) begin
-        if (entry_thread[i] == thread_t'(t)) begin
-          miss_waiting_o[t] = miss_waiting_o[t] | entry_miss_wait[i];
-          lq_count_o[t]     = lq_count_o[t] + LqCountW'(entry_valid[i]);
-          rq_count_o[t]     = rq_count_o[t] + LqCountW'(entry_waiting[i]);
-        end
+        of_thread[t][i] = entry_thread[i] == thread_t'(t);
       end
+      miss_waiting_o[t] = (miss_recent_q[t] != '0) || |(entry_miss_wait & of_thread[t]);
     end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_count
+    blsu_popcount #(
+        .Width(LqEntries)
+    ) u_lq_count (
+        .clk_i,
+        .rst_ni,
+        .bits_i (entry_valid & of_thread[t]),
+        .count_o(lq_count_o[t])
+    );
+
+    blsu_popcount #(
+        .Width(LqEntries)
+    ) u_rq_count (
+        .clk_i,
+        .rst_ni,
+        .bits_i (entry_waiting & of_thread[t]),
+        .count_o(rq_count_o[t])
+    );
   end
 
   // RELEASE AND EVENTS
