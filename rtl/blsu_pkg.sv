@@ -30,7 +30,7 @@ package blsu_pkg;
   localparam int unsigned ReplayCapW = $clog2(LqEntries + 1);
   localparam int unsigned WalkTags = 4;  // per thread
   localparam int unsigned WalkTagW = $clog2(WalkTags);
-  localparam int unsigned SsitEntries = 1024;
+  localparam int unsigned SsitEntries = 256;
   localparam int unsigned SsitIdxW = $clog2(SsitEntries);
   localparam int unsigned StoreSets = 64;
   localparam int unsigned StoreSetW = $clog2(StoreSets);
@@ -76,6 +76,7 @@ package blsu_pkg;
   typedef logic [SqEntries-1:0] sq_vec_t;
   typedef logic [MshrEntries-1:0] mshr_vec_t;
   typedef logic [WalkTags-1:0] walk_mask_t;
+  typedef logic [StoreSetW-1:0] store_set_t;
 
   // OPERATIONS
   typedef enum logic [2:0] {
@@ -323,6 +324,7 @@ package blsu_pkg;
     op_class_e            op;
     va_t                  va;
     mem_size_e            size;
+    va_t                  pc;  // for predictor training
   } sq_read_t;
 
   typedef enum logic [1:0] {
@@ -338,7 +340,8 @@ package blsu_pkg;
     logic [QueueIdxW-1:0] wake_tag;  // walk tag, MSHR or SQ index
     logic                 wake_seen;  // wake event already seen in flight
     pa_t                  pa;
-    logic                 forwarded;
+    logic                 forwarded;  // data from an SQ store
+    rob_id_t              source_rob_id;  // that store's ROB ID
   } load_result_t;
 
   typedef struct packed {
@@ -355,6 +358,7 @@ package blsu_pkg;
     logic                 data_valid;
     logic                 atomic;  // it is an AMO or SC
     sq_idx_t              index;
+    rob_id_t              rob_id;
     xdata_t               data;  // in byte-lane position
   } sq_found_t;
 
@@ -386,6 +390,33 @@ package blsu_pkg;
     walk_tag_t            walk_tag;
     logic                 wake_seen;
   } sta_write_t;
+
+  // Store address written at S2, searched against executed loads at S3
+  typedef struct packed {
+    logic                 valid;
+    thread_t              thread;
+    sq_idx_t              index;
+    rob_id_t              rob_id;
+    word_addr_t           word;
+    byte_mask_t           mask;
+    va_t                  pc;
+  } store_resolve_t;
+
+  // Predictor training by one violation
+  typedef struct packed {
+    logic                 valid;
+    thread_t              thread;
+    va_t                  load_pc;
+    va_t                  store_pc;
+  } ss_train_t;
+
+  // Predicted store of a load allocated in the previous cycle
+  typedef struct packed {
+    logic                 valid;  // the load's PC hit the SSIT
+    lq_idx_t              lq_index;
+    logic                 wait_store;  // its set names a store still in the SQ
+    sq_idx_t              sq_index;
+  } ss_pred_t;
 
   typedef struct packed {
     logic                 valid;
@@ -431,6 +462,7 @@ package blsu_pkg;
     logic [1:0]           replay_partial;
     logic [1:0]           replay_busy;
     logic                 violation;
+    logic [1:0]           storeset_wait;
     logic                 snoop_replay;
     logic                 quota_stall;
     logic [1:0]           dropped_operand;

@@ -2345,6 +2345,11 @@ task automatic run_test();
     "mode_switch": test_mode_switch();
     "fairness": test_fairness();
     "strict_trace": test_strict_trace();
-    default: fail($sformatf("no test named %0s", test_name));
+    default: begin
+      bit found;
+      run_speculation_test(test_name, found);
+      if (!found) run_sweep_test(test_name, found);
+      if (!found) fail($sformatf("no test named %0s", test_name));
+    end
   endcase
 endtask

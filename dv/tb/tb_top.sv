@@ -354,6 +354,8 @@ module tb_top;
   endtask
 
   `include "tb_tests.svh"
+  `include "tb_tests_speculation.svh"
+  `include "tb_tests_sweep.svh"
 
   initial begin : control
     int seed;

@@ -1,5 +1,5 @@
 # TESTBENCH
-TB_BUILD ?= build/tb
+TB_BUILD ?= $(or $(BUILD),build)/tb
 TB_JOBS ?= $(shell nproc)
 TB_TIMEOUT ?= 300
 TB_VERILATOR ?= verilator

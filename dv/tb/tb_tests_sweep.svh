@@ -1,0 +1,8 @@
+// Interrupt sweeps over compiled programs and flush-to-quiet measurement.
+
+task automatic run_sweep_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
