@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal synth clean
+.PHONY: all lint lint-verilator lint-slang elab test model formal synth timing clean
 
 all: lint elab test
 
@@ -55,10 +55,22 @@ formal:
 
 # Full-size synthesis with the OpenROAD flow, in a work folder outside the repository
 SYNTH_WORK ?= /tmp/blsu-synth
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK)
+SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/blsu/base/1_synth.v
+
 synth:
 	mkdir -p $(SYNTH_WORK)
-	cd $(SYNTH_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  BLSU_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK) NUM_CORES=$(JOBS) synth
+	cd $(SYNTH_WORK) && $(SYNTH_FLOW) NUM_CORES=$(JOBS) synth
+	$(MAKE) --no-print-directory timing
+
+# Slow-corner setup report of the synthesized netlist
+timing:
+	@test -f $(SYNTH_NETLIST) || { echo "timing: no netlist at $(SYNTH_NETLIST), run make synth" >&2; exit 1; }
+	cd $(SYNTH_WORK) && BLSU_LIBS="$$($(SYNTH_FLOW) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')" \
+	  BLSU_NETLIST=$(SYNTH_NETLIST) BLSU_SDC=$(CURDIR)/syn/constraint.sdc \
+	  sta -exit $(CURDIR)/syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt
+	@grep -q '^worst slack' $(SYNTH_WORK)/timing.rpt || { echo "timing: no worst slack in the report" >&2; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
