@@ -38,6 +38,7 @@ elab:
 # TESTS
 .SECONDEXPANSION:
 include dv/iss/iss.mk
+include dv/model/model.mk
 include dv/tb/verilator.mk
 include dv/unit/unit.mk
 

@@ -58,6 +58,13 @@ static int op_record_capacity;
 static blsu_ref_write_t *write_records;
 static int write_record_count;
 static int write_record_capacity;
+static blsu_ref_init_t *init_records;
+static int init_record_count;
+static int init_record_capacity;
+static blsu_ref_epoch_t *epochs;
+static int epoch_count;
+static int epoch_capacity;
+static int64_t current_cycle;
 
 static uint64_t hash_key(uint64_t key) {
   key ^= key >> 33;
@@ -186,12 +193,12 @@ static int translate(int hart, uint64_t va, int store, uint64_t *pa) {
   return BLSU_REF_EXC_NONE;
 }
 
-static uint64_t amo_result(int func, uint64_t old, uint64_t operand, int bytes) {
+uint64_t blsu_ref_amo_result(int func, uint64_t old, uint64_t operand, int bytes) {
   int64_t old_signed = (int64_t)extend(old, bytes, 1);
   int64_t operand_signed = (int64_t)extend(operand, bytes, 1);
   uint64_t old_unsigned = extend(old, bytes, 0);
   uint64_t operand_unsigned = extend(operand, bytes, 0);
-  switch (func) {
+  switch (func & BLSU_REF_FUNC_AMO) {
     case 0x00: return old + operand;
     case 0x01: return operand;
     case 0x04: return old ^ operand;
@@ -203,6 +210,22 @@ static uint64_t amo_result(int func, uint64_t old, uint64_t operand, int bytes) 
     case 0x1c: return old_unsigned > operand_unsigned ? old : operand;
     default: return old;
   }
+}
+
+/* EPOCHS */
+static blsu_ref_epoch_t *open_epoch(void) {
+  blsu_ref_epoch_t *epoch;
+  if (epoch_count == epoch_capacity)
+    epochs = (blsu_ref_epoch_t *)grow_array(epochs, &epoch_capacity, sizeof(blsu_ref_epoch_t));
+  epoch = &epochs[epoch_count++];
+  epoch->op_begin = epoch->op_end = op_record_count;
+  epoch->write_begin = epoch->write_end = write_record_count;
+  epoch->init_begin = epoch->init_end = init_record_count;
+  return epoch;
+}
+
+static blsu_ref_epoch_t *last_epoch(void) {
+  return epoch_count ? &epochs[epoch_count - 1] : open_epoch();
 }
 
 /* SETUP */
@@ -221,10 +244,17 @@ void blsu_ref_reset(int split_crossing) {
   }
   free(op_records);
   free(write_records);
+  free(init_records);
+  free(epochs);
   op_records = NULL;
   write_records = NULL;
+  init_records = NULL;
+  epochs = NULL;
   op_record_count = op_record_capacity = 0;
   write_record_count = write_record_capacity = 0;
+  init_record_count = init_record_capacity = 0;
+  epoch_count = epoch_capacity = 0;
+  current_cycle = 0;
   split_crossing_mode = split_crossing;
 }
 
@@ -241,7 +271,18 @@ void blsu_ref_map(int hart, uint64_t va, uint64_t pa, int status) {
 }
 
 void blsu_ref_mem_set(int space, uint64_t pa, uint64_t value) {
+  blsu_ref_epoch_t *epoch = last_epoch();
+  blsu_ref_init_t *record;
   write_value(space, pa & ~(uint64_t)7, 8, value);
+
+  if (epoch->op_end > epoch->op_begin || epoch->write_end > epoch->write_begin) epoch = open_epoch();
+  if (init_record_count == init_record_capacity)
+    init_records = (blsu_ref_init_t *)grow_array(init_records, &init_record_capacity, sizeof(blsu_ref_init_t));
+  record = &init_records[init_record_count++];
+  record->space = space;
+  record->pa = pa & ~(uint64_t)7;
+  record->value = value;
+  epoch->init_end = init_record_count;
 }
 
 uint64_t blsu_ref_mem_get(int space, uint64_t pa) {
@@ -259,7 +300,9 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
   int crosses = (int)(va & 7) + bytes > 8;
   int performed = 0;
   uint64_t physical = 0;
+  uint64_t physical_high = 0;
   blsu_ref_op_t *record;
+  blsu_ref_epoch_t *epoch;
 
   *value = 0;
   *tval = 0;
@@ -282,6 +325,7 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
         if (cause != BLSU_REF_EXC_NONE) {
           *tval = second_va;
         } else {
+          physical_high = second_pa;
           /* The halves may sit on different physical pages. */
           int first_bytes = 8 - (int)(va & 7);
           uint64_t low = read_value(space, physical, first_bytes);
@@ -320,7 +364,7 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
         break;
       case BLSU_REF_AMO: {
         uint64_t old = read_value(space, physical, bytes);
-        write_value(space, physical, bytes, amo_result(func, old, store_data, bytes));
+        write_value(space, physical, bytes, blsu_ref_amo_result(func, old, store_data, bytes));
         *value = extend(old, bytes, 1);
         break;
       }
@@ -330,38 +374,50 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
   }
 
   *pa = physical;
+  epoch = last_epoch();
   if (op_record_count == op_record_capacity)
     op_records = (blsu_ref_op_t *)grow_array(op_records, &op_record_capacity, sizeof(blsu_ref_op_t));
   record = &op_records[op_record_count++];
   record->hart = hart;
+  record->space = space;
   record->order = harts[hart].order++;
+  record->cycle = current_cycle;
   record->op = op;
   record->func = func;
   record->size = size;
+  record->sign = sign;
   record->fence_pred = fence_pred;
   record->fence_succ = fence_succ;
   record->va = va;
   record->pa = physical;
+  record->pa_high = physical_high;
   record->store_data = store_data;
   record->observed = observed;
   record->expected = *value;
   record->cause = cause;
+  epoch->op_end = op_record_count;
   return cause;
 }
 
 /* RECORDS */
 void blsu_ref_cache_write(int hart, uint64_t line, uint64_t mask, const uint32_t *data) {
   blsu_ref_write_t *record;
+  blsu_ref_epoch_t *epoch = last_epoch();
   int index;
   if (write_record_count == write_record_capacity)
     write_records = (blsu_ref_write_t *)grow_array(write_records, &write_record_capacity, sizeof(blsu_ref_write_t));
   record = &write_records[write_record_count];
   record->order = write_record_count++;
+  record->cycle = current_cycle;
   record->hart = hart;
+  record->space = (hart >= 0 && hart < MAX_HARTS) ? harts[hart].space : 0;
   record->line = line;
   record->mask = mask;
   for (index = 0; index < 64; index++) record->data[index] = (uint8_t)(data[index / 4] >> (8 * (index % 4)));
+  epoch->write_end = write_record_count;
 }
+
+void blsu_ref_set_cycle(int64_t cycle) { current_cycle = cycle; }
 
 int blsu_ref_op_count(void) { return op_record_count; }
 
@@ -373,6 +429,16 @@ const blsu_ref_op_t *blsu_ref_op_record(int index) {
 
 const blsu_ref_write_t *blsu_ref_write_record(int index) {
   return (index >= 0 && index < write_record_count) ? &write_records[index] : NULL;
+}
+
+int blsu_ref_epoch_count(void) { return epoch_count; }
+
+const blsu_ref_epoch_t *blsu_ref_epoch_record(int index) {
+  return (index >= 0 && index < epoch_count) ? &epochs[index] : NULL;
+}
+
+const blsu_ref_init_t *blsu_ref_init_record(int index) {
+  return (index >= 0 && index < init_record_count) ? &init_records[index] : NULL;
 }
 
 #ifdef __cplusplus

@@ -8,28 +8,15 @@ extern "C" {
 #endif
 
 /*
- * Ordering checks to come
- *
  * The model executes each hart's ops in program order on one byte memory per
  * address space, which gives the exact load values while the harts of a space
- * use disjoint physical pages. Once harts share memory the sequential value is
- * no longer the only legal one, so the value check moves to an RVWMO checker
- * that reads the records kept here:
+ * use disjoint physical pages. Every executed op and every effective cache
+ * write is also recorded for the RVWMO checker (blsu_rvwmo.h), which needs no
+ * sequential value and so still holds once harts share memory.
  *
- *   - every executed op, as blsu_ref_op_t: hart, program order, class, physical
- *     address, size, the value the design returned and the value the model
- *     expected, the fence sets and the cause;
- *   - every effective cache write, as blsu_ref_write_t, in the global order in
- *     which the cache port accepted it, with hart, line, byte mask and data.
- *
- * The checker will build the coherence order of every byte from the write
- * records, take the reads-from edge of each load from its observed value
- * (forwarding from the hart's own older store or a write in coherence order),
- * and look for cycles over coherence, reads-from, from-reads and preserved
- * program order, with FENCE pred and succ sets and FENCE.TSO handled per the
- * RVWMO rules. LR and SC pairs are checked for atomicity against the write
- * order: no other hart's write to the reserved bytes may fall between the LR's
- * source write and the SC's write when the SC reports success.
+ * A call of blsu_ref_mem_set after any op or write was recorded opens a new
+ * epoch, as the testbench does when it reloads memory after a block reset.
+ * The checker takes each epoch on its own.
  */
 
 /* page status of blsu_ref_map */
@@ -61,16 +48,25 @@ enum {
   BLSU_REF_EXC_STORE_PAGE = 15
 };
 
+/* AMO function in func bits 4:0, release in bit 5, acquire in bit 6 */
+#define BLSU_REF_FUNC_AMO 0x1f
+#define BLSU_REF_FUNC_RL 0x20
+#define BLSU_REF_FUNC_AQ 0x40
+
 typedef struct {
   int hart;
+  int space;
   int64_t order;          /* program order within the hart */
+  int64_t cycle;          /* last blsu_ref_set_cycle value at execution */
   int op;
   int func;
   int size;               /* log2 of the byte count */
+  int sign;
   int fence_pred;
   int fence_succ;
   uint64_t va;
   uint64_t pa;
+  uint64_t pa_high;       /* PA of the first byte past the 8-byte word, crossing ops only */
   uint64_t store_data;
   uint64_t observed;      /* value returned by the design */
   uint64_t expected;      /* sequential value */
@@ -79,11 +75,28 @@ typedef struct {
 
 typedef struct {
   int64_t order;          /* position in the global write order */
+  int64_t cycle;
   int hart;
+  int space;
   uint64_t line;          /* physical line address, PA[47:6] */
   uint64_t mask;
   uint8_t data[64];
 } blsu_ref_write_t;
+
+typedef struct {
+  int space;
+  uint64_t pa;            /* 8-byte aligned */
+  uint64_t value;
+} blsu_ref_init_t;
+
+typedef struct {
+  int op_begin;
+  int op_end;
+  int write_begin;
+  int write_end;
+  int init_begin;
+  int init_end;
+} blsu_ref_epoch_t;
 
 /* SETUP */
 void blsu_ref_reset(int split_crossing);
@@ -99,10 +112,15 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
 
 /* RECORDS */
 void blsu_ref_cache_write(int hart, uint64_t line, uint64_t mask, const uint32_t *data);
+void blsu_ref_set_cycle(int64_t cycle);
 int blsu_ref_op_count(void);
 int blsu_ref_write_count(void);
 const blsu_ref_op_t *blsu_ref_op_record(int index);
 const blsu_ref_write_t *blsu_ref_write_record(int index);
+int blsu_ref_epoch_count(void);
+const blsu_ref_epoch_t *blsu_ref_epoch_record(int index);
+const blsu_ref_init_t *blsu_ref_init_record(int index);
+uint64_t blsu_ref_amo_result(int func, uint64_t old, uint64_t operand, int bytes);
 
 #ifdef __cplusplus
 }

@@ -7,7 +7,8 @@ TB_PYTHON ?= python3
 
 TB_RTL_ARGS := -f rtl/blsu.f
 TB_RTL_FILES := rtl/blsu.f $(wildcard rtl/*.sv rtl/*.svh)
-TB_SOURCES := dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c dv/model/blsu_ref.h dv/model/blsu_iss_trace.c
+TB_SOURCES := dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c dv/model/blsu_ref.h dv/model/blsu_iss_trace.c \
+  dv/model/blsu_rvwmo.c dv/model/blsu_rvwmo.h
 TB_BIN := $(TB_BUILD)/tb_sim
 
 # Random initial state needs unique X values; +verilator+rand+reset+2 picks them at run time.
@@ -22,7 +23,7 @@ tb-build: $(TB_BIN)
 $(TB_BIN): $(TB_RTL_FILES) $(TB_SOURCES)
 	@mkdir -p $(TB_BUILD)
 	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_RTL_ARGS) -f dv/tb/tb.f \
-	  $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c
+	  $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
 	cp $(TB_BUILD)/obj/tb_sim $@
 
 # One replay run per program trace, on one thread and on both. ISS_TRACES is
@@ -37,7 +38,7 @@ $(TB_BUILD)/iss_tests.txt: $(ISS_TRACES)
 	done
 	@mv $@.tmp $@
 
-tb-test: tb-build $(TB_BUILD)/iss_tests.txt $(UNIT_LIST)
+tb-test: tb-build $(TB_BUILD)/iss_tests.txt $(UNIT_LIST) $(MODEL_LIST)
 	$(TB_PYTHON) dv/scripts/run_tests.py --binary $(TB_BIN) --jobs $(TB_JOBS) \
 	  --timeout $(TB_TIMEOUT) --known dv/tests/known_issues.txt --logs $(TB_BUILD)/logs \
-	  $(UNIT_LIST) dv/tests/tests.txt $(TB_BUILD)/iss_tests.txt
+	  $(UNIT_LIST) $(MODEL_LIST) dv/tests/tests.txt $(TB_BUILD)/iss_tests.txt
