@@ -179,12 +179,126 @@ model sees exactly the architectural op stream. The threads of a test use
 disjoint physical pages, so the sequential value is the only legal one and
 every load is checked exactly. The model also records every op with the value
 the design returned, and every effective cache write in the global order of
-the write port. That record is meant for an RVWMO checker (coherence order per
-address, load value axiom, preserved program order with fences, LR/SC
-atomicity) once harts share memory. The header describes the plan.
+the write port, each stamped with its cycle. The RVWMO checker below reads
+these records.
 
 After a reset of the block the model memory is reloaded from the memory model,
 because committed stores still in the CSB are lost by specification.
+
+RVWMO checker
+-------------
+
+``blsu_rvwmo.c`` decides whether the recorded execution is legal under RVWMO,
+that is whether some global memory order explains every load value. It needs
+no sequential value, so it keeps working once harts share memory.
+``finish_checks`` calls it at the end of every run, after the memory
+comparison, and a violation fails the run with ``the recorded execution breaks
+RVWMO``.
+
+We build the execution from the records as follows:
+
+* Coherence order. The write records that cover a byte give its coherence
+  order, after the initial value. Each record byte is matched to a store of the
+  writing hart in program order, taking the latest store that fits, so equal
+  data never leaves a later store unwritten. Stores passed over were merged
+  into the record and are placed just before the store it carries. A record
+  byte that matches no store is a violation.
+* Reads-from. A load byte may read the initial value, a byte a record left in
+  memory, or the youngest older store of its own hart to that byte even when
+  that store is not written yet (forwarding). Coherence bounds the choice to
+  writes no older than the hart's last store and last read of the byte, and
+  older than its next store. A load byte with no candidate is a violation.
+* Equal values. Among several candidates we take the oldest. The bytes of an
+  aligned load prefer the store that is the only possible source of another of
+  its bytes. When a cycle runs through a load that has other candidates, the
+  next candidate is tried, up to 64 times, before the cycle is reported.
+* Preserved program order, rules 1 to 8 of the RVWMO chapter of the
+  unprivileged specification: a store after an access to the same byte,
+  same-byte loads that read different writes with no store between them, a
+  load of an AMO or SC value, FENCE with every pred and succ combination of R
+  and W, FENCE.TSO (R before R and W, W before W), acquire, release, RCsc pairs
+  and LR and SC pairs. Fences and annotations connect through ordering nodes,
+  so the graph grows linearly with the ops.
+* Global memory order. A depth-first search looks for a cycle in ppo, rfe, co
+  and fr.
+* Atomicity. For an AMO, and for a successful SC with its paired LR, no write
+  of another hart may fall between the source of the read and the write, byte
+  by byte. An SC that succeeds without a paired LR is a violation.
+* An aligned access is one memory operation. A misaligned one is split into
+  byte accesses, as RVWMO allows.
+* The bits above a load's bytes must be its sign or zero extension.
+
+A block reset loses the committed stores still in the CSB, and the testbench
+then reloads the model memory. Every ``blsu_ref_mem_set`` after a record opens
+a new epoch. Epochs are checked one by one, each from the memory at the end of
+the previous one with the reloaded words on top. A store lost with a reset is
+placed after every written store of its byte, and only its own hart can read
+it.
+
+The checker does not cover:
+
+* the syntactic dependency rules 9 to 13, because the records carry no
+  register dependencies (the testbench supplies every operand itself, so these
+  runs have none)
+* the I and O bits of FENCE, because every access is to main memory
+* the reservation set beyond the bytes an LR read and its SC wrote, and
+  whether a failed SC should have succeeded
+* the final memory, which the memory comparison checks
+
+Each violation is printed as a line starting with ``RVWMO violation:``,
+followed by the ops involved, each with hart, program order number, class,
+size, VA, PA, value read, store data and commit cycle. A cycle is printed op by
+op with the kind of each edge and its byte or fence. At most 8 violations are
+printed per epoch. Every run prints ``RVWMO: N ops and M writes in E epochs, V
+violations``.
+
+=========================================  ===============================================
+Entry point                                Use
+=========================================  ===============================================
+``blsu_ref_set_cycle(cycle)``              stamps the records that follow
+``blsu_ref_execute(...)``                  records an op at commit, each hart in program
+                                           order. ``func`` carries the AMO function in
+                                           bits 4 to 0, release in bit 5, acquire in bit 6
+``blsu_ref_cache_write(hart, line, ...)``  records an effective write in the global order
+                                           of the coherence point
+``blsu_rvwmo_check()``                     checks every epoch, prints, returns the number
+                                           of violations
+``blsu_rvwmo_check_execution(x, file)``    checks one execution given as arrays
+=========================================  ===============================================
+
+The self-test ``blsu_rvwmo_test.c`` checks hand-written executions against
+their expected verdicts. ``make test`` builds it into ``build/model`` and runs
+it as ``unit_rvwmo``, which fails if any verdict differs.
+
+=====================================================================  =========
+Execution                                                              Verdict
+=====================================================================  =========
+MP with no fence, FENCE W,W only, R,R only, or a reader FENCE W,R      legal
+MP with FENCE W,W and R,R, with RW,RW, or with FENCE.TSO on both       illegal
+CoRR new then old (one write, two writes, two readers in two orders)   illegal
+CoRR old then new                                                      legal
+same-byte loads around a FENCE R,R, new then old                       illegal
+a load value no write holds, a record byte no store holds              illegal
+aligned load of a store whose low byte equals the old value            legal
+aligned load torn between two writes                                   illegal
+misaligned load torn between two writes                                legal
+SB, SB with FENCE.TSO                                                  legal
+SB with FENCE RW,RW                                                    illegal
+LB, 2+2W and IRIW without fences                                       legal
+LB with FENCE R,W or FENCE.TSO, 2+2W with W,W, IRIW with R,R           illegal
+load forwarding its own store before the write                         legal
+SB with forwarding, with and without FENCE R,R                         legal
+two stores merged into one write                                       legal
+load reading a write older than its own older store                    illegal
+LR and SC with the other store after the SC, or read by the LR         legal
+failed SC after another store                                          legal
+LR and SC with another store between the LR's source and the SC        illegal
+SC without an LR                                                       illegal
+AMO then another store, load of its own AMO's value                    legal
+another store between an AMO's read and write                          illegal
+MP through an AMO with release and an AMO with acquire                 illegal
+MP through AMOs without annotations                                    legal
+=====================================================================  =========
 
 Tests
 -----
@@ -418,10 +532,8 @@ These need parts that are not built yet, or are not written yet:
   the ROB must commit the atomic first and the atomic must never run twice.
 * Split accesses crossing an 8-byte word, each half translated on its own,
   with a fault on either half and on both (the reference model has the mode).
-* An RVWMO checker over the record the reference model keeps (coherence order
-  per address, load value axiom, preserved program order with fences, LR and
-  SC atomicity), and two LSU instances on the shared memory model, where the
-  L2 takes a line from one L1 when the other gets ownership, with the litmus
-  tests that need it.
+* Two LSU instances on the shared memory model, where the L2 takes a line from
+  one L1 when the other gets ownership, with the litmus tests that need it.
+  The RVWMO checker already takes harts 0 to 3.
 * Fairness at the write port: a thread with a ready write granted within two
   cycles while the other thread writes continuously.
