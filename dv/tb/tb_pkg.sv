@@ -18,6 +18,8 @@ package tb_pkg;
   import "DPI-C" function void blsu_ref_cache_write(input int hart, input longint unsigned line,
                                                     input longint unsigned mask,
                                                     input bit [511:0] data);
+  import "DPI-C" function void blsu_ref_set_cycle(input longint cycle);
+  import "DPI-C" function int blsu_rvwmo_check();
 
   // PROGRAM TRACES
   import "DPI-C" function int blsu_iss_open(input string path);

@@ -173,6 +173,7 @@ module tb_top;
     forever begin
       @(negedge clk_i);
       cycle++;
+      blsu_ref_set_cycle(cycle);
       first = 0;
       if (reset_release_request) begin
         rst_ni = 1'b1;
@@ -305,6 +306,7 @@ module tb_top;
     end
     env.check_drained();
     env.compare_memory();
+    if (blsu_rvwmo_check() != 0) fail("the recorded execution breaks RVWMO");
     for (int thread = 0; thread < NumThreads; thread++) begin
       tb_thread th;
       int base;
