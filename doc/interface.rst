@@ -345,7 +345,7 @@ Offset  Name              Bits    Reset     Meaning
 0x018   PREDICTOR         0       1         store-set predictor enable
 \                         1       0         write 1 to clear the predictor, reads 0
 \                         63:32   0         clear interval in cycles, 0 never
-0x100   T0_COUNTERS       \       0         thread 0 counters, 13 registers at 8-byte
+0x100   T0_COUNTERS       \       0         thread 0 counters, 14 registers at 8-byte
                                             steps, read-only, a write clears one
 0x180   T1_COUNTERS       \       0         thread 1 counters, same layout
 ======  ================  ======  ========  =============================================
@@ -370,6 +370,7 @@ Offset  Counts
 0x50    snoop replays
 0x58    cycles in which an LQ or SQ "can take one" credit is low
 0x60    dropped late operands
+0x68    load waits on a predicted store
 ======  ====================================================================
 
 Mode changes take effect only when the block is empty. A write to MODE that

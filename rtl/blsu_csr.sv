@@ -25,7 +25,7 @@ module blsu_csr
 
   `include "blsu_assert.svh"
 
-  localparam int unsigned Counters = 13;
+  localparam int unsigned Counters = 14;
   localparam int unsigned CounterIdxW = $clog2(Counters);
   localparam int unsigned EventW = 2;  // widest field of events_t
   localparam int unsigned IncrementW = $clog2(EventSources * ((1 << EventW) - 1) + 1);
@@ -115,6 +115,7 @@ module blsu_csr
     fields[10] = EventW'(events.snoop_replay);
     fields[11] = EventW'(events.quota_stall);
     fields[12] = events.dropped_operand;
+    fields[13] = events.storeset_wait;
     return fields;
   endfunction
 
