@@ -261,11 +261,173 @@ quota. One miss request leaves per cycle from the pending entries, oldest first,
 and in strict mode only in the owner's slot. Fill done frees the entry and wakes
 its waiters. Loads that found no MSHR within quota wake on any fill done.
 
+Store-set predictor
+-------------------
+
+The predictor (``blsu_storeset``) tells the LQ which older store a new load
+should wait for. It holds two tables, both built from flops:
+
+* The store-set ID table (SSIT) has 256 entries, each with a valid bit, the
+  owning thread and a 6-bit store-set ID. PCs are 2-byte aligned, so the index
+  is PC bits 63:1 folded into 8 bits with XOR. In strict mode the top index bit
+  is replaced by the thread, which gives each thread half of the table.
+* The last-fetched-store table (LFST) has one entry per thread and set (2 by
+  64), with a valid bit, the SQ index and the ROB ID of the last dispatched
+  store of that set.
+
+Every lookup and every training write is tagged with the thread. An entry of
+the other thread is a miss and the LFST is per thread, which keeps predictions
+within a thread. In shared mode an entry can still be evicted by the other
+thread's training.
+
+=====================  =====  ==================================================
+Port                   Dir    Use
+=====================  =====  ==================================================
+``config_i``           in     ``strict``, ``predictor_enable``,
+                              ``predictor_clear``, ``predictor_interval``
+``dispatch_valid_i``   in     [thread][lane] dispatch lanes
+``dispatch_op_i``      in     [thread][lane] op class, PC and ROB ID
+``lane_alloc_i``       in     [thread][lane] accepted lane and its LQ or SQ index
+``flush_valid_i``      in     [thread] flush
+``flush_rob_id_i``     in     [thread] first killed ROB ID
+``sq_thread_i``        in     owner of each SQ entry (assertions only)
+``sq_release_i``       in     SQ entries freed in this cycle
+``train_i``            in     one violation per cycle, ``ss_train_t``
+``ssit_hit_o``         out    [thread][lane] load hit in the dispatch cycle
+``pred_o``             out    [thread][lane] ``ss_pred_t`` one cycle later
+=====================  =====  ==================================================
+
+Lookup
+~~~~~~
+
+A dispatch group is predicted over two cycles:
+
+=====  =======================================================================
+Cycle  Work
+=====  =======================================================================
+t      SSIT read for every accepted lane, ``ssit_hit_o`` for loads, result
+       registered with the lane's queue index and ROB ID
+t+1    LFST read for loads in program order, ``pred_o``, LFST write for stores
+=====  =======================================================================
+
+A load lane hits when it is accepted, its op is ``OpLoad``, the predictor is
+enabled and its entry is valid and tagged with the lane's thread. Only
+``OpStore`` lanes are store-set members. AMO, SC, LR and fences do not read or
+write the LFST. Store lanes look up the SSIT even while the predictor is
+disabled to keep the LFST current for the moment the enable is set.
+
+In t+1 a load names a store in this order:
+
+1. the youngest store in an earlier lane of the same thread and group whose
+   entry holds the same set,
+2. otherwise the thread's LFST entry of the set, when it is valid and its SQ
+   entry is not released in this cycle.
+
+``pred_o`` is valid for exactly the loads that hit in t. ``wait_store`` and
+``sq_index`` are set when a store is named. Note that the LFST write of a store
+lands at the end of its own t+1. A load that reads in its t+1 therefore sees the
+stores of all earlier groups and no younger store. A read any later could name a
+younger store that waits for the load's own value, and the thread would
+deadlock.
+
+A store is written into the LFST in t+1 unless a flush of its thread in that
+cycle kills it. Of two stores of one set in a group, the younger lane writes.
+An LFST entry is cleared when its SQ entry is released and when a flush of its
+thread kills its ROB ID. A write in the same cycle takes priority over both.
+
+We hide a store released in the read cycle because the load would otherwise
+wait on a free SQ entry, which a younger store of the thread can take. A
+committed store far behind a flush ID can compare as killed once the IDs are
+more than half the ID space apart. Its entry is then dropped, which costs a
+prediction and nothing else.
+
+Training
+~~~~~~~~
+
+``train_i`` is registered, and the SSIT is read and written in the next cycle.
+The load PC and the store PC join one set. An entry counts as a member only
+when it is valid and tagged with the training thread.
+
+=========================  ==================================================
+Members before             Set written to both entries
+=========================  ==================================================
+neither                    a new ID
+only the load              the load's ID
+only the store             the store's ID
+both                       the smaller of the two IDs
+=========================  ==================================================
+
+Both entries are written valid with the training thread. In shared mode new
+IDs come from one counter over all 64 IDs. In strict mode each thread counts
+through its own half (thread 0 takes 0 to 31, thread 1 takes 32 to 63), and one
+thread's training does not move the other thread's IDs. The counters wrap,
+after which unrelated sets can share an ID until the next clear.
+
+Training goes on while the predictor is disabled. The enable decides only
+whether loads use the table. A table trained by the violations of a disabled
+period gives predictions as soon as the enable is set, and software can switch
+prediction off to measure its effect without losing what was learned.
+
+Clearing
+~~~~~~~~
+
+Three events clear every SSIT and LFST valid bit and restart the ID counters:
+
+* a ``predictor_clear`` pulse,
+* the interval, every ``predictor_interval`` cycles (0 never), and
+* a mode change, in the first cycle in which ``strict`` has its new value.
+
+A free-running counter restarts after each clear and after reset. The interval
+clear comes when the counter reaches the interval. With an interval of N the
+clears are N cycles apart, and an interval written below the present count
+clears in the next cycle. A clear takes priority over a training write and an LFST write
+in the same cycle. A lookup already registered completes, and the load then
+reads the empty LFST.
+
+The mode change clears because entries trained in shared mode can lie in the
+other thread's half or carry set IDs from the other half. Starting strict mode
+empty also keeps a thread's predictions free of anything the other thread
+trained before the switch.
+
+Timing
+~~~~~~
+
+The dispatch cycle holds four SSIT reads after the 500 ps input delay, each a
+three-level XOR fold, a 256-to-1 select, a tag compare and the register. The
+LFST side starts from that register in t+1 with the 48-to-1 release select of
+each entry, a 64-to-1 select and one set compare per earlier lane. Training
+starts from its own register to keep its two table reads independent of the
+path that finds the violation.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench compares the outputs and both tables with its own model in
+every cycle. Directed cases cover each training rule, in-group order, release
+and flush clearing, a store killed in its write cycle, strict halves and
+per-thread IDs, the clear pulse, the interval and its restart with the mode, the
+enable, AMO and fences at a trained PC, and a reset with traffic followed by an
+access in the first cycle. The random phase then runs 40,000 cycles in
+segments of both modes, with random intervals, flushes, releases and training,
+and a reset in the middle. The testbench also fails on each of 14 faults we
+put into a copy of the RTL, in 13 cases through its own checks and in one
+(the double LFST write of two stores of a set) through the design's
+assertion.
+
+============================================  ==============================
+Run                                           Result
+============================================  ==============================
+unit testbench, seeds 1 to 4                  each 362,942 checks passed
+Verilator ``-Wall`` and slang ``-Wextra``,    clean
+module alone
+============================================  ==============================
+
+The predictor has not yet run in the top-level testbench.
+
 Rules for the units still to come
 ---------------------------------
 
-The violation search, snoop replay, the store-set predictor and the atomics
-unit are not built yet. These rules are fixed now because the units above
+The violation search, snoop replay and the atomics unit are not built yet. These rules are fixed now because the units above
 already leave room for them.
 
 * Violation search. At S3 the LQ finds the same-thread loads that are younger
@@ -273,12 +435,6 @@ already leave room for them.
   those whose data came from a younger store. The oldest is named in a replay
   request in the next cycle, together with the store's completion at the
   earliest. Loads then no longer wait for older store addresses.
-* Store-set prediction. The SSIT is read at dispatch and its result
-  registered. The LFST is also read at dispatch, in program order, with the
-  older stores of the same dispatch group applied first, and the load keeps
-  the tag of the store it names. P0 then only checks whether that store has
-  resolved its address. Reading the LFST in P0 instead can name a younger store
-  that waits for the load's own value, and the thread deadlocks.
 * Snoop replay. An invalidation, an eviction or a write by the other thread on
   line X marks the executed uncommitted loads on X. Loads in P2 or P3 are
   cancelled and picked again. Written-back loads are replayed through the ROB,

@@ -261,7 +261,7 @@ module tb_blsu_storeset;
       end
     end
 
-    // LFST: releases and kills first, then the stores of last cycle's group in program order
+    // LFST clears, then last cycle's stores in program order
     for (int t = 0; t < NumThreads; t++) begin
       int live_stores[int];
       for (int s = 0; s < StoreSets; s++) begin
@@ -639,7 +639,7 @@ module tb_blsu_storeset;
     expect_no_pred(0, 0, "no prediction after a miss");
     step();
 
-    // neither has a set: a new set for both, visible two cycles after the request
+    // new set for both PCs, visible two cycles after the request
     train(0, load1, store1);
     step();
     void'(load(0, 0, load1));
@@ -673,7 +673,7 @@ module tb_blsu_storeset;
     expect_pred(0, 0, 1'b1, s2, "joined store is named by the load");
     step();
 
-    // two sets merge into the smaller ID: load3 and store3 form a newer set
+    // merge into the smaller set ID, with load3 and store3 as the newer set
     train(0, load3, store3);
     step(2);
     s3 = store(0, 0, store3);
@@ -746,7 +746,7 @@ module tb_blsu_storeset;
     expect_pred(0, 0, 1'b1, late_store, "the lane 1 store is in the LFST afterwards");
     step();
 
-    // two stores of one set in a group: the younger one stays
+    // younger of two stores of one set stays
     first  = store(0, 0, store_pc);
     second = store(0, 1, other_store_pc);
     step();
@@ -948,7 +948,7 @@ module tb_blsu_storeset;
     config_i.predictor_interval = 0;
     set_mode(1'b0);
 
-    // disabled: no load lookups, while stores and training go on
+    // predictor disabled, stores and training go on
     config_i.predictor_enable = 1'b0;
     train(0, load_pc, store_pc);
     step(2);
