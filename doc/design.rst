@@ -417,10 +417,16 @@ assertion.
 ============================================  ==============================
 Run                                           Result
 ============================================  ==============================
-unit testbench, seeds 1 to 4                  each 362,942 checks passed
-Verilator ``-Wall`` and slang ``-Wextra``,    clean
-module alone
+unit testbench, seeds 1 to 8                  each 362,942 checks passed
+lint of the module alone                      clean (Verilator ``-Wall``,
+                                              slang ``-Wextra``)
+Yosys ``synth``, module alone                 57,156 generic cells, of them
+                                              4,233 flops
 ============================================  ==============================
+
+Most of the logic is in the table reads. A 256-entry SSIT read maps to about
+3,700 generic cells, and there are six of them (four lanes and two for
+training). The 128 release selects of the LFST take about 12,000.
 
 The predictor has not yet run in the top-level testbench.
 
