@@ -399,7 +399,7 @@ module blsu_storeset
                         == is_sq_op(
                        dispatch_op_i[thread][lane].op
                    )))
-      `BLSU_ASSERT(a_no_lane_in_flush, dispatch_valid_i[thread][lane] |-> !flush_valid_i[thread])
+      `BLSU_ASSERT(a_no_lane_in_flush, lane_alloc_i[thread][lane].valid |-> !flush_valid_i[thread])
 
       `BLSU_ASSERT_KNOWN(a_hit_known, ssit_hit_o[thread][lane])
       `BLSU_ASSERT_KNOWN(a_pred_known, pred_o[thread][lane])

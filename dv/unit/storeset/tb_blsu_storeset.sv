@@ -1105,8 +1105,15 @@ module tb_blsu_storeset;
 
   function automatic void random_cycle();
     for (int t = 0; t < NumThreads; t++) begin
+      // a lane presented in the flush cycle of its thread is refused
       if ($urandom_range(999) < p_flush_permille) begin
-        flush(t, rob_next[t] - rob_id_t'($urandom_range(10)));
+        rob_id_t flush_id;
+        flush_id = rob_next[t] - rob_id_t'($urandom_range(10));
+        flush(t, flush_id);
+        if ($urandom_range(2) == 0) begin
+          void'(dispatch(t, 0, random_op(), pool_pc(t, $urandom_range(1)), 1'b0));
+          rob_next[t] = flush_id;
+        end
         continue;
       end
       if ($urandom_range(99) < p_dispatch) begin
