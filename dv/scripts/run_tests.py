@@ -43,15 +43,24 @@ def read_runs(paths):
     return runs
 
 
+KNOWN_KINDS = ("run", "feature", "target")
+
+
 def read_known(path):
+    """Runs that may fail, from the project's one known-issues list."""
     known = {}
-    if path and os.path.exists(path):
-        with open(path, encoding="utf-8") as handle:
-            for raw in handle:
-                line = raw.split("#", 1)[0].strip()
-                if line:
-                    key, _, reason = line.partition(" ")
-                    known[key] = reason.strip() or "no reason given"
+    if not path:
+        return known
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3 or fields[0] not in KNOWN_KINDS:
+                sys.exit(f"{path}:{number}: expected 'run|feature|target NAME reason'")
+            if fields[0] == "run":
+                known[fields[1]] = fields[2]
     return known
 
 
