@@ -14,6 +14,7 @@ class tb_flight;
   longint head_cycle = -1;
   longint commit_cycle = -1;
   longint kill_cycle = -1;
+  longint resolve_cycle = -1;  // store S3 seen at the TLB port, -2 when two stores could own it
   bit killed;
   xdata_t value;
   exc_cause_e cause;
@@ -58,6 +59,7 @@ class tb_thread;
   bit dispatch_enable = 1;
   bit replay_pending;
   rob_id_t replay_id;
+  longint replay_cycle = -1;
   longint flush_cycle = -1;  // directed flush from the op at flush_index
   int flush_index;
   int flush_plan[int];  // program position to flush delay after its dispatch
@@ -254,11 +256,13 @@ class tb_core;
       if (thread.rob[0].head_cycle < 0) thread.rob[0].head_cycle = cycle;
     end
 
-    // replay request of the last cycle
+    // Replay request of the last cycle. An op dispatched in the request cycle
+    // or later reuses the ROB ID of a killed op, so it is never the one named.
     if (thread.replay_pending) begin
       thread.replay_pending = 0;
       foreach (thread.rob[position]) begin
-        if (thread.rob[position].rob_id == thread.replay_id && flush_from < 0) begin
+        if (thread.rob[position].rob_id == thread.replay_id && flush_from < 0 &&
+            thread.rob[position].dispatch_cycle < thread.replay_cycle) begin
           flush_from = position;
           restart = thread.rob[position].index;
           thread.replays++;
@@ -272,7 +276,7 @@ class tb_core;
       take_exception(thread, thread.rob[0]);
       flush_from = 0;
       restart = thread.rob[0].index + 1;
-    end else if (flush_from < 0 && thread.interrupt_cycle == cycle) begin
+    end else if (flush_from != 0 && thread.interrupt_cycle == cycle) begin
       thread.interrupt_taken = cycle;
       if (thread.interrupt_hold) thread.dispatch_enable = 0;
       if (thread.rob.size() > 0) begin
@@ -284,9 +288,10 @@ class tb_core;
         thread.flushes++;
         flushed = 1;
       end
-    end else if (flush_from < 0 && thread.flush_cycle == cycle) begin
+    end else if (flush_from != 0 && thread.flush_cycle == cycle) begin
+      // a replay in the same cycle loses to an older directed flush point
       foreach (thread.rob[position]) begin
-        if (flush_from < 0 && thread.rob[position].index >= thread.flush_index) begin
+        if ((flush_from < 0 || position < flush_from) && thread.rob[position].index >= thread.flush_index) begin
           flush_from = position;
           restart = thread.rob[position].index;
         end
@@ -634,6 +639,9 @@ class tb_core;
       if (replay_valid[thread]) begin
         threads[thread].replay_pending = 1;
         threads[thread].replay_id = replay[thread].rob_id;
+        threads[thread].replay_cycle = cycle;
+        if (verbose > 0) note($sformatf("replay request thread %0d ROB %h reason %0d", thread,
+                                        replay[thread].rob_id, replay[thread].reason));
       end
     end
     if (atomic_busy != 0) fail($sformatf("atomic_busy_o is %b with no atomic dispatched", atomic_busy));
