@@ -312,6 +312,89 @@ The traces come from the single-thread programs, as described under program
 replay traces. The make target writes one line per trace and variant into
 ``build/tb/iss_tests.txt``.
 
+Loads passing stores
+~~~~~~~~~~~~~~~~~~~~
+
+The tests below need loads that execute ahead of older stores of their thread
+whose address is unknown. Each of them runs a port monitor beside the usual
+checks:
+
+* A store-address TLB request that hits marks its store's S3 two cycles later.
+  The store is found by its word among the thread's unresolved stores whose
+  base came at least two cycles before the request. When two such stores share
+  the word, the store is not checked.
+* A fault-free store completes no earlier than the cycle after its S3.
+* A violation request in cycle X names a load of the thread that is live, or
+  that a flush killed in X or X-1. A store of the thread had its S3 in X-1,
+  is older than the load, overlaps it in bytes and has not completed before X.
+
+The core model acts on a request only for an op dispatched before the request
+cycle, because an op dispatched after a flush can take the ROB ID of the killed
+op. The directed tests clear the predictor through PREDICTOR before the first
+dispatch, because reset leaves the predictor arrays as they are, and all but
+the predictor tests also disable it, so that every passing load is a
+violation. Their stores and loads sit on warm lines and TLB pages.
+
+======================  =====================================================================
+Test                    What it checks
+======================  =====================================================================
+violation_corner        A store covering bytes 3 to 6 of a younger 8-byte load. When the
+                        store's base comes 12 cycles late, the load executes first and one
+                        violation request names it in the cycle after the store's S3, the
+                        ROB flushes it in the next cycle, and the load fetched again waits for
+                        the store's line write. When the load's base comes after the S3, it
+                        waits for the line write with no request. The violation counter
+                        equals the number of requests
+violation_overlap       Every store size and offset inside a word (21 positions) against
+                        loads of every size and offset in that word, the store's base 10
+                        cycles late. A request exactly when bytes overlap. ``+stride=N``
+                        takes every Nth load position
+violation_oldest        A store with five younger loads, some overlapping, the younger loads
+                        given their base first, and an overlapping load older than the store.
+                        The request names the oldest younger overlapping load, and every load
+                        after it is fetched again
+violation_back_to_back  Two stores resolving in consecutive cycles. With a load for each, the
+                        younger store's load being the older one, both requests come and are
+                        acted on. With one load overlapping both, the second request, for a
+                        load that the first replay kills in that cycle, may be dropped
+violation_flush         A passing load flushed by the core one cycle before the store's S3,
+                        in the S3 cycle or in the request cycle. No request in the first case,
+                        at most one in the others, never acted on, and the load fetched again
+                        is never named
+violation_source        A passing load that forwarded from a store younger than the resolving
+                        one (no request), from an older store in the SQ, from the CSB while
+                        the older store waits 120 cycles for ownership, and from the cache
+                        (one request each)
+r1_pointer_chase        The loop ``L: p = p->next; S: store to [p]`` for 64 iterations with
+                        fixed PCs. The base of S and of the next L is presented in the cycle
+                        after L's writeback. Every iteration commits within 200 cycles of the
+                        one before. The thread drains after iterations 16 and 48, where the
+                        violation counter is read. With ``+predictor=1`` the requests and the
+                        counter fall from the first 16 iterations to the last 16 and the
+                        store-set wait counter is nonzero. With ``+predictor=0`` they do not
+                        fall and the wait counter stays zero
+predictor_counters      Twenty passes of a store and an overlapping load with fixed PCs,
+                        first with the predictor off (a request for every load, wait counter
+                        zero), then on after a clear (fewer requests, wait counter nonzero,
+                        and from the second pass after the first violation each load written
+                        back after its store's S3). The violation counter equals the requests
+                        in both phases
+dr2_store_commit        Both threads run 300 groups of a store, 70 % with a late base, and one
+                        to three loads of the same word, with commit as early as the interface
+                        allows. Every store completion is checked against its S3, and at least
+                        20 violations must occur
+dr9_strict_alias        The ``strict_trace`` comparison with the predictor on and cleared
+                        before each run, thread 0 running 1,500 pairs of a store and an
+                        overlapping load on the PCs of thread 1's loads and stores. Thread 1's
+                        trace must not change, and thread 0 must have violations and store-set
+                        waits
+random_speculation      The random test on both threads with a hot set of lines, 70 % of the
+                        store bases 1 to 20 cycles late, and load and store PCs from pools of
+                        32 each, as in a loop. ``+predictor=0`` or ``1``. Each violation
+                        counter is at least the thread's requests, the wait counter is zero
+                        with the predictor off, and some violation must occur
+======================  =====================================================================
+
 Measurements
 ------------
 
@@ -391,19 +474,8 @@ Planned cases
 
 These need parts that are not built yet, or are not written yet:
 
-* Violation search, once loads run ahead of unresolved older stores: a
-  younger overlapping load in P2, P3 or written back when the store reaches
-  S3, the replay request naming the oldest such load in the cycle after S3,
-  the store completing no earlier than that cycle, a load in P0 or P1 seeing
-  the store instead, a load that forwarded from a younger store not named,
-  and a replay request for an op killed or committed in that cycle ignored.
-* Store-set predictor: training by a violation, a load waiting on its
-  predicted store, clear by register and by interval, and per-thread sets in
-  strict mode. The loop ``L: p = p->next; S: store to [p]`` with L and S in
-  one set checks that the last fetched store is read at dispatch in program
-  order, including an older store of the same dispatch group, so that L waits
-  on the store before it and never on the younger store that needs its value.
-  The thread must not hang.
+* Store-set predictor clear by the register bit and by the clear interval,
+  and a predicted store that is flushed before it resolves.
 * Snoop replay: an invalidation between two same-address loads that executed
   out of order, and each row of the meeting table for an invalidation against
   a load in P0 to P3, written back, committing in the notice cycle or the next,
