@@ -395,6 +395,12 @@ random_speculation      The random test on both threads with a hot set of lines,
                         with the predictor off, and some violation must occur
 ======================  =====================================================================
 
+In the present build loads wait for every older store address, so each of
+these tests fails at its first check that a load passed a store (or, for
+``r1_pointer_chase`` and the counter tests, at the missing violations). They
+are listed in ``dv/tests/known_issues.txt`` until the feature is built. The
+existing tests were run with the changed core model and pass.
+
 Measurements
 ------------
 

@@ -151,26 +151,28 @@ function automatic bit flight_in(tb_flight flights[$], int thread, rob_id_t rob_
 endfunction
 
 // PORT MONITOR
-// A store's S3 is two cycles after its store-address TLB request that hits.
+// A store's S3 is two cycles after its store-address TLB request that hits. A
+// store crossing its word may own the request too, so it makes the match ambiguous.
 function automatic void note_resolve(tlb_req_t request, longint s3);
   tb_thread thread;
-  tb_flight found;
-  int candidates;
+  tb_flight candidates[$];
+  bit crossing;
   thread = env.core.threads[request.thread];
-  found = null;
-  candidates = 0;
+  crossing = 0;
   foreach (thread.rob[position]) begin
     tb_flight flight;
     flight = thread.rob[position];
-    if (flight.op.op != OpStore || flight.resolve_cycle != -1 || !same_word(flight.op.va, request.va)) continue;
-    if (flight.base_cycle < 0 || flight.base_cycle > s3 - 4) continue;
-    if (found == null) found = flight;
-    candidates++;
+    if (flight.op.op != OpStore || flight.resolve_cycle != -1 || flight.done_cycle >= 0) continue;
+    if (!same_word(flight.op.va, request.va) || flight.base_cycle < 0 || flight.base_cycle > s3 - 4) continue;
+    if (crosses_word(flight.op.size, WordOffW'(flight.op.va))) crossing = 1;
+    else candidates.push_back(flight);
   end
-  if (found == null) return;
-  found.resolve_cycle = candidates > 1 ? -2 : s3;
-  resolved_at[s3] = found;
-  resolved_ambiguous[s3] = candidates > 1;
+  if (candidates.size() == 0) return;
+  resolved_at[s3] = candidates[0];
+  resolved_ambiguous[s3] = candidates.size() > 1 || crossing;
+  if (resolved_ambiguous[s3]) foreach (candidates[position]) candidates[position].resolve_cycle = -2;
+  else candidates[0].resolve_cycle = s3;
+  if (verbose > 0) note($sformatf("S3 of %0s%0s", candidates[0].text(), resolved_ambiguous[s3] ? " (ambiguous)" : ""));
 endfunction
 
 function automatic void check_replay(int thread, replay_req_t request, tb_flight killed_last[$]);
