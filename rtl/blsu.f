@@ -13,6 +13,7 @@ rtl/blsu_lq.sv
 rtl/blsu_sq_entry.sv
 rtl/blsu_sq_forward.sv
 rtl/blsu_sq.sv
+rtl/blsu_storeset.sv
 rtl/blsu_load_pipe.sv
 rtl/blsu_sta_pipe.sv
 rtl/blsu_csb.sv

@@ -269,6 +269,7 @@ module blsu_load_pipe
   assign result_o.wake_seen = p3_wake_seen;
   assign result_o.pa = p3_translated ? p3_pa_q : '0;
   assign result_o.forwarded = p3_from_sq;
+  assign result_o.source_rob_id = sq_found_i.rob_id;
 
   // EVENTS
   // Registered to keep the counters off the P3 decision path, so they count one cycle late

@@ -2,50 +2,55 @@
 module blsu_lq
   import blsu_pkg::*;
 (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */  // strict mode changes nothing in the queue itself
-    input  config_t                                             config_i,
+    input  config_t                                               config_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic         [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid_i,
+    input  logic           [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // store, atomic and fence fields belong to the SQ
-    input  dispatch_op_t [  NumThreads-1:0][LanesPerThread-1:0] dispatch_op_i,
+    input  dispatch_op_t   [  NumThreads-1:0][LanesPerThread-1:0] dispatch_op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lane_alloc_t  [  NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
-    input  logic         [OperandPorts-1:0]                     operand_valid_i,
-    input  operand_t     [OperandPorts-1:0]                     operand_i,
-    input  logic         [  NumThreads-1:0]                     flush_valid_i,
-    input  rob_id_t      [  NumThreads-1:0]                     flush_rob_id_i,
-    input  logic         [  NumThreads-1:0][   CommitLanes-1:0] commit_valid_i,
-    input  alloc_tag_t   [  NumThreads-1:0][   CommitLanes-1:0] commit_tag_i,
-    input  sq_vec_t                                             sq_valid_i,
-    input  sq_vec_t                                             sq_thread_i,
-    input  sq_vec_t                                             sq_addr_ready_i,
-    input  sq_vec_t                                             sq_release_i,
-    input  sq_vec_t                                             sq_data_arrive_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // needed only by the violation search
-    input  logic         [   LqEntries-1:0][     LqEntries-1:0] lq_older_i,
+    input  lane_alloc_t    [  NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
+    input  logic           [  NumThreads-1:0][LanesPerThread-1:0] ssit_hit_i,
+    input  ss_pred_t       [  NumThreads-1:0][LanesPerThread-1:0] pred_i,
+    input  logic           [OperandPorts-1:0]                     operand_valid_i,
+    input  operand_t       [OperandPorts-1:0]                     operand_i,
+    input  logic           [  NumThreads-1:0]                     flush_valid_i,
+    input  rob_id_t        [  NumThreads-1:0]                     flush_rob_id_i,
+    input  logic           [  NumThreads-1:0][   CommitLanes-1:0] commit_valid_i,
+    input  alloc_tag_t     [  NumThreads-1:0][   CommitLanes-1:0] commit_tag_i,
+    input  sq_vec_t                                               sq_valid_i,
+    input  sq_vec_t                                               sq_thread_i,
+    input  sq_vec_t                                               sq_addr_ready_i,
+    input  sq_vec_t                                               sq_release_i,
+    input  sq_vec_t                                               sq_data_arrive_i,
+    input  logic           [   LqEntries-1:0][     LqEntries-1:0] lq_older_i,
+    output lq_vec_t                                               lq_ready_o,
+    output lq_vec_t                                               lq_replay_o,
+    output lq_vec_t                                               lq_thread_o,
+    output logic           [   LqEntries-1:0][         BankW-1:0] lq_bank_o,
+    output lq_vec_t                                               lq_pending_o,
+    output lq_vec_t                                               lq_capped_o,
+    output logic           [  NumThreads-1:0]                     miss_waiting_o,
+    input  lq_pick_t       [   LoadPipes-1:0]                     pick_i,
+    output lq_read_t       [   LoadPipes-1:0]                     read_o,
+    input  load_result_t   [   LoadPipes-1:0]                     result_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the cause tells a clean writeback
+    input  load_wb_t       [   LoadPipes-1:0]                     load_wb_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output lq_vec_t                                             lq_ready_o,
-    output lq_vec_t                                             lq_replay_o,
-    output lq_vec_t                                             lq_thread_o,
-    output logic         [   LqEntries-1:0][         BankW-1:0] lq_bank_o,
-    output lq_vec_t                                             lq_pending_o,
-    output lq_vec_t                                             lq_capped_o,
-    output logic         [  NumThreads-1:0]                     miss_waiting_o,
-    input  lq_pick_t     [   LoadPipes-1:0]                     pick_i,
-    output lq_read_t     [   LoadPipes-1:0]                     read_o,
-    input  load_result_t [   LoadPipes-1:0]                     result_i,
-    input  walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i,
-    input  logic                                                fill_valid_i,
-    input  mshr_idx_t                                           fill_mshr_i,
-    input  logic         [  NumThreads-1:0]                     csb_write_done_i,
-    output logic         [  NumThreads-1:0]                     replay_valid_o,
-    output replay_req_t  [  NumThreads-1:0]                     replay_o,
-    output lq_vec_t                                             lq_release_o,
-    output logic         [  NumThreads-1:0][      LqCountW-1:0] lq_count_o,
-    output logic         [  NumThreads-1:0][      LqCountW-1:0] rq_count_o,
-    output events_t      [  NumThreads-1:0]                     events_o
+    input  store_resolve_t                                        resolve_i,
+    input  walk_mask_t     [  NumThreads-1:0]                     tlb_wake_i,
+    input  logic                                                  fill_valid_i,
+    input  mshr_idx_t                                             fill_mshr_i,
+    input  logic           [  NumThreads-1:0]                     csb_write_done_i,
+    output logic           [  NumThreads-1:0]                     replay_valid_o,
+    output replay_req_t    [  NumThreads-1:0]                     replay_o,
+    output ss_train_t                                             train_o,
+    output lq_vec_t                                               lq_release_o,
+    output logic           [  NumThreads-1:0][      LqCountW-1:0] lq_count_o,
+    output logic           [  NumThreads-1:0][      LqCountW-1:0] rq_count_o,
+    output events_t        [  NumThreads-1:0]                     events_o
 );
 
   `include "blsu_assert.svh"
@@ -98,17 +103,19 @@ module blsu_lq
   lq_vec_t                              entry_ready;
   lq_vec_t                              entry_replay;
   lq_vec_t                              entry_pending;
+  lq_vec_t                              entry_capped;
   lq_vec_t                              entry_flight;
   lq_vec_t                              entry_waiting;
   lq_vec_t                              entry_done;
   lq_vec_t                              entry_miss_wait;
+  lq_vec_t                              entry_storeset_wait;
+  lq_vec_t                              entry_violation;
+  lq_vec_t                              entry_commit;
+  va_t       [ LqEntries-1:0]           entry_pc;
   lq_vec_t                              entry_release;
 
   // STORE QUEUE VIEW
-  sq_vec_t                              sq_blocking;
   sq_vec_t   [NumThreads-1:0]           sq_own;
-
-  assign sq_blocking = sq_valid_i & ~sq_addr_ready_i;
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
@@ -177,6 +184,7 @@ module blsu_lq
   // SAME-CYCLE WAKE AT THE RESULT
   logic [LoadPipes-1:0] result_wake;
   logic [LoadPipes-1:0] result_ready;
+  logic [LoadPipes-1:0] result_clean;
 
   for (genvar p = 0; p < LoadPipes; p++) begin : g_result
     blsu_lq_wake u_wake (
@@ -193,6 +201,7 @@ module blsu_lq
     );
 
     assign result_ready[p] = result_i[p].wake_seen || result_wake[p];
+    assign result_clean[p] = load_wb_i[p].cause == ExcNone;
   end
 
   // ENTRIES
@@ -208,6 +217,10 @@ module blsu_lq
     logic                                         alloc_base_valid;
     va_t                                          alloc_va;
     sq_vec_t                                      alloc_older;
+    logic                                         alloc_ssit_hit;
+    logic                                         pred_valid;
+    logic                                         pred_wait;
+    sq_idx_t                                      pred_sq_index;
     logic                                         base_write;
     va_t                                          base_va;
     logic                                         commit;
@@ -215,10 +228,12 @@ module blsu_lq
     logic                                         result_valid;
     logic                                         result_done;
     logic                                         result_wake_now;
+    logic                                         result_clean_now;
     wait_reason_e                                 result_reason;
     logic         [                QueueIdxW-1:0] result_tag;
     pa_t                                          result_pa;
     logic                                         result_forwarded;
+    rob_id_t                                      result_source;
 
     always_comb begin
       alloc_match      = '0;
@@ -232,6 +247,7 @@ module blsu_lq
       alloc_base_valid = 1'b0;
       alloc_va         = '0;
       alloc_older      = '0;
+      alloc_ssit_hit   = 1'b0;
       for (int unsigned t = 0; t < NumThreads; t++) begin
         for (int unsigned l = 0; l < LanesPerThread; l++) begin
           if (lane_lq[t][l] && lane_index[t][l] == lq_idx_t'(i)) begin
@@ -246,6 +262,20 @@ module blsu_lq
             alloc_base_valid                = dispatch_op_i[t][l].base_valid;
             alloc_va                        = lane_va[t][l];
             alloc_older                     = lane_older[t][l];
+            alloc_ssit_hit                  = ssit_hit_i[t][l];
+          end
+        end
+      end
+
+      pred_valid    = 1'b0;
+      pred_wait     = 1'b0;
+      pred_sq_index = '0;
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        for (int unsigned l = 0; l < LanesPerThread; l++) begin
+          if (pred_i[t][l].valid && pred_i[t][l].lq_index == lq_idx_t'(i)) begin
+            pred_valid    = 1'b1;
+            pred_wait     = pred_i[t][l].wait_store;
+            pred_sq_index = pred_i[t][l].sq_index;
           end
         end
       end
@@ -279,24 +309,29 @@ module blsu_lq
       result_valid     = 1'b0;
       result_done      = 1'b0;
       result_wake_now  = 1'b0;
+      result_clean_now = 1'b0;
       result_reason    = WaitNone;
       result_tag       = '0;
       result_pa        = '0;
       result_forwarded = 1'b0;
+      result_source    = '0;
       for (int unsigned p = 0; p < LoadPipes; p++) begin
         if (result_i[p].valid && result_i[p].index == lq_idx_t'(i)) begin
           result_valid     = 1'b1;
           result_done      = result_i[p].outcome == LoadDone;
           result_wake_now  = result_ready[p];
+          result_clean_now = result_clean[p];
           result_reason    = result_i[p].reason;
           result_tag       = result_i[p].wake_tag;
           result_pa        = result_i[p].pa;
           result_forwarded = result_i[p].forwarded;
+          result_source    = result_i[p].source_rob_id;
         end
       end
     end
 
-    assign entry_alloc[i] = |alloc_match;
+    assign entry_alloc[i]  = |alloc_match;
+    assign entry_commit[i] = commit;
 
     blsu_lq_entry u_entry (
         .clk_i,
@@ -312,6 +347,10 @@ module blsu_lq
         .alloc_base_valid_i(alloc_base_valid),
         .alloc_va_i        (alloc_va),
         .alloc_older_i     (alloc_older),
+        .alloc_ssit_hit_i  (alloc_ssit_hit),
+        .pred_valid_i      (pred_valid),
+        .pred_wait_i       (pred_wait),
+        .pred_sq_index_i   (pred_sq_index),
         .base_write_i      (base_write),
         .base_va_i         (base_va),
         .flush_valid_i,
@@ -323,15 +362,18 @@ module blsu_lq
         .result_ready_i    (result_wake_now),
         .result_reason_i   (result_reason),
         .result_tag_i      (result_tag),
+        .result_clean_i    (result_clean_now),
         .result_pa_i       (result_pa),
         .result_forwarded_i(result_forwarded),
+        .result_source_i   (result_source),
+        .resolve_i,
         .tlb_wake_i,
         .fill_valid_i,
         .fill_mshr_i,
         .csb_write_done_i,
         .sq_data_arrive_i,
         .sq_release_i,
-        .sq_blocking_i     (sq_blocking),
+        .sq_addr_ready_i,
         .valid_o           (entry_valid[i]),
         .live_o            (entry_live[i]),
         .kill_o            (entry_kill[i]),
@@ -343,14 +385,18 @@ module blsu_lq
         .sign_o            (entry_sign[i]),
         .imm_o             (entry_imm[i]),
         .va_o              (entry_va[i]),
+        .pc_o              (entry_pc[i]),
         .older_o           (entry_older[i]),
         .ready_o           (entry_ready[i]),
         .replay_o          (entry_replay[i]),
         .pending_o         (entry_pending[i]),
+        .capped_o          (entry_capped[i]),
         .flight_o          (entry_flight[i]),
         .waiting_o         (entry_waiting[i]),
         .done_o            (entry_done[i]),
         .miss_wait_o       (entry_miss_wait[i]),
+        .storeset_wait_o   (entry_storeset_wait[i]),
+        .violation_o       (entry_violation[i]),
         .release_o         (entry_release[i])
     );
 
@@ -369,7 +415,7 @@ module blsu_lq
   assign lq_ready_o   = entry_ready;
   assign lq_replay_o  = entry_replay;
   assign lq_pending_o = entry_pending;
-  assign lq_capped_o  = entry_flight | entry_waiting;
+  assign lq_capped_o  = entry_capped;
 
   // READ PORTS
   // Bits of SQ entries freed this cycle are cleared on the way out, so the pipe never holds
@@ -444,6 +490,75 @@ module blsu_lq
     );
   end
 
+  // VIOLATION SEARCH
+  // Loads written back by the end of S2 did not see the store in their P3 search. Those are
+  // exactly the done entries in S3, since a result moves its entry to done at the next edge.
+  logic    found;
+  lq_vec_t found_onehot;
+  lq_idx_t found_index;
+  logic    found_killed;
+  logic    request_d;
+
+  blsu_pick_oldest #(
+      .Entries(LqEntries)
+  ) u_oldest_violation (
+      .clk_i,
+      .rst_ni,
+      .req_i   (entry_violation),
+      .older_i (lq_older_i),
+      .valid_o (found),
+      .onehot_o(found_onehot),
+      .index_o (found_index)
+  );
+
+  // A flush that kills the oldest match kills every younger one of the thread too
+  assign found_killed = |(found_onehot & entry_kill);
+  assign request_d = found && !found_killed;
+
+  // REPLAY REQUEST AND TRAINING
+  logic    request_q;
+  thread_t request_thread_q;
+  rob_id_t request_rob_id_q;
+  lq_idx_t request_index_q;
+  va_t     request_load_pc_q;
+  va_t     request_store_pc_q;
+  rob_id_t request_store_rob_id_q;
+  logic    request_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      request_q <= 1'b0;
+    end else begin
+      request_q <= request_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    request_thread_q       <= resolve_i.thread;
+    request_rob_id_q       <= entry_rob_id[found_index];
+    request_index_q        <= found_index;
+    request_load_pc_q      <= entry_pc[found_index];
+    request_store_pc_q     <= resolve_i.pc;
+    request_store_rob_id_q <= resolve_i.rob_id;
+  end
+
+  assign request_live = request_q && !(flush_valid_i[request_thread_q] && rob_killed(
+      request_rob_id_q, flush_rob_id_i[request_thread_q]
+  ));
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      replay_valid_o[t]  = request_live && request_thread_q == thread_t'(t);
+      replay_o[t].rob_id = request_rob_id_q;
+      replay_o[t].reason = ReplayViolation;
+    end
+  end
+
+  assign train_o.valid    = request_live;
+  assign train_o.thread   = request_thread_q;
+  assign train_o.load_pc  = request_load_pc_q;
+  assign train_o.store_pc = request_store_pc_q;
+
   // RELEASE AND EVENTS
   lq_vec_t                  release_q;
   events_t [NumThreads-1:0] events_d;
@@ -452,6 +567,12 @@ module blsu_lq
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       events_d[t] = '0;
+      events_d[t].violation = replay_valid_o[t];
+      for (int unsigned l = 0; l < LanesPerThread; l++) begin
+        if (pred_i[t][l].valid && entry_storeset_wait[pred_i[t][l].lq_index]) begin
+          events_d[t].storeset_wait = events_d[t].storeset_wait + 2'd1;
+        end
+      end
       for (int unsigned p = 0; p < OperandPorts; p++) begin
         if (operand_drop[p] && operand_i[p].thread == thread_t'(t)) begin
           events_d[t].dropped_operand = events_d[t].dropped_operand + 2'd1;
@@ -472,10 +593,6 @@ module blsu_lq
 
   assign lq_release_o = release_q;
   assign events_o = events_q;
-
-  // REPLAY REQUESTS
-  assign replay_valid_o = '0;
-  assign replay_o = '0;
 
   // ASSERTIONS
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_assert
@@ -499,6 +616,8 @@ module blsu_lq
 
   for (genvar p = 0; p < LoadPipes; p++) begin : g_pipe_assert
     `BLSU_ASSERT(a_pick_ready, pick_i[p].valid |-> lq_ready_o[pick_i[p].index])
+    `BLSU_ASSERT(a_no_ready_after_pick,
+                 $past(pick_i[p].valid) |-> !lq_ready_o[$past(pick_i[p].index)])
     `BLSU_ASSERT(
         a_result_flight,
         result_i[p].valid |-> entry_flight[result_i[p].index] && !entry_kill[result_i[p].index])
@@ -528,7 +647,19 @@ module blsu_lq
   end
 
   `BLSU_ASSERT(a_count_bound, lq_count_o[0] + lq_count_o[1] <= LqCountW'(LqEntries))
-  `BLSU_ASSERT(a_no_replay, replay_valid_o == '0)
+  `BLSU_ASSERT_ONEHOT0(a_one_request, replay_valid_o)
+  `BLSU_ASSERT(a_found_thread, found |-> entry_thread[found_index] == resolve_i.thread && rob_older(
+                               resolve_i.rob_id, entry_rob_id[found_index]))
+  `BLSU_ASSERT(a_request_younger, request_q |-> rob_older(request_store_rob_id_q, request_rob_id_q))
+  `BLSU_ASSERT(
+      a_request_entry,
+      request_live |-> entry_live[request_index_q] && entry_done[request_index_q] && entry_rob_id[request_index_q] == request_rob_id_q && entry_thread[request_index_q] == request_thread_q)
+  `BLSU_ASSERT(a_violation_uncommitted, (entry_violation & entry_commit) == '0)
+  `BLSU_ASSERT(a_request_uncommitted, request_q |-> !entry_commit[request_index_q])
+  `BLSU_ASSERT_KNOWN(a_replay_known, replay_valid_o)
+  `BLSU_COVER(c_violation, request_live)
+  `BLSU_COVER(c_violation_dropped, request_q && !request_live)
+  `BLSU_COVER(c_violation_several, found && !$onehot(entry_violation))
   `BLSU_ASSERT_KNOWN(a_ready_known, lq_ready_o)
   `BLSU_ASSERT_KNOWN(a_release_known, lq_release_o)
   `BLSU_ASSERT_KNOWN(a_count_known, {lq_count_o, rq_count_o})

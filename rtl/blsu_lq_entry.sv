@@ -17,6 +17,12 @@ module blsu_lq_entry
     input logic                 alloc_base_valid_i,
     input va_t                  alloc_va_i,
     input sq_vec_t              alloc_older_i,
+    input logic                 alloc_ssit_hit_i,
+
+    // STORE-SET PREDICTION
+    input logic    pred_valid_i,
+    input logic    pred_wait_i,
+    input sq_idx_t pred_sq_index_i,
 
     // LATE BASE
     input logic base_write_i,
@@ -34,8 +40,15 @@ module blsu_lq_entry
     input logic                         result_ready_i,
     input wait_reason_e                 result_reason_i,
     input logic         [QueueIdxW-1:0] result_tag_i,
+    input logic                         result_clean_i,      // data without an exception
     input pa_t                          result_pa_i,
     input logic                         result_forwarded_i,
+    input rob_id_t                      result_source_i,
+
+    // VIOLATION SEARCH
+    /* verilator lint_off UNUSEDSIGNAL */  // SQ index and store PC are for the queue
+    input store_resolve_t resolve_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // WAKE EVENTS
     input walk_mask_t [NumThreads-1:0] tlb_wake_i,
@@ -44,7 +57,7 @@ module blsu_lq_entry
     input logic       [NumThreads-1:0] csb_write_done_i,
     input sq_vec_t                     sq_data_arrive_i,
     input sq_vec_t                     sq_release_i,
-    input sq_vec_t                     sq_blocking_i,     // valid and address unresolved
+    input sq_vec_t                     sq_addr_ready_i,
 
     // STATE
     output logic                 valid_o,
@@ -58,16 +71,20 @@ module blsu_lq_entry
     output logic                 sign_o,
     output logic      [ImmW-1:0] imm_o,
     output va_t                  va_o,
+    output va_t                  pc_o,
     output sq_vec_t              older_o,
 
     // ISSUE VIEW
     output logic ready_o,
     output logic replay_o,
     output logic pending_o,
+    output logic capped_o,
     output logic flight_o,
     output logic waiting_o,
     output logic done_o,
     output logic miss_wait_o,
+    output logic storeset_wait_o,
+    output logic violation_o,
     output logic release_o
 );
 
@@ -85,7 +102,11 @@ module blsu_lq_entry
   logic valid_q, valid_d;
   logic killed_q, killed_d;
   logic base_valid_q, base_valid_d;
-  logic picked_q, picked_d;
+  logic issued_q, issued_d;  // picked at least once
+  logic mark_q;  // picked in the previous cycle
+  logic ready_q, ready_d;
+  logic hold_q, hold_d;  // SSIT hit, prediction due
+  logic store_wait_q, store_wait_d;  // predicted store unresolved
   entry_state_e state_q, state_d;
   logic [DrainCountW-1:0] drain_q, drain_d;
 
@@ -97,16 +118,15 @@ module blsu_lq_entry
   logic                         sign_q;
   logic         [     ImmW-1:0] imm_q;
   va_t                          va_q;
+  va_t                          pc_q;
   sq_vec_t                      older_q;
+  sq_idx_t                      store_index_q;
   wait_reason_e                 reason_q;
   logic         [QueueIdxW-1:0] tag_q;
-
-  // Kept for the violation search and predictor training, which this build does not contain.
-  /* verilator lint_off UNUSEDSIGNAL */
-  va_t                          pc_q;
+  logic                         clean_q;
   pa_t                          pa_q;
   logic                         forwarded_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  rob_id_t                      source_q;
 
   // KILL AND WAKE
   logic                         live;
@@ -131,12 +151,25 @@ module blsu_lq_entry
       .wake_o  (wake)
   );
 
+  // STORE-SET WAIT
+  // Both checks read the SQ's registered address-ready vector, so a store resolving in S2
+  // frees the load from its S3 cycle and the pick one cycle later.
+  logic store_resolved;
+  logic pred_take;
+
+  assign store_resolved = sq_addr_ready_i[store_index_q] || sq_release_i[store_index_q];
+  assign pred_take = hold_q && pred_valid_i && pred_wait_i && live && !kill
+      && older_q[pred_sq_index_i] && !sq_release_i[pred_sq_index_i]
+      && !sq_addr_ready_i[pred_sq_index_i];
+
   // NEXT STATE
   always_comb begin
     valid_d      = valid_q;
     killed_d     = killed_q;
     base_valid_d = base_valid_q;
-    picked_d     = picked_q;
+    issued_d     = issued_q || pick_i;
+    hold_d       = 1'b0;
+    store_wait_d = (store_wait_q && !store_resolved) || pred_take;
     state_d      = state_q;
     drain_d      = drain_q;
     release_o    = 1'b0;
@@ -145,7 +178,9 @@ module blsu_lq_entry
       valid_d      = 1'b1;
       killed_d     = 1'b0;
       base_valid_d = alloc_base_valid_i;
-      picked_d     = 1'b0;
+      issued_d     = 1'b0;
+      hold_d       = alloc_ssit_hit_i;
+      store_wait_d = 1'b0;
       state_d      = alloc_base_valid_i ? StateReady : StateOperand;
       drain_d      = '0;
     end else if (killed_q) begin
@@ -166,15 +201,14 @@ module blsu_lq_entry
         drain_d  = DrainCountW'(OperandDrainCycles - 1);
       end
     end else if (valid_q) begin
-      if (commit_i) begin
+      if (mark_q) begin
+        state_d = StateFlight;
+      end else if (commit_i) begin
         valid_d   = 1'b0;
         release_o = 1'b1;
       end else if (base_write_i) begin
         base_valid_d = 1'b1;
         state_d      = StateReady;
-      end else if (pick_i) begin
-        picked_d = 1'b1;
-        state_d  = StateFlight;
       end else if (result_valid_i) begin
         if (result_done_i) begin
           state_d = StateDone;
@@ -189,20 +223,32 @@ module blsu_lq_entry
     end
   end
 
+  // The pick only clears the ready flop and sets the mark, which moves the state next cycle.
+  assign ready_d = valid_d && !killed_d && state_d == StateReady && !hold_d && !store_wait_d
+      && !pick_i;
+
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q      <= 1'b0;
       killed_q     <= 1'b0;
       base_valid_q <= 1'b0;
-      picked_q     <= 1'b0;
+      issued_q     <= 1'b0;
+      mark_q       <= 1'b0;
+      ready_q      <= 1'b0;
+      hold_q       <= 1'b0;
+      store_wait_q <= 1'b0;
       state_q      <= StateOperand;
       drain_q      <= '0;
     end else begin
       valid_q      <= valid_d;
       killed_q     <= killed_d;
       base_valid_q <= base_valid_d;
-      picked_q     <= picked_d;
+      issued_q     <= issued_d;
+      mark_q       <= pick_i;
+      ready_q      <= ready_d;
+      hold_q       <= hold_d;
+      store_wait_q <= store_wait_d;
       state_q      <= state_d;
       drain_q      <= drain_d;
     end
@@ -228,13 +274,33 @@ module blsu_lq_entry
         older_q <= older_q & ~sq_release_i;
       end
     end
+    if (pred_take) begin
+      store_index_q <= pred_sq_index_i;
+    end
     if (result_valid_i) begin
       reason_q    <= result_reason_i;
       tag_q       <= result_tag_i;
+      clean_q     <= result_clean_i;
       pa_q        <= result_pa_i;
       forwarded_q <= result_forwarded_i;
+      source_q    <= result_source_i;
     end
   end
+
+  // VIOLATION MATCH
+  // A load that forwarded from a store younger than the resolving one read the right bytes.
+  logic same_word;
+  logic overlap;
+  logic younger;
+  logic younger_source;
+
+  assign same_word = pa_q[PaW-1:WordOffW] == resolve_i.word;
+  assign overlap = |(size_mask(size_q, pa_q[WordOffW-1:0]) & resolve_i.mask);
+  assign younger = rob_older(resolve_i.rob_id, rob_id_q);
+  assign younger_source = forwarded_q && rob_older(resolve_i.rob_id, source_q);
+
+  assign violation_o = resolve_i.valid && live && state_q == StateDone && clean_q
+      && thread_q == resolve_i.thread && younger && same_word && overlap && !younger_source;
 
   // OUTPUTS
   assign valid_o = valid_q;
@@ -248,15 +314,18 @@ module blsu_lq_entry
   assign sign_o = sign_q;
   assign imm_o = imm_q;
   assign va_o = va_q;
+  assign pc_o = pc_q;
   assign older_o = older_q;
 
-  assign ready_o = live && state_q == StateReady && !(|(older_q & sq_blocking_i));
-  assign replay_o = live && picked_q;
+  assign ready_o = ready_q;
+  assign replay_o = live && issued_q;
   assign pending_o = live && state_q != StateDone;
+  assign capped_o = live && (state_q inside {StateFlight, StateWait} || mark_q);
   assign flight_o = live && state_q == StateFlight;
   assign waiting_o = live && state_q == StateWait;
   assign done_o = live && state_q == StateDone;
   assign miss_wait_o = waiting_o && reason_q inside {WaitMiss, WaitNoMshr};
+  assign storeset_wait_o = pred_take;
 
   // ASSERTIONS
   // The assertions are disabled by the asynchronous reset, which Verilator reports as a
@@ -271,6 +340,12 @@ module blsu_lq_entry
   `BLSU_ASSERT(a_operand_state, live && !base_valid_q |-> state_q == StateOperand)
   `BLSU_ASSERT(a_base_write_missing, base_write_i |-> live && !base_valid_q && !kill)
   `BLSU_ASSERT(a_pick_ready, pick_i |-> ready_o)
+  `BLSU_ASSERT(a_mark_not_ready, mark_q |-> !ready_o)
+  `BLSU_ASSERT(a_mark_state, mark_q && live |-> state_q == StateReady)
+  `BLSU_ASSERT(a_ready_state, ready_o |-> live && state_q == StateReady && !hold_q && !store_wait_q)
+  `BLSU_ASSERT(a_alloc_unmarked, alloc_i |-> !mark_q)
+  `BLSU_ASSERT(a_pred_index, pred_take |-> pred_sq_index_i < sq_idx_t'(SqEntries))
+  `BLSU_ASSERT(a_violation_clean, violation_o |-> !$isunknown({pa_q, forwarded_q, source_q}))
   `BLSU_ASSERT(a_result_flight, result_valid_i |-> flight_o && !kill)
   `BLSU_ASSERT(a_commit_done, commit_i |-> done_o && !kill)
   `BLSU_ASSERT(
@@ -280,5 +355,7 @@ module blsu_lq_entry
   `BLSU_COVER(c_drain_end, drain_end)
   `BLSU_COVER(c_kill_flight, kill && state_q == StateFlight)
   `BLSU_COVER(c_kill_wait, kill && state_q == StateWait)
+  `BLSU_COVER(c_store_wait_end, store_wait_q && store_resolved && !kill)
+  `BLSU_COVER(c_kill_marked, kill && mark_q)
 
 endmodule

@@ -58,6 +58,7 @@ module blsu_sq
   logic       [ SqEntries-1:0][ImmW-1:0] imm;
   sq_vec_t                               base_valid;
   va_t        [ SqEntries-1:0]           va;
+  va_t        [ SqEntries-1:0]           pc;
   sq_vec_t                               data_valid;
   xdata_t     [ SqEntries-1:0]           data;
   sq_vec_t                               translated;
@@ -277,6 +278,7 @@ module blsu_sq
         .imm_o         (imm[entry]),
         .base_valid_o  (base_valid[entry]),
         .va_o          (va[entry]),
+        .pc_o          (pc[entry]),
         .data_valid_o  (data_valid[entry]),
         .data_o        (data[entry]),
         .translated_o  (translated[entry]),
@@ -303,6 +305,7 @@ module blsu_sq
         sta_read_o.op     = op[entry];
         sta_read_o.va     = va[entry];
         sta_read_o.size   = size[entry];
+        sta_read_o.pc     = pc[entry];
       end
     end
   end
@@ -325,6 +328,7 @@ module blsu_sq
         .search_i    (search_i[pipe]),
         .source_ok_i (source_ok),
         .thread_i    (thread),
+        .rob_id_i    (rob_id),
         .pa_i        (pa),
         .mask_i      (mask),
         .data_valid_i(data_valid),

@@ -7,6 +7,7 @@ module blsu_sq_forward
     input  sq_search_t                                search_i,
     input  sq_vec_t                                   source_ok_i,   // live, translated, no fault
     input  sq_vec_t                                   thread_i,
+    input  rob_id_t    [SqEntries-1:0]                rob_id_i,
     input  pa_t        [SqEntries-1:0]                pa_i,
     input  byte_mask_t [SqEntries-1:0]                mask_i,
     input  sq_vec_t                                   data_valid_i,
@@ -56,16 +57,19 @@ module blsu_sq_forward
   );
 
   // SOURCE READ
-  xdata_t                source_data;
-  logic   [WordOffW-1:0] source_offset;
+  xdata_t                 source_data;
+  logic    [WordOffW-1:0] source_offset;
+  rob_id_t                source_rob_id;
 
   always_comb begin
     source_data   = '0;
     source_offset = '0;
+    source_rob_id = '0;
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
       if (source[entry]) begin
         source_data   = source_data | data_i[entry];
         source_offset = source_offset | pa_i[entry][WordOffW-1:0];
+        source_rob_id = source_rob_id | rob_id_i[entry];
       end
     end
   end
@@ -75,6 +79,7 @@ module blsu_sq_forward
   assign found_o.data_valid = |(source & data_valid_i);
   assign found_o.atomic = |(source & atomic_i);
   assign found_o.index = source_index;
+  assign found_o.rob_id = source_rob_id;
   assign found_o.data = source_data << {source_offset, 3'b000};
 
   // ASSERTIONS

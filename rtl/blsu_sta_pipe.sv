@@ -6,44 +6,52 @@
 module blsu_sta_pipe
   import blsu_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  sq_pick_t                    pick_i,
-    input  sq_read_t                    read_i,
-    input  logic       [NumThreads-1:0] flush_valid_i,
-    input  rob_id_t    [NumThreads-1:0] flush_rob_id_i,
-    output logic                        tlb_req_valid_o,
-    output tlb_req_t                    tlb_req_o,
-    input  tlb_resp_t                   tlb_resp_i,
-    input  walk_mask_t [NumThreads-1:0] tlb_wake_i,
-    output sta_write_t                  write_o,
-    output sq_pick_t                    done_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  sq_pick_t                        pick_i,
+    input  sq_read_t                        read_i,
+    input  logic           [NumThreads-1:0] flush_valid_i,
+    input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
+    output logic                            tlb_req_valid_o,
+    output tlb_req_t                        tlb_req_o,
+    input  tlb_resp_t                       tlb_resp_i,
+    input  walk_mask_t     [NumThreads-1:0] tlb_wake_i,
+    output sta_write_t                      write_o,
+    output sq_pick_t                        done_o,
+    output store_resolve_t                  resolve_o
 );
 
   // STAGE REGISTERS
-  logic      s1_valid_q;
-  sq_idx_t   s1_index_q;
-  thread_t   s1_thread_q;
-  rob_id_t   s1_rob_id_q;
-  va_t       s1_va_q;
-  mem_size_e s1_size_q;
+  logic       s1_valid_q;
+  sq_idx_t    s1_index_q;
+  thread_t    s1_thread_q;
+  rob_id_t    s1_rob_id_q;
+  va_t        s1_va_q;
+  mem_size_e  s1_size_q;
+  va_t        s1_pc_q;
 
-  logic      s2_valid_q;
-  sq_idx_t   s2_index_q;
-  thread_t   s2_thread_q;
-  rob_id_t   s2_rob_id_q;
-  logic      s2_misaligned_q;
+  logic       s2_valid_q;
+  sq_idx_t    s2_index_q;
+  thread_t    s2_thread_q;
+  rob_id_t    s2_rob_id_q;
+  logic       s2_misaligned_q;
+  mem_size_e  s2_size_q;
+  va_t        s2_pc_q;
 
-  logic      s3_valid_q;
-  sq_idx_t   s3_index_q;
-  thread_t   s3_thread_q;
-  rob_id_t   s3_rob_id_q;
+  logic       s3_valid_q;
+  sq_idx_t    s3_index_q;
+  thread_t    s3_thread_q;
+  rob_id_t    s3_rob_id_q;
+  logic       s3_translated_q;  // no fault
+  word_addr_t s3_word_q;
+  byte_mask_t s3_mask_q;
+  va_t        s3_pc_q;
 
   // FLUSH KILL PER STAGE
-  logic      s0_kill;
-  logic      s1_kill;
-  logic      s2_kill;
-  logic      s3_kill;
+  logic       s0_kill;
+  logic       s1_kill;
+  logic       s2_kill;
+  logic       s3_kill;
 
   assign s0_kill = flush_valid_i[read_i.thread] && rob_killed(
       read_i.rob_id, flush_rob_id_i[read_i.thread]
@@ -111,6 +119,14 @@ module blsu_sta_pipe
   assign done_o.valid = s3_valid_q && !s3_kill;
   assign done_o.index = s3_index_q;
 
+  assign resolve_o.valid = done_o.valid && s3_translated_q;
+  assign resolve_o.thread = s3_thread_q;
+  assign resolve_o.index = s3_index_q;
+  assign resolve_o.rob_id = s3_rob_id_q;
+  assign resolve_o.word = s3_word_q;
+  assign resolve_o.mask = s3_mask_q;
+  assign resolve_o.pc = s3_pc_q;
+
   // CONTROL FLOPS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,15 +147,22 @@ module blsu_sta_pipe
     s1_rob_id_q <= read_i.rob_id;
     s1_va_q <= read_i.va;
     s1_size_q <= read_i.size;
+    s1_pc_q <= read_i.pc;
 
     s2_index_q <= s1_index_q;
     s2_thread_q <= s1_thread_q;
     s2_rob_id_q <= s1_rob_id_q;
     s2_misaligned_q <= s1_misaligned;
+    s2_size_q <= s1_size_q;
+    s2_pc_q <= s1_pc_q;
 
     s3_index_q <= s2_index_q;
     s3_thread_q <= s2_thread_q;
     s3_rob_id_q <= s2_rob_id_q;
+    s3_translated_q <= s2_outcome == StaTranslated;
+    s3_word_q <= tlb_resp_i.pa[PaW-1:WordOffW];
+    s3_mask_q <= size_mask(s2_size_q, tlb_resp_i.pa[WordOffW-1:0]);
+    s3_pc_q <= s2_pc_q;
   end
 
   // ASSERTIONS
@@ -175,6 +198,9 @@ module blsu_sta_pipe
   `BLSU_COVER(c_tlb_miss_wake_seen,
               write_o.valid && write_o.outcome == StaTlbMiss && write_o.wake_seen)
   `BLSU_COVER(c_misaligned, write_o.valid && write_o.cause == ExcStoreMisaligned)
+  `BLSU_ASSERT(a_resolve_word, resolve_o.valid |-> !crosses_word(
+                               $past(s2_size_q), $past(tlb_resp_i.pa[WordOffW-1:0])))
   `BLSU_COVER(c_back_to_back, s1_valid_q && s2_valid_q && s3_valid_q)
+  `BLSU_COVER(c_resolve_back_to_back, resolve_o.valid && $past(resolve_o.valid))
 
 endmodule

@@ -128,6 +128,12 @@ module blsu_top
   sq_read_t                                             sta_read;
   sta_write_t                                           sta_write;
   sq_pick_t                                             sta_done;
+  store_resolve_t                                       sta_resolve;
+
+  // STORE-SET PREDICTION
+  logic         [NumThreads-1:0][LanesPerThread-1:0]    ssit_hit;
+  ss_pred_t     [NumThreads-1:0][LanesPerThread-1:0]    ss_pred;
+  ss_train_t                                            ss_train;
 
   // MISS TRACKING
   mshr_req_t    [MshrRequesters-1:0]                    mshr_req;
@@ -216,6 +222,8 @@ module blsu_top
     .dispatch_valid_i,
     .dispatch_op_i,
     .lane_alloc_i     (lane_alloc),
+    .ssit_hit_i       (ssit_hit),
+    .pred_i           (ss_pred),
     .operand_valid_i,
     .operand_i,
     .flush_valid_i,
@@ -238,12 +246,15 @@ module blsu_top
     .pick_i           (load_pick),
     .read_o           (load_read),
     .result_i         (load_result),
+    .load_wb_i        (load_wb_o),
+    .resolve_i        (sta_resolve),
     .tlb_wake_i,
     .fill_valid_i,
     .fill_mshr_i,
     .csb_write_done_i (csb_write_done),
     .replay_valid_o,
     .replay_o,
+    .train_o          (ss_train),
     .lq_release_o     (lq_release),
     .lq_count_o       (lq_count),
     .rq_count_o       (rq_count),
@@ -335,7 +346,25 @@ module blsu_top
     .tlb_resp_i      (tlb_resp_i[TlbStaPort]),
     .tlb_wake_i,
     .write_o         (sta_write),
-    .done_o          (sta_done)
+    .done_o          (sta_done),
+    .resolve_o       (sta_resolve)
+  );
+
+  // STORE-SET PREDICTOR
+  blsu_storeset u_storeset (
+    .clk_i,
+    .rst_ni,
+    .config_i         (config_q),
+    .dispatch_valid_i,
+    .dispatch_op_i,
+    .lane_alloc_i     (lane_alloc),
+    .flush_valid_i,
+    .flush_rob_id_i,
+    .sq_thread_i      (sq_thread),
+    .sq_release_i     (sq_release),
+    .train_i          (ss_train),
+    .ssit_hit_o       (ssit_hit),
+    .pred_o           (ss_pred)
   );
 
   // COMMITTED-STORE BUFFER

@@ -5,7 +5,7 @@ UNIT_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 0 \
 
 UNIT_SRC_issue := rtl/blsu_pkg.sv rtl/blsu_popcount.sv rtl/blsu_pick_oldest.sv \
   rtl/blsu_age_matrix.sv rtl/blsu_issue.sv
-UNIT_SRC_lq := rtl/blsu_pkg.sv rtl/blsu_popcount.sv rtl/blsu_lq_wake.sv rtl/blsu_lq_entry.sv rtl/blsu_lq.sv
+UNIT_SRC_lq := rtl/blsu_pkg.sv rtl/blsu_popcount.sv rtl/blsu_pick_oldest.sv rtl/blsu_lq_wake.sv rtl/blsu_lq_entry.sv rtl/blsu_lq.sv
 UNIT_SRC_sq := rtl/blsu_pkg.sv rtl/blsu_pick_oldest.sv rtl/blsu_popcount.sv \
   rtl/blsu_sq_entry.sv rtl/blsu_sq_forward.sv rtl/blsu_sq.sv
 UNIT_NAMES := issue lq sq

@@ -10,42 +10,47 @@ module tb_blsu_lq;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  config_t                                             config_in;
-  logic         [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
-  dispatch_op_t [  NumThreads-1:0][LanesPerThread-1:0] dispatch_op;
-  lane_alloc_t  [  NumThreads-1:0][LanesPerThread-1:0] lane_alloc;
-  logic         [OperandPorts-1:0]                     operand_valid;
-  operand_t     [OperandPorts-1:0]                     operand;
-  logic         [  NumThreads-1:0]                     flush_valid;
-  rob_id_t      [  NumThreads-1:0]                     flush_rob_id;
-  logic         [  NumThreads-1:0][   CommitLanes-1:0] commit_valid;
-  alloc_tag_t   [  NumThreads-1:0][   CommitLanes-1:0] commit_tag;
-  sq_vec_t                                             sq_valid;
-  sq_vec_t                                             sq_thread;
-  sq_vec_t                                             sq_addr_ready;
-  sq_vec_t                                             sq_release;
-  sq_vec_t                                             sq_data_arrive;
-  logic         [   LqEntries-1:0][     LqEntries-1:0] lq_older;
-  lq_vec_t                                             lq_ready;
-  lq_vec_t                                             lq_replay;
-  lq_vec_t                                             lq_thread;
-  logic         [   LqEntries-1:0][         BankW-1:0] lq_bank;
-  lq_vec_t                                             lq_pending;
-  lq_vec_t                                             lq_capped;
-  logic         [  NumThreads-1:0]                     miss_waiting;
-  lq_pick_t     [   LoadPipes-1:0]                     pick;
-  lq_read_t     [   LoadPipes-1:0]                     read;
-  load_result_t [   LoadPipes-1:0]                     result;
-  walk_mask_t   [  NumThreads-1:0]                     tlb_wake;
-  logic                                                fill_valid;
-  mshr_idx_t                                           fill_mshr;
-  logic         [  NumThreads-1:0]                     csb_write_done;
-  logic         [  NumThreads-1:0]                     replay_valid;
-  replay_req_t  [  NumThreads-1:0]                     replay;
-  lq_vec_t                                             lq_release;
-  logic         [  NumThreads-1:0][      LqCountW-1:0] lq_count;
-  logic         [  NumThreads-1:0][      LqCountW-1:0] rq_count;
-  events_t      [  NumThreads-1:0]                     events;
+  config_t                                               config_in;
+  logic           [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
+  dispatch_op_t   [  NumThreads-1:0][LanesPerThread-1:0] dispatch_op;
+  lane_alloc_t    [  NumThreads-1:0][LanesPerThread-1:0] lane_alloc;
+  logic           [  NumThreads-1:0][LanesPerThread-1:0] ssit_hit;
+  ss_pred_t       [  NumThreads-1:0][LanesPerThread-1:0] pred;
+  logic           [OperandPorts-1:0]                     operand_valid;
+  operand_t       [OperandPorts-1:0]                     operand;
+  logic           [  NumThreads-1:0]                     flush_valid;
+  rob_id_t        [  NumThreads-1:0]                     flush_rob_id;
+  logic           [  NumThreads-1:0][   CommitLanes-1:0] commit_valid;
+  alloc_tag_t     [  NumThreads-1:0][   CommitLanes-1:0] commit_tag;
+  sq_vec_t                                               sq_valid;
+  sq_vec_t                                               sq_thread;
+  sq_vec_t                                               sq_addr_ready;
+  sq_vec_t                                               sq_release;
+  sq_vec_t                                               sq_data_arrive;
+  logic           [   LqEntries-1:0][     LqEntries-1:0] lq_older;
+  lq_vec_t                                               lq_ready;
+  lq_vec_t                                               lq_replay;
+  lq_vec_t                                               lq_thread;
+  logic           [   LqEntries-1:0][         BankW-1:0] lq_bank;
+  lq_vec_t                                               lq_pending;
+  lq_vec_t                                               lq_capped;
+  logic           [  NumThreads-1:0]                     miss_waiting;
+  lq_pick_t       [   LoadPipes-1:0]                     pick;
+  lq_read_t       [   LoadPipes-1:0]                     read;
+  load_result_t   [   LoadPipes-1:0]                     result;
+  load_wb_t       [   LoadPipes-1:0]                     load_wb;
+  store_resolve_t                                        resolve;
+  ss_train_t                                             train;
+  walk_mask_t     [  NumThreads-1:0]                     tlb_wake;
+  logic                                                  fill_valid;
+  mshr_idx_t                                             fill_mshr;
+  logic           [  NumThreads-1:0]                     csb_write_done;
+  logic           [  NumThreads-1:0]                     replay_valid;
+  replay_req_t    [  NumThreads-1:0]                     replay;
+  lq_vec_t                                               lq_release;
+  logic           [  NumThreads-1:0][      LqCountW-1:0] lq_count;
+  logic           [  NumThreads-1:0][      LqCountW-1:0] rq_count;
+  events_t        [  NumThreads-1:0]                     events;
 
   blsu_lq dut (
       .clk_i           (clk),
@@ -54,6 +59,8 @@ module tb_blsu_lq;
       .dispatch_valid_i(dispatch_valid),
       .dispatch_op_i   (dispatch_op),
       .lane_alloc_i    (lane_alloc),
+      .ssit_hit_i      (ssit_hit),
+      .pred_i          (pred),
       .operand_valid_i (operand_valid),
       .operand_i       (operand),
       .flush_valid_i   (flush_valid),
@@ -76,12 +83,15 @@ module tb_blsu_lq;
       .pick_i          (pick),
       .read_o          (read),
       .result_i        (result),
+      .load_wb_i       (load_wb),
+      .resolve_i       (resolve),
       .tlb_wake_i      (tlb_wake),
       .fill_valid_i    (fill_valid),
       .fill_mshr_i     (fill_mshr),
       .csb_write_done_i(csb_write_done),
       .replay_valid_o  (replay_valid),
       .replay_o        (replay),
+      .train_o         (train),
       .lq_release_o    (lq_release),
       .lq_count_o      (lq_count),
       .rq_count_o      (rq_count),
@@ -150,9 +160,28 @@ module tb_blsu_lq;
   bit                  mpicked                                 [ LqEntries];
   wait_reason_e        mreason                                 [ LqEntries];
   int                  mtag                                    [ LqEntries];
+  va_t                 mpc                                     [ LqEntries];
+  bit                  mhold                                   [ LqEntries];
+  bit                  mswait                                  [ LqEntries];
+  int                  mswidx                                  [ LqEntries];
+  bit                  mclean                                  [ LqEntries];
+  pa_t                 mpa                                     [ LqEntries];
+  bit                  mfwd                                    [ LqEntries];
+  rob_id_t             msource                                 [ LqEntries];
+  longint              mseq                                    [ LqEntries];
+  longint              m_next_seq;
   longint              mrelease_at                             [ LqEntries];
   lq_vec_t             m_release;  // pulses visible this cycle
   int                  m_drop                                  [NumThreads];
+  int                  m_ss_count                              [NumThreads];
+  bit                  m_viol_event                            [NumThreads];
+
+  // replay request expected in the next cycle, before that cycle's flush
+  bit                  mreq_valid;
+  int                  mreq_thread;
+  rob_id_t             mreq_rob;
+  va_t                 mreq_load_pc;
+  va_t                 mreq_store_pc;
 
   // Coverage of the rules exercised
   int                  cov_kill                                [         7];
@@ -166,6 +195,15 @@ module tb_blsu_lq;
   int                  cov_release_drain;
   int                  cov_lane_store_older;
   int                  cov_blocked;
+  int                  cov_ss_wait;
+  int                  cov_ss_resolved;
+  int                  cov_ss_released;
+  int                  cov_viol;
+  int                  cov_viol_several;
+  int                  cov_viol_dropped;
+  int                  cov_viol_presented_kill;
+  int                  cov_fwd_younger;
+  int                  cov_fwd_older;
 
   function automatic void model_reset();
     for (int i = 0; i < LqEntries; i++) begin
@@ -174,6 +212,10 @@ module tb_blsu_lq;
     end
     m_release = '0;
     m_drop = '{0, 0};
+    m_ss_count = '{0, 0};
+    m_viol_event = '{0, 0};
+    mreq_valid = 1'b0;
+    m_next_seq = 0;
   endfunction
 
   // a is older than b when b - a, modulo the ID space, lies in the lower half
@@ -191,8 +233,56 @@ module tb_blsu_lq;
     return m_live(i) && flush_valid[mthread[i]] && !m_older(mrob[i], flush_rob_id[mthread[i]]);
   endfunction
 
+  // Ready is registered, so it reflects the store-set state left by the previous cycle.
   function automatic bit m_ready(int i);
-    return ms[i] == MReady && ((molder[i] & sq_valid & ~sq_addr_ready) == '0);
+    return ms[i] == MReady && !mhold[i] && !mswait[i];
+  endfunction
+
+  // Byte ranges of the load and the store overlap on one 8-byte word
+  function automatic bit m_overlap(pa_t load_pa, mem_size_e load_size, word_addr_t store_word,
+                                   int store_first, int store_bytes);
+    int load_first;
+    int load_bytes;
+    load_first = int'(load_pa[2:0]);
+    load_bytes = 1 << int'(load_size);
+    if (load_pa[PaW-1:3] != store_word) return 1'b0;
+    return load_first < store_first + store_bytes && store_first < load_first + load_bytes;
+  endfunction
+
+  function automatic int mask_first(byte_mask_t mask);
+    for (int b = 0; b < 8; b++) if (mask[b]) return b;
+    return 8;
+  endfunction
+
+  function automatic int mask_bytes(byte_mask_t mask);
+    return $countones(mask);
+  endfunction
+
+  // The search as the rule states it: done, clean, same thread, younger, overlapping, not fed
+  // by a store younger than the resolving one. The oldest in allocation order is named.
+  function automatic int m_search();
+    int found;
+    int count;
+    found = -1;
+    count = 0;
+    if (!resolve.valid) return -1;
+    for (int e = 0; e < LqEntries; e++) begin
+      if (ms[e] == MDone && mclean[e] && mthread[e] == int'(resolve.thread) && m_older(
+              resolve.rob_id, mrob[e]
+          ) && m_overlap(
+              mpa[e], msize[e], resolve.word, mask_first(resolve.mask), mask_bytes(resolve.mask)
+          )) begin
+        if (mfwd[e] && m_older(resolve.rob_id, msource[e])) begin
+          cov_fwd_younger++;
+        end else begin
+          if (mfwd[e]) cov_fwd_older++;
+          count++;
+          if (found < 0 || mseq[e] < mseq[found]) found = e;
+        end
+      end
+    end
+    if (count > 1) cov_viol_several++;
+    return found;
   endfunction
 
   function automatic bit m_wake(wait_reason_e reason, int tag, int thread);
@@ -236,6 +326,55 @@ module tb_blsu_lq;
     release_next = '0;
     drop_next = '{0, 0};
     for (int e = 0; e < LqEntries; e++) taken[e] = 1'b0;
+
+    // violation search against the state at the start of the cycle
+    begin
+      int found;
+      found = m_search();
+      mreq_valid = 1'b0;
+      if (found >= 0) begin
+        cov_viol++;
+        if (m_kill(found)) begin
+          cov_viol_dropped++;
+        end else begin
+          mreq_valid = 1'b1;
+          mreq_thread = mthread[found];
+          mreq_rob = mrob[found];
+          mreq_load_pc = mpc[found];
+          mreq_store_pc = resolve.pc;
+        end
+      end
+    end
+
+    // store-set predictions and waits
+    m_ss_count = '{0, 0};
+    for (int e = 0; e < LqEntries; e++) begin
+      bit take;
+      take = 1'b0;
+      if (mhold[e] && m_live(e) && !m_kill(e)) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          for (int l = 0; l < LanesPerThread; l++) begin
+            if (pred[t][l].valid && int'(pred[t][l].lq_index) == e && pred[t][l].wait_store) begin
+              int j;
+              j = int'(pred[t][l].sq_index);
+              if (molder[e][j] && !sq_release[j] && !sq_addr_ready[j]) begin
+                take = 1'b1;
+                m_ss_count[t]++;
+                mswidx[e] = j;
+                cov_ss_wait++;
+              end
+            end
+          end
+        end
+      end
+      if (!take && mswait[e] && (sq_addr_ready[mswidx[e]] || sq_release[mswidx[e]])) begin
+        mswait[e] = 1'b0;
+        if (sq_release[mswidx[e]]) cov_ss_released++;
+        else cov_ss_resolved++;
+      end
+      if (take) mswait[e] = 1'b1;
+      mhold[e] = 1'b0;
+    end
 
     // late operands against the state at the start of the cycle
     for (int p = 0; p < OperandPorts; p++) begin
@@ -304,6 +443,10 @@ module tb_blsu_lq;
           ms[e] = MFlight;
           mpicked[e] = 1'b1;
         end else if (port >= 0) begin
+          mclean[e]  = load_wb[port].cause == ExcNone;
+          mpa[e]     = result[port].pa;
+          mfwd[e]    = result[port].forwarded;
+          msource[e] = result[port].source_rob_id;
           if (result[port].outcome == LoadDone) begin
             ms[e] = MDone;
           end else if (result[port].wake_seen) begin
@@ -339,6 +482,14 @@ module tb_blsu_lq;
           mimm[i] = dispatch_op[t][l].imm;
           mva[i] = m_va(dispatch_op[t][l].base, dispatch_op[t][l].imm);
           mpicked[i] = 1'b0;
+          mpc[i] = dispatch_op[t][l].pc;
+          mhold[i] = ssit_hit[t][l];
+          mswait[i] = 1'b0;
+          mseq[i] = m_next_seq++;
+          for (int j = 0; j < LqEntries; j++) begin
+            lq_older[i][j] = 1'b0;
+            if (j != i) lq_older[j][i] = 1'b1;
+          end
           molder[i] = '0;
           for (int j = 0; j < SqEntries; j++) begin
             if (sq_valid[j] && !sq_release[j] && int'(sq_thread[j]) == t) molder[i][j] = 1'b1;
@@ -364,10 +515,10 @@ module tb_blsu_lq;
     int exp_count[NumThreads];
     int exp_rq[NumThreads];
     bit thread_ok, bank_ok;
-    exp_ready = '0;
-    exp_replay = '0;
+    exp_ready   = '0;
+    exp_replay  = '0;
     exp_pending = '0;
-    exp_capped = '0;
+    exp_capped  = '0;
     for (int t = 0; t < NumThreads; t++) exp_miss[t] = m_recent[t] > 0;
     exp_count = '{0, 0};
     exp_rq = '{0, 0};
@@ -402,14 +553,44 @@ module tb_blsu_lq;
       events_t exp_events;
       exp_events = '0;
       exp_events.dropped_operand = 2'(m_drop[t]);
+      exp_events.storeset_wait = 2'(m_ss_count[t]);
+      exp_events.violation = m_viol_event[t];
       check(int'(lq_count[t]) == exp_count[t], $sformatf(
             "lq_count[%0d] %0d expected %0d", t, lq_count[t], exp_count[t]));
       check(int'(rq_count[t]) == exp_rq[t], $sformatf(
             "rq_count[%0d] %0d expected %0d", t, rq_count[t], exp_rq[t]));
       check(events[t] === exp_events, $sformatf(
-            "events[%0d] dropped %0d expected %0d", t, events[t].dropped_operand, m_drop[t]));
+            "events[%0d] dropped %0d/%0d, store-set waits %0d/%0d, violation %0d/%0d",
+            t,
+            events[t].dropped_operand,
+            m_drop[t],
+            events[t].storeset_wait,
+            m_ss_count[t],
+            events[t].violation,
+            m_viol_event[t]
+            ));
     end
-    check(replay_valid === '0 && replay === '0, "replay request driven");
+    begin
+      logic [NumThreads-1:0] exp_replay_valid;
+      for (int t = 0; t < NumThreads; t++) begin
+        exp_replay_valid[t] = mreq_valid && mreq_thread == t && !killed_now(t, mreq_rob);
+        if (mreq_valid && mreq_thread == t && killed_now(t, mreq_rob)) cov_viol_presented_kill++;
+        if (exp_replay_valid[t]) begin
+          check(replay[t].rob_id == mreq_rob && replay[t].reason == ReplayViolation, $sformatf(
+                "replay[%0d] ROB ID %0d expected %0d", t, replay[t].rob_id, mreq_rob));
+        end
+      end
+      check(replay_valid === exp_replay_valid, $sformatf(
+            "replay_valid %b expected %b", replay_valid, exp_replay_valid));
+      check(train.valid === |exp_replay_valid, "train valid with the request");
+      if (|exp_replay_valid) begin
+        check(
+            int'(train.thread) == mreq_thread && train.load_pc == mreq_load_pc
+              && train.store_pc == mreq_store_pc,
+            "train content");
+      end
+      for (int t = 0; t < NumThreads; t++) m_viol_event[t] = exp_replay_valid[t];
+    end
     for (int p = 0; p < LoadPipes; p++) begin
       if (pick[p].valid) begin
         int i;
@@ -465,6 +646,10 @@ module tb_blsu_lq;
     sq_data_arrive = '0;
     pick = '0;
     result = '0;
+    load_wb = '0;
+    resolve = '0;
+    ssit_hit = '0;
+    pred = '0;
     tlb_wake = '0;
     fill_valid = 1'b0;
     fill_mshr = '0;
@@ -544,6 +729,38 @@ module tb_blsu_lq;
     result[p].wake_seen = wake_seen;
     result[p].pa = PaW'(64'h1000 + 64'(index * 8));
     result[p].forwarded = 1'b0;
+    result[p].source_rob_id = '0;
+    load_wb[p] = '0;
+    load_wb[p].lq_index = lq_idx_t'(index);
+    load_wb[p].cause = ExcNone;
+  endtask
+
+  // Done result with the fields the violation search reads
+  task automatic put_done(int p, int index, pa_t pa, bit clean = 1'b1, bit forwarded = 1'b0,
+                          rob_id_t source = '0);
+    put_result(p, index, LoadDone);
+    result[p].pa = pa;
+    result[p].forwarded = forwarded;
+    result[p].source_rob_id = source;
+    load_wb[p].cause = clean ? ExcNone : ExcLoadPage;
+  endtask
+
+  task automatic put_resolve(int t, int sq_index, rob_id_t rob, word_addr_t word, mem_size_e size,
+                             int offset, va_t pc = 64'h4000_0000);
+    resolve.valid = 1'b1;
+    resolve.thread = thread_t'(t);
+    resolve.index = sq_idx_t'(sq_index);
+    resolve.rob_id = rob;
+    resolve.word = word;
+    resolve.mask = byte_mask_t'(((1 << (1 << int'(size))) - 1) << offset);
+    resolve.pc = pc;
+  endtask
+
+  task automatic put_pred(int t, int l, int index, bit wait_store, int sq_index);
+    pred[t][l].valid = 1'b1;
+    pred[t][l].lq_index = lq_idx_t'(index);
+    pred[t][l].wait_store = wait_store;
+    pred[t][l].sq_index = sq_idx_t'(sq_index);
   endtask
 
   task automatic put_commit(int t, int c, int index);
@@ -683,22 +900,19 @@ module tb_blsu_lq;
     sq_valid[20]  = 1'b1;
     sq_valid[21]  = 1'b1;
     sq_thread[21] = 1'b1;
+    check(lq_ready[10] && lq_ready[11], "loads ready with older store addresses unresolved");
     clear_inputs();
     put_pick(0, 11);
     #1;
-    check(!lq_ready[10], "load waits for older unresolved stores");
     check(read[0].older_stores == sq_vec_t'(1) << 7,
           "thread 1 mask: its own store, not the younger one");
     tick();
+    check(!lq_ready[11] && lq_capped[11], "picked load leaves the ready vector at once");
     sq_addr_ready[3] = 1'b1;
-    clear_inputs();
-    tick();
-    check(!lq_ready[10], "same-cycle store of an earlier lane still blocks");
+    idle(1);
     sq_valid[20] = 1'b0;
     clear_inputs();
     sq_release[20] = 1'b1;
-    #1;
-    check(lq_ready[10], "released store no longer blocks");
     tick();
     clear_inputs();
     put_pick(0, 10);
@@ -762,8 +976,10 @@ module tb_blsu_lq;
     end else begin
       check(!lq_ready[index] && lq_capped[index] && rq_count[t] == 1, $sformatf(
             "%s waits", reason.name()));
-      check(miss_waiting[t] == ((reason inside {WaitMiss, WaitNoMshr}) || m_recent[t] > 0)
-            && miss_waiting[1-t] == (m_recent[1-t] > 0), $sformatf("%s miss_waiting", reason.name()));
+      check(
+          miss_waiting[t] == ((reason inside {WaitMiss, WaitNoMshr}) || m_recent[t] > 0)
+            && miss_waiting[1-t] == (m_recent[1-t] > 0),
+          $sformatf("%s miss_waiting", reason.name()));
       // events that must not wake it
       clear_inputs();
       case (reason)
@@ -826,6 +1042,7 @@ module tb_blsu_lq;
     clear_inputs();
     put_pick(0, 25);
     tick();
+    idle(2);
     clear_inputs();
     put_result(0, 25, LoadWait, WaitFwdData, 47);
     tick();
@@ -907,6 +1124,325 @@ module tb_blsu_lq;
     check(lq_count[0] == 0 && lq_count[1] == 0, "queue empty after the flush test");
   endtask
 
+  // DIRECTED: VIOLATION SEARCH
+  // A load of thread t in entry index written back with the given address and source
+  task automatic make_done(int t, int index, rob_id_t rob, mem_size_e size, pa_t pa,
+                           bit clean = 1'b1, bit forwarded = 1'b0, rob_id_t source = '0);
+    clear_inputs();
+    put_load(t, 0, index, rob, 1'b1, 64'(pa), 12'h0, size);
+    tick();
+    clear_inputs();
+    put_pick(0, index);
+    tick();
+    idle(2);
+    clear_inputs();
+    put_done(0, index, pa, clean, forwarded, source);
+    tick();
+  endtask
+
+  task automatic expect_request(int t, bit valid, rob_id_t rob, string what);
+    check(replay_valid[t] == valid && replay_valid[1-t] == 1'b0, $sformatf(
+          "%s: request %b expected %b", what, replay_valid[t], valid));
+    if (valid && replay_valid[t]) begin
+      check(replay[t].rob_id == rob && replay[t].reason == ReplayViolation, $sformatf(
+            "%s: names ROB ID %0d, expected %0d", what, replay[t].rob_id, rob));
+    end
+  endtask
+
+  task automatic commit_all(int t, int indices[$]);
+    for (int k = 0; k < indices.size(); k++) begin
+      clear_inputs();
+      put_commit(t, 0, indices[k]);
+      tick();
+    end
+    idle(1);
+  endtask
+
+  // Every load size and offset against every store size and offset, one resolve per cycle
+  task automatic test_search_pairs();
+    mem_size_e sizes[$];
+    int offsets[$];
+    int indices[$];
+    int expected_hits;
+    int seen_hits;
+    $display("directed: overlap pairs");
+    for (int size = 0; size < 4; size++) begin
+      for (int offset = 0; offset + (1 << size) <= 8; offset++) begin
+        sizes.push_back(mem_size_e'(size));
+        offsets.push_back(offset);
+      end
+    end
+    for (int k = 0; k < sizes.size(); k++) begin
+      indices.push_back(30 + k);
+      make_done(0, 30 + k, rob_id_t'(50 + k), sizes[k], PaW'(64'h9000 + 64'(k * 8) + offsets[k]));
+    end
+    expected_hits = 0;
+    seen_hits = 0;
+    for (int k = 0; k < sizes.size(); k++) begin
+      for (int n = 0; n < sizes.size(); n++) begin
+        bit hit;
+        int load_end;
+        int store_end;
+        load_end = offsets[k] + (1 << int'(sizes[k]));
+        store_end = offsets[n] + (1 << int'(sizes[n]));
+        hit = offsets[k] < store_end && offsets[n] < load_end;
+        expected_hits += int'(hit);
+        clear_inputs();
+        put_resolve(0, 5, 8'd40, word_addr_t'((64'h9000 + 64'(k * 8)) >> 3), sizes[n], offsets[n],
+                    64'h7000 + 64'(n));
+        tick();
+        expect_request(0, hit, rob_id_t'(50 + k), $sformatf(
+                       "load size %0d at %0d, store size %0d at %0d",
+                       sizes[k],
+                       offsets[k],
+                       sizes[n],
+                       offsets[n]
+                       ));
+        if (hit) begin
+          check(
+              train.valid && train.thread == 1'b0 && train.load_pc == 64'h8000_0000 + 64'((30 + k) * 4)
+                && train.store_pc == 64'h7000 + 64'(n),
+              "training with the load and store PCs");
+        end
+        seen_hits += int'(replay_valid[0]);
+      end
+    end
+    idle(1);
+    check(seen_hits == expected_hits, $sformatf(
+          "%0d requests for %0d overlapping pairs", seen_hits, expected_hits));
+    // the neighbouring word and an older store never match
+    clear_inputs();
+    put_resolve(0, 5, 8'd40, word_addr_t'((64'h9000 + 64'(sizes.size() * 8)) >> 3), SizeDouble, 0);
+    tick();
+    expect_request(0, 1'b0, '0, "word after the last load");
+    clear_inputs();
+    put_resolve(0, 5, 8'd60, word_addr_t'(64'h9000 >> 3), SizeDouble, 0);
+    tick();
+    expect_request(0, 1'b0, '0, "store younger than the load");
+    clear_inputs();
+    put_resolve(1, 5, 8'd40, word_addr_t'(64'h9000 >> 3), SizeDouble, 0);
+    tick();
+    expect_request(1, 1'b0, '0, "store of the other thread");
+    commit_all(0, indices);
+    check(lq_count[0] == 0, "pair loads committed");
+  endtask
+
+  task automatic test_search_rules();
+    pa_t pa;
+    $display("directed: search rules");
+    pa = PaW'(64'hA010);
+
+    // age order differs from index order
+    make_done(1, 12, 8'd18, SizeDouble, pa);  // older than every store below
+    make_done(1, 40, 8'd20, SizeWord, pa);
+    make_done(1, 7, 8'd22, SizeDouble, pa);
+    make_done(1, 22, 8'd24, SizeByte, pa + 2);
+    make_done(0, 13, 8'd90, SizeDouble, pa);  // other thread
+    make_done(1, 14, 8'd26, SizeHalf, pa + 4, 1'b0);  // faulted
+    clear_inputs();
+    put_resolve(1, 9, 8'd19, pa[PaW-1:3], SizeDouble, 0);
+    tick();
+    expect_request(1, 1'b1, 8'd20, "oldest of three younger loads");
+    clear_inputs();
+    put_resolve(1, 10, 8'd21, pa[PaW-1:3], SizeHalf, 2);
+    tick();
+    expect_request(1, 1'b1, 8'd22, "back to back, the next store names its own oldest");
+    clear_inputs();
+    put_resolve(1, 11, 8'd23, pa[PaW-1:3], SizeByte, 2);
+    tick();
+    expect_request(1, 1'b1, 8'd24, "third resolve in a row");
+    clear_inputs();
+    put_resolve(1, 11, 8'd25, pa[PaW-1:3], SizeDouble, 0);
+    tick();
+    expect_request(1, 1'b0, '0, "faulted load is not named");
+
+    // flushes in the request cycle and in the search cycle
+    clear_inputs();
+    put_resolve(1, 9, 8'd19, pa[PaW-1:3], SizeDouble, 0);
+    tick();
+    clear_inputs();
+    put_flush(0, 8'd95);
+    #1;
+    expect_request(1, 1'b1, 8'd20, "flush of the other thread leaves the request");
+    tick();
+    clear_inputs();
+    put_resolve(1, 9, 8'd19, pa[PaW-1:3], SizeDouble, 0);
+    tick();
+    clear_inputs();
+    put_flush(1, 8'd22);
+    #1;
+    expect_request(1, 1'b1, 8'd20, "flush of younger loads leaves the request");
+    tick();
+    clear_inputs();
+    put_resolve(1, 9, 8'd19, pa[PaW-1:3], SizeDouble, 0);
+    tick();
+    clear_inputs();
+    put_flush(1, 8'd20);
+    #1;
+    expect_request(1, 1'b0, '0, "request dropped by a flush of its load");
+    tick();
+    make_done(1, 41, 8'd30, SizeDouble, pa);
+    clear_inputs();
+    put_resolve(1, 9, 8'd29, pa[PaW-1:3], SizeDouble, 0);
+    put_flush(1, 8'd30);
+    tick();
+    expect_request(1, 1'b0, '0, "pending request dropped by a flush in the search cycle");
+    clear_inputs();
+    put_commit(1, 0, 12);
+    tick();
+    idle(1);
+    check(lq_count[1] == 0, "thread 1 flushed and committed");
+
+    // forwarded from a store younger than the resolving one, from an older one, from the CSB
+    make_done(0, 50, 8'd100, SizeDouble, pa, 1'b1, 1'b1, 8'd97);
+    make_done(0, 51, 8'd102, SizeDouble, pa + 8, 1'b1, 1'b1, 8'd95);
+    make_done(0, 52, 8'd104, SizeDouble, pa + 16);
+    clear_inputs();
+    put_resolve(0, 1, 8'd96, pa[PaW-1:3], SizeDouble, 0);
+    tick();
+    expect_request(0, 1'b0, '0, "forwarded from a younger store");
+    clear_inputs();
+    put_resolve(0, 1, 8'd98, pa[PaW-1:3], SizeDouble, 0);
+    tick();
+    expect_request(0, 1'b1, 8'd100, "forwarded from an older store");
+    clear_inputs();
+    put_resolve(0, 1, 8'd96, pa[PaW-1:3] + 1, SizeWord, 4);
+    tick();
+    expect_request(0, 1'b1, 8'd102, "forwarded from a store older than the resolving one");
+    clear_inputs();
+    put_resolve(0, 1, 8'd96, pa[PaW-1:3] + 2, SizeByte, 7);
+    tick();
+    expect_request(0, 1'b1, 8'd104, "data from the CSB or the cache");
+    commit_all(0, '{50, 51, 52, 13});
+    check(lq_count[0] == 0, "thread 0 committed");
+  endtask
+
+  // DIRECTED: STORE-SET WAIT AND THE PICK MARK
+  task automatic test_storeset();
+    $display("directed: store-set wait");
+    sq_valid = '0;
+    sq_thread = '0;
+    sq_addr_ready = '0;
+    sq_valid[4] = 1'b1;
+    sq_valid[6] = 1'b1;
+    sq_valid[8] = 1'b1;
+    sq_addr_ready[8] = 1'b1;
+    sq_valid[9] = 1'b1;
+    sq_thread[9] = 1'b1;
+
+    // wait until the predicted store resolves
+    clear_inputs();
+    put_load(0, 0, 20, 8'd40, 1'b1, 64'h3000, 12'h0);
+    put_load(0, 1, 21, 8'd41, 1'b1, 64'h3008, 12'h0);
+    ssit_hit[0][0] = 1'b1;
+    tick();
+    check(!lq_ready[20] && lq_ready[21], "SSIT hit holds the load one cycle");
+    clear_inputs();
+    put_pred(0, 0, 20, 1'b1, 4);
+    tick();
+    check(!lq_ready[20], "waits on the predicted store");
+    check(events[0].storeset_wait == 2'd1, "one store-set wait counted");
+    idle(1);
+    check(events[0].storeset_wait == 2'd0, "counted once");
+    idle(3);
+    check(!lq_ready[20] && lq_pending[20], "still waiting");
+    sq_addr_ready[6] = 1'b1;
+    idle(1);
+    check(!lq_ready[20], "another store resolving does not end the wait");
+    sq_addr_ready[4] = 1'b1;
+    #1;
+    check(!lq_ready[20], "address ready is seen through a register");
+    tick();
+    check(lq_ready[20], "ready the cycle after the store resolves");
+    run_to_commit(20, 0);
+    run_to_commit(21, 0);
+
+    // wait until the predicted store is released
+    sq_addr_ready[4] = 1'b0;
+    clear_inputs();
+    put_load(0, 1, 22, 8'd42, 1'b1, 64'h3010, 12'h0);
+    ssit_hit[0][1] = 1'b1;
+    tick();
+    clear_inputs();
+    put_pred(0, 1, 22, 1'b1, 4);
+    tick();
+    idle(2);
+    check(!lq_ready[22], "waits on the predicted store");
+    clear_inputs();
+    sq_release[4] = 1'b1;
+    tick();
+    sq_valid[4] = 1'b0;
+    check(lq_ready[22], "ready the cycle after the store is released");
+    run_to_commit(22, 0);
+
+    // predictions that do not wait: no store, a resolved store, a store of the other thread
+    clear_inputs();
+    put_load(0, 0, 23, 8'd43, 1'b1, 64'h3018, 12'h0);
+    put_load(0, 1, 24, 8'd44, 1'b1, 64'h3020, 12'h0);
+    put_load(1, 0, 25, 8'd70, 1'b1, 64'h3028, 12'h0);
+    ssit_hit = '1;
+    ssit_hit[1][1] = 1'b0;
+    tick();
+    check(!lq_ready[23] && !lq_ready[24] && !lq_ready[25], "three loads held");
+    clear_inputs();
+    put_pred(0, 0, 23, 1'b0, 0);
+    put_pred(0, 1, 24, 1'b1, 8);
+    put_pred(1, 0, 25, 1'b1, 6);
+    tick();
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "ready one cycle late without a wait");
+    check(events[0].storeset_wait == 2'd0 && events[1].storeset_wait == 2'd0,
+          "nothing counted without a wait");
+    run_to_commit(23, 0);
+    run_to_commit(24, 0);
+    run_to_commit(25, 1);
+
+    // a flush in the prediction cycle
+    clear_inputs();
+    put_load(0, 0, 26, 8'd45, 1'b1, 64'h3030, 12'h0);
+    ssit_hit[0][0] = 1'b1;
+    tick();
+    clear_inputs();
+    put_pred(0, 0, 26, 1'b1, 6);
+    put_flush(0, 8'd45);
+    tick();
+    check(lq_release[26] && !lq_ready[26], "killed entry released, prediction ignored");
+    check(events[0].storeset_wait == 2'd0, "prediction for a killed entry not counted");
+
+    // the pick mark: gone from ready for good on both pipes, never picked twice
+    $display("directed: pick mark");
+    clear_inputs();
+    put_load(0, 0, 27, 8'd45, 1'b1, 64'h3000, 12'h0);
+    put_load(0, 1, 28, 8'd46, 1'b1, 64'h3008, 12'h0);
+    tick();
+    clear_inputs();
+    put_pick(1, 27);
+    put_pick(0, 28);
+    tick();
+    check(!lq_ready[27] && !lq_ready[28] && lq_capped[27] && lq_capped[28] && lq_replay[27],
+          "both picks marked the next cycle");
+    idle(1);
+    check(!lq_ready[27] && !lq_ready[28] && lq_capped[27], "and in flight after that");
+    idle(1);
+    clear_inputs();
+    put_result(1, 27, LoadWait, WaitBusy);
+    put_result(0, 28, LoadDone);
+    tick();
+    check(lq_ready[27] && !lq_ready[28], "busy replay ready again");
+    clear_inputs();
+    put_pick(0, 27);
+    tick();
+    check(!lq_ready[27], "second pick marked as well");
+    idle(2);
+    clear_inputs();
+    put_result(0, 27, LoadDone);
+    tick();
+    commit_all(0, '{27, 28});
+    sq_valid = '0;
+    sq_thread = '0;
+    sq_addr_ready = '0;
+    check(lq_count[0] == 0 && lq_count[1] == 0, "queue empty after the store-set test");
+  endtask
+
   // RANDOM ENVIRONMENT
   typedef struct {
     bit      is_load;
@@ -943,7 +1479,24 @@ module tb_blsu_lq;
   bit sqs_ready[SqEntries];
   bit sqs_keep[SqEntries];  // still valid in its release cycle
   longint sqs_release_at[SqEntries];
+  longint sqs_resolved_at[SqEntries];
 
+  // SSIT hits of the last cycle, answered with a prediction in this one
+  typedef struct {
+    int thread;
+    int lane;
+    int index;
+  } pred_due_t;
+
+  pred_due_t pred_due [$];
+  pred_due_t pred_next[$];
+
+  // A few words, so that loads and resolving stores meet often
+  function automatic pa_t random_pa(mem_size_e size);
+    int offset;
+    offset = int'(below(8 - (1 << int'(size)) + 1));
+    return PaW'(64'h2000 + 64'(below(3) * 8) + 64'(offset));
+  endfunction
   int flush_percent = 2;
   bit dispatch_on = 1'b1;
   bit flush_all = 1'b0;
@@ -970,6 +1523,18 @@ module tb_blsu_lq;
     lq_vec_t used_index;
     int lq_taken[$];
     clear_inputs();
+
+    // predictions for last cycle's SSIT hits
+    foreach (pred_due[k]) begin
+      int candidates[$];
+      int sq_index;
+      for (int j = 0; j < SqEntries; j++) begin
+        if (sqs_busy[j] && sqs_thread[j] == pred_due[k].thread) candidates.push_back(j);
+      end
+      sq_index = (candidates.size() > 0 && chance(80)) ? candidates[below(candidates.size())] :
+          int'(below(SqEntries));
+      put_pred(pred_due[k].thread, pred_due[k].lane, pred_due[k].index, chance(75), sq_index);
+    end
 
     // store queue view
     for (int j = 0; j < SqEntries; j++) begin
@@ -1008,6 +1573,14 @@ module tb_blsu_lq;
                 put_load(t, l, i, next_rob[t], base_valid, base, 12'(rnd()), mem_size_e'(below(4)),
                          chance(50));
                 lq_taken.push_back(i);
+                if (chance(20)) begin
+                  pred_due_t due;
+                  ssit_hit[t][l] = 1'b1;
+                  due.thread = t;
+                  due.lane = l;
+                  due.index = i;
+                  pred_next.push_back(due);
+                end
                 if (!base_valid) begin
                   pending_t item;
                   item.due = cycle + 1 + longint'(below(chance(20) ? 60 : 12));
@@ -1090,7 +1663,8 @@ module tb_blsu_lq;
         i = stage[p][3].index;
         check(ms[i] == MFlight, $sformatf("stimulus: result for entry %0d not in flight", i));
         if (chance(45)) begin
-          put_result(p, i, LoadDone);
+          put_done(p, i, random_pa(msize[i]), chance(92), chance(30), mrob[i] - rob_id_t'(1 + below(
+                   12)));
         end else begin
           wait_reason_e reason;
           int tag;
@@ -1142,6 +1716,32 @@ module tb_blsu_lq;
       end
     end
 
+    // one store resolves its address, never one that this cycle's flush kills
+    if (chance(30)) begin
+      int t;
+      int choices[$];
+      t = int'(below(NumThreads));
+      foreach (rob_list[t][k]) begin
+        if (!rob_list[t][k].is_load && !sqs_ready[rob_list[t][k].index] && !killed_now(
+                t, rob_list[t][k].rob
+            )) begin
+          choices.push_back(k);
+        end
+      end
+      if (choices.size() > 0) begin
+        rob_op_t store;
+        mem_size_e size;
+        pa_t pa;
+        store = rob_list[t][choices[below(choices.size())]];
+        size = mem_size_e'(below(4));
+        pa = random_pa(size);
+        put_resolve(t, store.index, store.rob, pa[PaW-1:3], size, int'(pa[2:0]), {rnd(), rnd()});
+        sq_addr_ready[store.index] = 1'b1;
+        sqs_ready[store.index] = 1'b1;
+        sqs_resolved_at[store.index] = cycle;
+      end
+    end
+
     // background wake events
     for (int t = 0; t < NumThreads; t++) begin
       if (chance(8)) tlb_wake[t] = tlb_wake[t] | walk_mask_t'(rnd());
@@ -1184,7 +1784,7 @@ module tb_blsu_lq;
           if (ms[head.index] != MDone) break;
           put_commit(t, c, head.index);
         end else begin
-          if (!sqs_ready[head.index]) break;
+          if (!sqs_ready[head.index] || sqs_resolved_at[head.index] + 2 > cycle) break;
           commit_valid[t][c] = 1'b1;
           commit_tag[t][c].sq = 1'b1;
           commit_tag[t][c].index = QueueIdxW'(head.index);
@@ -1201,6 +1801,8 @@ module tb_blsu_lq;
 
   // Bookkeeping after the clock edge of the cycle just driven.
   function automatic void random_update(longint now);
+    pred_due = pred_next;
+    pred_next.delete();
     // commits leave the ROB, committed stores drain later
     for (int t = 0; t < NumThreads; t++) begin
       for (int c = 0; c < CommitLanes; c++) begin
@@ -1263,8 +1865,6 @@ module tb_blsu_lq;
         sqs_busy[j]  = 1'b0;
         sqs_valid[j] = 1'b0;
         sqs_ready[j] = 1'b0;
-      end else if (sqs_valid[j] && !sqs_ready[j] && chance(6)) begin
-        sqs_ready[j] = 1'b1;
       end
     end
   endfunction
@@ -1305,6 +1905,12 @@ module tb_blsu_lq;
       sqs_keep[j] = 1'b0;
       sqs_thread[j] = 0;
       sqs_release_at[j] = -1;
+      sqs_resolved_at[j] = -1;
+    end
+    for (int i = 0; i < LqEntries; i++) begin
+      mhold[i]  = 1'b0;
+      mswait[i] = 1'b0;
+      mseq[i]   = -1;
     end
     for (int p = 0; p < LoadPipes; p++) for (int s = 1; s <= 3; s++) stage[p][s].valid = 1'b0;
     next_rob = '{8'd0, 8'd200};
@@ -1324,6 +1930,9 @@ module tb_blsu_lq;
     test_older_stores();
     test_wakes();
     test_flush();
+    test_search_pairs();
+    test_search_rules();
+    test_storeset();
     $display("directed: %0d passed, %0d failed", passed, failed);
 
     $display("random: %0d cycles", random_cycles);
@@ -1354,6 +1963,19 @@ module tb_blsu_lq;
     check(cov_release_commit > 0 && cov_release_kill > 0 && cov_release_drain > 0,
           "coverage: every release path");
     check(cov_lane_store_older > 0 && cov_blocked > 0, "coverage: older stores");
+    $display("store-set waits %0d, ended by address %0d, by release %0d", cov_ss_wait,
+             cov_ss_resolved, cov_ss_released);
+    $display(
+        "violations %0d (several %0d), dropped in the search cycle %0d, in the request cycle %0d",
+        cov_viol, cov_viol_several, cov_viol_dropped, cov_viol_presented_kill);
+    $display("forwarded loads: from younger stores %0d, from older stores %0d", cov_fwd_younger,
+             cov_fwd_older);
+    check(cov_ss_wait > 0 && cov_ss_resolved > 0 && cov_ss_released > 0,
+          "coverage: store-set wait");
+    check(
+        cov_viol > 0 && cov_viol_several > 0 && cov_viol_dropped > 0 && cov_viol_presented_kill > 0,
+        "coverage: violation requests");
+    check(cov_fwd_younger > 0 && cov_fwd_older > 0, "coverage: forwarding sources");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_blsu_lq failed");

@@ -131,6 +131,7 @@ module tb_blsu_sq;
     longint     kill_cycle;
     bit         thread;
     rob_id_t    rob;
+    va_t        pc;
     op_class_e  op;
     mem_size_e  size;
     bit         base_valid;
@@ -277,6 +278,7 @@ module tb_blsu_sq;
   // dispatch payload kept for the model
   va_t                      m_pending_base   [ SqEntries];  // base the core delivers late
   rob_id_t                  m_pending_rob    [ SqEntries];
+  va_t                      m_pending_pc     [ SqEntries];
   logic          [ImmW-1:0] m_pending_imm    [ SqEntries];
   va_t                      late_base        [ SqEntries];
   longint                   alloc_seq        [ SqEntries];  // lane order of this cycle
@@ -620,6 +622,7 @@ module tb_blsu_sq;
     alloc_seq[j] = next_seq++;
     m_pending_base[j] = base;
     m_pending_rob[j] = next_rob[t];
+    m_pending_pc[j] = dispatch_op_i[t][lane].pc;
     m_pending_imm[j] = imm;
 
     rob_list[t].push_back('{rob: next_rob[t], sq: 1'b1, index: j, done: 1'b0, done_cycle: 0,
@@ -1009,7 +1012,8 @@ module tb_blsu_sq;
       j = int'(sta_pick_i.index);
       check(
           sta_read_o.thread == m[j].thread && sta_read_o.rob_id == m[j].rob &&
-            sta_read_o.op == m[j].op && sta_read_o.va == m[j].va && sta_read_o.size == m[j].size,
+            sta_read_o.op == m[j].op && sta_read_o.va == m[j].va && sta_read_o.size == m[j].size
+            && sta_read_o.pc == m[j].pc,
           $sformatf("sta_read of entry %0d", j));
     end
 
@@ -1043,6 +1047,12 @@ module tb_blsu_sq;
           check(found_o[pipe].data_valid == expected.data_valid, $sformatf(
                 "search %0d data_valid", pipe));
           check(!found_o[pipe].atomic, $sformatf("search %0d atomic", pipe));
+          check(found_o[pipe].rob_id == m[expected.index].rob, $sformatf(
+                "search %0d source ROB ID %0d expected %0d",
+                pipe,
+                found_o[pipe].rob_id,
+                m[expected.index].rob
+                ));
           if (expected.data_valid) begin
             check(found_o[pipe].data == expected.data, $sformatf("search %0d data", pipe));
           end
@@ -1210,6 +1220,7 @@ module tb_blsu_sq;
         m[j].valid = 1'b1;
         m[j].thread = request.thread;
         m[j].rob = m_pending_rob[j];
+        m[j].pc = m_pending_pc[j];
         m[j].op = request.op;
         m[j].size = request.size;
         m[j].base_valid = request.base_valid || request.op != OpStore;
