@@ -43,12 +43,13 @@ Module              Job
                     registered dispatch credits, allocation tags
 ``blsu_issue``      LQ and SQ age matrices, load pickers for both pipes, store-address
                     picker, replay cap, fair share, strict-mode slots
-``blsu_lq``         load entries, operand capture, wait states and wake-ups, flush,
-                    commit and free, replay requests
+``blsu_lq``         load entries, operand capture, wait states and wake-ups, store-set
+                    wait, flush, commit and free, violation search, replay requests
 ``blsu_sq``         store entries and data, forwarding search, completion, fences,
                     in-order transfer of committed stores to the CSB
 ``blsu_load_pipe``  P0 to P3 of one load pipe (two instances)
 ``blsu_sta_pipe``   S0 to S3 of the store-address pipe
+``blsu_storeset``   SSIT and LFST of the store-set predictor, training
 ``blsu_csb``        per-thread line buffers, coalescing, forwarding, write-port arbiter,
                     write misses, ownership hold
 ``blsu_miss``       MSHR table, same-line merging, quotas, miss requests, fills
@@ -58,11 +59,9 @@ Module              Job
 Every queue is built from flops, because each needs several CAM searches and
 wide reads per cycle. No array is a RAM macro.
 
-The store-set predictor (``blsu_storeset``) and the atomics unit
-(``blsu_atomic``) are planned beside these units. Their places are kept: the SQ
-entry kinds include LR, SC, AMO and the fences, the wait reasons include the
-store-set and atomic waits, and the LQ keeps the physical address and the
-forwarding source of every executed load for the violation search.
+The atomics unit (``blsu_atomic``) is planned beside these units. Its place is
+kept: the SQ entry kinds include LR, SC, AMO and the fences, and the wait
+reasons include the atomic wait.
 
 Allocation
 ----------
@@ -109,6 +108,21 @@ Two age matrices record allocation order over both threads, 64 by 64 for the LQ
 and 48 by 48 for the SQ. Allocation order within one cycle is thread 0 lane 0,
 thread 0 lane 1, thread 1 lane 0, thread 1 lane 1. Within a thread allocation
 order is program order.
+
+A load is ready once its address is known, unless the store-set predictor named
+an older store of its thread whose address is still unresolved. It does not
+wait for the other older stores. Readiness is one flop per entry, and the
+pickers read the ready vector straight from those flops. The flop is formed in
+the cycle before from the entry's next state, so an operand captured in cycle t
+still makes the load ready in t+1.
+
+A pick does not move the entry's state in the pick cycle. It clears the entry's
+ready flop and sets a registered pick mark, and in the next cycle the mark
+moves the entry to in flight. The entry is out of the ready vector from the
+cycle after the pick, so it is never picked twice, and the mark counts as in
+flight for the replay cap. The pick path therefore ends in two flops per entry
+and the LQ read mux, and no path runs from the SQ's address-ready vector to the
+pickers.
 
 Pipe 0 takes the oldest ready load. Pipe 1 takes the oldest ready load on a bank
 (VA[5:3]) other than pipe 0's pick. To keep the second pick short, the oldest
@@ -191,19 +205,79 @@ Wake-ups are not lost in flight. A walk-tag wake-up seen in P2 or P3, a fill don
 for the joined MSHR in P3, store data arriving in P3 and a thread's cache write
 done in P3 all make the wait end at once.
 
-Until violation detection and the store-set predictor arrive, a load is not
-picked while any older store of its thread has an unresolved address. Each LQ
-entry holds the set of SQ entries that were older than it at dispatch, as a
-48-bit mask, and a bit is cleared when that SQ entry is freed. The load pipes
-clear the same bits in their in-flight copies.
+Each LQ entry holds the set of SQ entries that were older than it at dispatch,
+as a 48-bit mask, and a bit is cleared when that SQ entry is freed. The
+forwarding search uses the mask, and the load pipes clear the same bits in
+their in-flight copies. A load no longer waits for the addresses of these
+stores. A store that resolves later is checked against the executed loads
+instead (see Violation search).
+
+Each result records in the LQ entry what the violation search needs: the
+physical address, whether the load was written back without an exception,
+whether its data came from an SQ store, and that store's ROB ID.
+
+We reviewed P3 for work that could move earlier without adding a cycle. The SQ
+and CSB searches need the registered physical address, and the miss-table
+lookup and the merge need the cache answer, so all of them stay in P3. The miss
+request already ignores the forwarding result and the flush. The wait state
+written back into the LQ feeds the entry's state and ready flops and is not on
+the pick path.
+
+Store-set wait
+--------------
+
+The predictor reads its SSIT in the dispatch cycle t. For a load lane whose PC
+hits, the entry allocated by that lane is held not ready in t+1. In t+1 the
+predictor presents the prediction for that lane (LQ index, and the SQ index
+when the load's set names a store still in the SQ). The entry then waits when
+the named store is in its older-store mask and its address is still
+unresolved. It keeps the SQ index and becomes ready once the SQ's registered
+address-ready bit for that index is set or the SQ entry is freed. Otherwise it
+is ready from t+2. A flush that kills the entry in t+1 makes the prediction
+void, and so does a prediction for an entry that is not live.
+
+A load whose PC hits the SSIT is therefore picked one cycle later than a load
+that misses. The bit that ends the wait passes through the entry's ready flop,
+so it is never the SQ's address write of the same cycle. Each load that starts
+a wait is counted in the thread's store-set wait counter.
+
+Violation search
+----------------
+
+The store-address pipe presents the resolving store in its S3 cycle, when the
+store was translated without a fault and is live: thread, SQ index, ROB ID,
+8-byte word, byte mask and PC. In that cycle the LQ looks for loads of the same
+thread that are younger than the store, overlap it in bytes on the same word,
+and are done with data and no exception.
+
+The load's own SQ search in P3 reads the SQ as it stands in that cycle. The
+store's address is written at the end of S2, so a load whose P3 is in S3 or
+later sees it and forwards or waits, and a load whose P3 is in S2 or earlier
+does not. The loads of the second group are exactly the entries that are done
+in S3, because a result moves its entry to done at the next edge. Loads in P0
+to P3 during S3 are left out.
+
+A load whose data came from an SQ store younger than the resolving store read
+the right bytes and is not a violation. A load that forwarded from an older
+store, or from the CSB, or read the cache is one.
+
+The oldest violating load, by the LQ age matrix, is registered and presented
+on the thread's replay port in s+1 with reason violation. The same cycle
+carries the predictor training (thread, the load's PC, the store's PC) and the
+count of the thread's violations. One store resolves per cycle, so each
+resolving store gets its own request and none is lost. A flush that kills the
+named load in s or s+1 drops the request. The store completes in s+1 at the
+earliest, so the ROB cannot commit the load before the request.
 
 Store-address pipeline
 ----------------------
 
 S0 picks the oldest ready store and reads it. S1 sends the TLB request and checks
 for a word-crossing access. S2 receives the physical address and writes it, a
-fault or a TLB wait into the SQ entry. S3 is the cycle of the violation search,
-and the store may complete from the cycle after S3. Store data is written into
+fault or a TLB wait into the SQ entry. S3 registers the word, byte mask, ROB ID
+and PC and presents them to the LQ's violation search, and the store may
+complete from the cycle after S3. A word-crossing store still raises
+address-misaligned and resolves no address. Store data is written into
 the SQ whenever it arrives.
 
 Store queue and completion
@@ -264,21 +338,17 @@ its waiters. Loads that found no MSHR within quota wake on any fill done.
 Rules for the units still to come
 ---------------------------------
 
-The violation search, snoop replay, the store-set predictor and the atomics
-unit are not built yet. These rules are fixed now because the units above
-already leave room for them.
+Snoop replay and the atomics unit are not built yet. These rules are fixed now
+because the units above already leave room for them. The rule for the
+store-set predictor stays here because its unit is built beside the LQ.
 
-* Violation search. At S3 the LQ finds the same-thread loads that are younger
-  than the store, overlap it, and have executed or are in P2 or P3, except
-  those whose data came from a younger store. The oldest is named in a replay
-  request in the next cycle, together with the store's completion at the
-  earliest. Loads then no longer wait for older store addresses.
 * Store-set prediction. The SSIT is read at dispatch and its result
   registered. The LFST is also read at dispatch, in program order, with the
   older stores of the same dispatch group applied first, and the load keeps
-  the tag of the store it names. P0 then only checks whether that store has
-  resolved its address. Reading the LFST in P0 instead can name a younger store
-  that waits for the load's own value, and the thread deadlocks.
+  the tag of the store it names. The LQ then only checks whether that store has
+  resolved its address. Reading the LFST at the pick instead can name a younger
+  store that waits for the load's own value, and the thread deadlocks. The LQ
+  also ignores a named store that is not in the load's older-store mask.
 * Snoop replay. An invalidation, an eviction or a write by the other thread on
   line X marks the executed uncommitted loads on X. Loads in P2 or P3 are
   cancelled and picked again. Written-back loads are replayed through the ROB,
@@ -314,8 +384,11 @@ Timing budget
 At 400 MHz a cycle is 2500 ps and the ports are constrained at 500 ps in and 500
 ps out. The paths we expect to be longest are:
 
-* P0: ready vector, per-bank oldest select, second pick among bank winners and
-  the LQ read mux.
+* P0: ready flops, per-bank oldest select, second pick among bank winners, the
+  LQ read mux and the pick mark.
+* S3: the violation search over 64 entries (word compare, byte overlap, two
+  ROB-ID compares), the oldest select and the read of the named load's ROB ID
+  and PC into the request flops.
 * P3: SQ CAM on a registered address, youngest-older select, data select, merge
   with the cache data arriving after the input delay, align and sign-extend to
   the writeback port, within about 1500 ps between the input and output delays.

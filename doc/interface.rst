@@ -162,6 +162,17 @@ committed, and ignores a request whose op a flush of the same thread killed in
 cycle X or earlier. It answers with an ordinary flush, and the block frees
 entries only on that flush.
 
+A store-load violation is found in the store's S3 cycle s, the cycle after its
+address is written into the SQ. The request names the oldest load of the
+store's thread that is younger than the store, overlaps it in at least one
+byte, was written back without an exception by cycle s-1, and did not take its
+data from an SQ store younger than the resolving store. It is presented in s+1,
+the earliest cycle of the store's completion, so the ROB never commits that
+load first. Each resolving store gets its own request, so stores resolving in
+consecutive cycles give requests in consecutive cycles. The block drops a
+request whose load a flush of the thread kills in s or s+1. With each request
+the block trains its store-set predictor and counts a store-load violation.
+
 Commit, ROB head and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -391,20 +402,25 @@ Event                                             Timing
 Load base presented (dispatch or late port)       cycle t
 Load value on ``load_wb_o``, cache hit            t+4
 Load value on ``load_wb_o``, full forward         t+4
+Load value, PC hit in the SSIT, no store to wait  t+5
 TLB request of that load                          t+2
 Cache read of that load                           t+3
 Store base presented                              cycle s
 Store TLB request                                 s+2
 Earliest store completion (data present)          no earlier than s+5
+Replay request caused by that store               no earlier than s+5
 Credit after the free that enabled it             within 2 cycles
 Register read data                                cycle after the read
 ================================================  =========================================
 
 The four-cycle load-to-use counts from the cycle the address operand is
 presented to the cycle the value is on the writeback port. It holds when the
-load is picked at once, which needs its older same-thread stores to have
-resolved addresses, the pipe free of older ready loads, and the thread below its
-replay cap.
+load is picked at once, which needs its PC to miss the store-set predictor's
+SSIT, the pipe free of older ready loads, and the thread below its replay cap.
+Unresolved older store addresses do not delay it. A load whose PC hits the SSIT
+takes one more cycle. When its set names an older store whose address is
+unresolved, its value is on the writeback port no earlier than four cycles
+after that store's S3 cycle.
 
 Load values and ordering
 ------------------------
@@ -489,12 +505,21 @@ outcome.
    * - Invalidation accepted in cycle c, load committing in c or c+1
      - The load keeps its value and is not named.
    * - Store address resolving (S3 in cycle s), younger same-thread overlapping
-       load in P0 or P1
-     - The load sees the store's address in its search and forwards or waits.
-   * - Store address resolving (S3 in cycle s), younger load in P2, P3 or
-       written back, that did not take its data from a younger store
+       load in P0, P1, P2 or P3
+     - The load's P3 search is in s or later and sees the store's address. It
+       forwards or waits. No request.
+   * - Store address resolving (S3 in cycle s), younger same-thread overlapping
+       load written back in s-1 or earlier, that did not take its data from an
+       SQ store younger than the resolving store
      - A violation: a replay request naming the oldest such load is presented in
-       s+1, in the same cycle as the store's completion at the earliest.
+       s+1, in the same cycle as the store's completion at the earliest. Data
+       from the CSB or the cache counts as older.
+   * - Stores of one thread resolving in s and s+1, each with violating loads
+     - One request in s+1 and one in s+2, each naming its own store's oldest
+       violating load.
+   * - Store address resolving in s and a flush in s or s+1 that kills the named
+       load
+     - No request is presented.
    * - Fill done in cycle f, load on that line reading the cache in f
      - The read misses. The load allocates an MSHR again, the request completes
        at once because the line is present, and the load is read again.
@@ -572,9 +597,6 @@ The ports of every feature are present. In the present build the following
 behave differently from the text above, and the README lists them as known
 issues:
 
-* Loads do not execute ahead of older same-thread stores whose address is
-  unknown, so the violation search never fires and ``replay_valid_o`` stays low.
-  Store-set prediction is not built.
 * Invalidations are accepted and have no effect on loads (no snoop replay).
 * AMO, LR and SC are not built. Dispatching one is a protocol error in this
   build. ``atomic_busy_o`` stays low.

@@ -511,7 +511,7 @@ module blsu_lq
       .index_o (found_index)
   );
 
-  // A flush that kills the oldest match kills every younger one of the thread too
+  // A flush that kills the oldest match also kills every younger one of its thread.
   assign found_killed = |(found_onehot & entry_kill);
   assign request_d = found && !found_killed;
 

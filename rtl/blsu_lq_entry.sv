@@ -152,8 +152,8 @@ module blsu_lq_entry
   );
 
   // STORE-SET WAIT
-  // Both checks read the SQ's registered address-ready vector, so a store resolving in S2
-  // frees the load from its S3 cycle and the pick one cycle later.
+  // Both checks read the SQ's registered address-ready vector into the ready flop, so a store
+  // that writes its address in S2 lets the load be picked from the cycle after S3.
   logic store_resolved;
   logic pred_take;
 
