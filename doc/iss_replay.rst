@@ -8,7 +8,7 @@ The programs are in ``dv/tests/cases``. They are built for RV64IMC and the LP64 
 Trace format
 ------------
 
-A trace is text with one record per line and fields separated by single spaces. Addresses and values are hexadecimal without a prefix. Every ``M`` record comes before the first operation, and operations are in program order.
+A trace is text with one record per line and fields separated by single spaces. Addresses and values are hexadecimal without a prefix. Every ``M`` record comes before the first operation or call, and operations are in program order.
 
 ==========================================  ==================================================
 Record                                      Meaning
@@ -16,8 +16,12 @@ Record                                      Meaning
 ``M <addr> <value>``                        Initial doubleword at an 8-byte aligned address
 ``L <pc> <addr> <size> <signed> <value>``   Load of 1, 2, 4 or 8 bytes, value as written to rd
 ``S <pc> <addr> <size> <data>``             Store, data is the full source register
+``C <pc> <target>``                         Call (a jump that links ``ra`` or ``t0``)
+``R <pc> <target>``                         Return (a jump through ``ra`` or ``t0`` without link)
 ==========================================  ==================================================
+
+A call or return record is placed between the memory operations that come before and after the jump in program order.
 
 Initial doublewords are derived from the loads of bytes the program has not yet written. Bytes that are never read are given as zero. A load into x0 still appears, and its value is taken from the memory rebuilt from the trace because QEMU leaves no record of it.
 
-The trace contains no timing, no instruction fetches and no register state other than load values and store data. Fences and non-memory instructions are dropped, and atomics and floating-point accesses are rejected.
+The trace contains no timing, no instruction fetches and no register state other than load values and store data. Fences and non-memory instructions other than calls and returns are dropped, and atomics and floating-point accesses are rejected.

@@ -22,6 +22,14 @@ typedef struct {
   int64_t value;
 } blsu_iss_init_t;
 
+/* A call or return, placed before the op at position. */
+typedef struct {
+  int is_return;
+  int position;
+  int64_t pc;
+  int64_t target;
+} blsu_iss_flow_t;
+
 static blsu_iss_init_t *init_table;
 static int init_count;
 static int init_capacity;
@@ -30,15 +38,23 @@ static blsu_iss_op_t *op_table;
 static int op_count;
 static int op_capacity;
 
+static blsu_iss_flow_t *flow_table;
+static int flow_count;
+static int flow_capacity;
+
 static void release_tables(void) {
   free(init_table);
   free(op_table);
+  free(flow_table);
   init_table = NULL;
   op_table = NULL;
+  flow_table = NULL;
   init_count = 0;
   init_capacity = 0;
   op_count = 0;
   op_capacity = 0;
+  flow_count = 0;
+  flow_capacity = 0;
 }
 
 static void *grow(void *table, int *capacity, size_t item_size) {
@@ -84,6 +100,8 @@ static int parse_line(char *line, int *seen_op) {
     case 'M': field_count = 2; break;
     case 'L': field_count = 5; break;
     case 'S': field_count = 4; break;
+    case 'C':
+    case 'R': field_count = 2; break;
     default: return 0;
   }
   for (index = 0; index < field_count; index++)
@@ -101,6 +119,22 @@ static int parse_line(char *line, int *seen_op) {
     entry = &init_table[init_count++];
     entry->addr = fields[0];
     entry->value = fields[1];
+    return 1;
+  }
+
+  if (line[0] == 'C' || line[0] == 'R') {
+    blsu_iss_flow_t *flow;
+    if (flow_count == flow_capacity) {
+      void *bigger = grow(flow_table, &flow_capacity, sizeof(blsu_iss_flow_t));
+      if (bigger == NULL) return 0;
+      flow_table = (blsu_iss_flow_t *)bigger;
+    }
+    flow = &flow_table[flow_count++];
+    flow->is_return = line[0] == 'R';
+    flow->position = op_count;
+    flow->pc = fields[0];
+    flow->target = fields[1];
+    *seen_op = 1;
     return 1;
   }
 
@@ -207,6 +241,32 @@ void blsu_iss_op_get(int index, int *is_store, int64_t *pc, int64_t *addr, int *
   *size = op->size;
   *is_signed = op->is_signed;
   *value = op->value;
+}
+
+int blsu_iss_flow_count(void) { return flow_count; }
+
+/* An index out of range returns position -1. */
+void blsu_iss_flow_get(int index, int *is_return, int64_t *pc, int64_t *target, int *position) {
+  const blsu_iss_flow_t *flow;
+  if (index < 0 || index >= flow_count) {
+    fprintf(stderr, "blsu_iss_flow_get: index %d outside 0..%d\n", index, flow_count - 1);
+    *is_return = 0;
+    *pc = 0;
+    *target = 0;
+    *position = -1;
+    return;
+  }
+  flow = &flow_table[index];
+  *is_return = flow->is_return;
+  *pc = flow->pc;
+  *target = flow->target;
+  *position = flow->position;
+}
+
+/* Folder of the program traces: BLSU_ISS_DIR, or build/iss from the repository root. */
+const char *blsu_iss_dir(void) {
+  const char *folder = getenv("BLSU_ISS_DIR");
+  return folder != NULL && folder[0] != '\0' ? folder : "build/iss";
 }
 
 #ifdef __cplusplus

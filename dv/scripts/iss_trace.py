@@ -33,7 +33,8 @@ def bits(word, high, low):
 # DECODE
 # Each decoder returns (kind, detail). Kinds: "load", "store", "branch",
 # "jump", "ecall", "other". Memory details are (mnemonic, size, signed,
-# base, offset, reg) where reg is rd for loads and rs2 for stores.
+# base, offset, reg) where reg is rd for loads and rs2 for stores. Jump
+# details are (base, offset, link), base None for a PC-relative jump.
 
 LOADS = {
     0: ("lb", 1, 1),
@@ -45,6 +46,7 @@ LOADS = {
     6: ("lwu", 4, 0),
 }
 STORES = {0: ("sb", 1), 1: ("sh", 2), 2: ("sw", 4), 3: ("sd", 8)}
+LINK_REGISTERS = (1, 5)
 
 
 def decode_32(word):
@@ -83,9 +85,9 @@ def decode_32(word):
             | (bits(word, 20, 20) << 11)
             | (bits(word, 30, 21) << 1)
         )
-        return "jump", (None, sign_extend(offset, 21))
+        return "jump", (None, sign_extend(offset, 21), rd)
     if opcode == 0x67:
-        return "jump", (rs1, sign_extend(word >> 20, 12))
+        return "jump", (rs1, sign_extend(word >> 20, 12), rd)
     if word == 0x00000073:
         return "ecall", None
     return "other", None
@@ -129,7 +131,7 @@ def decode_16(half):
                 | (bits(half, 5, 3) << 1)
                 | (bits(half, 2, 2) << 5)
             )
-            return "jump", (None, sign_extend(offset, 12))
+            return "jump", (None, sign_extend(offset, 12), 0)
         if funct3 in (6, 7):
             offset = (
                 (bits(half, 12, 12) << 8)
@@ -161,7 +163,8 @@ def decode_16(half):
     if funct3 in (1, 5):
         raise TraceError("unsupported compressed memory instruction %04x" % half)
     if funct3 == 4 and rs2 == 0 and rd != 0:
-        return "jump", (rd, 0)
+        # c.jalr links ra, c.jr does not
+        return "jump", (rd, 0, bits(half, 12, 12))
     return "other", None
 
 
@@ -238,7 +241,7 @@ def expected_next_pc(pc, encoding, kind, detail, registers):
         if branch_taken(condition, registers[rs1], registers[rs2]):
             return (pc + offset) & MASK64
     elif kind == "jump":
-        base, offset = detail
+        base, offset, _ = detail
         if base is None:
             return (pc + offset) & MASK64
         return (registers[base] + offset) & MASK64 & ~1
@@ -246,12 +249,15 @@ def expected_next_pc(pc, encoding, kind, detail, registers):
 
 
 def collect_ops(states, encodings, statistics):
-    """Turn consecutive register states into memory ops.
+    """Turn consecutive register states into memory ops and calls and returns.
 
     An op is [is_store, pc, addr, size, signed, value, rd]. A load with rd = x0
-    gets value None here and is filled in from the rebuilt memory later.
+    gets value None here and is filled in from the rebuilt memory later. A call
+    or return is (position, kind, pc, target), position being the number of
+    memory ops before it.
     """
     ops = []
+    flows = []
     previous = None
     for pc, registers in states:
         if previous is not None:
@@ -280,6 +286,13 @@ def collect_ops(states, encodings, statistics):
                 else:
                     ops.append([1, before_pc, address, size, 0, before[reg], reg])
                 statistics[name] = statistics.get(name, 0) + 1
+            elif kind == "jump":
+                # the usual hints: link in ra or t0 is a call, a jump through them without link a return
+                base, _, link = detail
+                if link in LINK_REGISTERS:
+                    flows.append((len(ops), "C", before_pc, pc))
+                elif base in LINK_REGISTERS and link == 0:
+                    flows.append((len(ops), "R", before_pc, pc))
         previous = (pc, registers)
 
     if previous is None:
@@ -291,7 +304,7 @@ def collect_ops(states, encodings, statistics):
     if encoding is None or decode(encoding)[0] != "ecall" or final[17] not in (93, 94):
         raise TraceError("program did not end with an exit call at %x" % final_pc)
     statistics["instructions"] += 1
-    return ops
+    return ops, flows
 
 
 # MEMORY REBUILD
@@ -361,11 +374,19 @@ def replay(doublewords, ops, fill_unknown):
 
 
 # OUTPUT
-def write_trace(path, doublewords, ops):
+def write_trace(path, doublewords, ops, flows):
     with open(path, "w") as out:
         for aligned in sorted(doublewords):
             out.write("M %x %x\n" % (aligned, doublewords[aligned]))
-        for is_store, pc, address, size, signed, value, _ in ops:
+        next_flow = 0
+        for position in range(len(ops) + 1):
+            while next_flow < len(flows) and flows[next_flow][0] == position:
+                _, kind, pc, target = flows[next_flow]
+                out.write("%s %x %x\n" % (kind, pc, target))
+                next_flow += 1
+            if position == len(ops):
+                break
+            is_store, pc, address, size, signed, value, _ = ops[position]
             if is_store:
                 out.write("S %x %x %d %x\n" % (pc, address, size, value))
             else:
@@ -376,13 +397,16 @@ def read_trace(path):
     """Read a trace file back for the self-check."""
     doublewords = {}
     ops = []
+    flows = []
     with open(path) as trace:
         for number, line in enumerate(trace, 1):
             fields = line.split()
             try:
                 numbers = [int(field, 16) for field in fields[1:]]
-                if fields[0] == "M" and len(numbers) == 2 and not ops and numbers[0] % 8 == 0:
+                if fields[0] == "M" and len(numbers) == 2 and not ops and not flows and numbers[0] % 8 == 0:
                     doublewords[numbers[0]] = numbers[1]
+                elif fields[0] in ("C", "R") and len(numbers) == 2:
+                    flows.append((len(ops), fields[0], numbers[0], numbers[1]))
                 elif fields[0] == "L" and len(numbers) == 5 and numbers[3] in (0, 1):
                     ops.append([0] + numbers + [None])
                 elif fields[0] == "S" and len(numbers) == 4:
@@ -393,7 +417,7 @@ def read_trace(path):
                     raise ValueError
             except (ValueError, IndexError):
                 raise TraceError("%s line %d is malformed: %r" % (path, number, line)) from None
-    return doublewords, ops
+    return doublewords, ops, flows
 
 
 # MAIN
@@ -419,9 +443,9 @@ def run(arguments):
             process.stderr.read()
             process.wait()
             with open(arguments.log) as stream:
-                ops = collect_ops(read_states(stream, encodings), encodings, statistics)
+                ops, flows = collect_ops(read_states(stream, encodings), encodings, statistics)
         else:
-            ops = collect_ops(read_states(process.stderr, encodings), encodings, statistics)
+            ops, flows = collect_ops(read_states(process.stderr, encodings), encodings, statistics)
     except TraceError:
         # a crash also cuts the log short, so report the exit status first
         process.kill()
@@ -436,19 +460,24 @@ def run(arguments):
     doublewords = rebuild_initial_memory(ops)
     replay(doublewords, ops, fill_unknown=True)
     partial = arguments.output + ".tmp"
-    write_trace(partial, doublewords, ops)
+    write_trace(partial, doublewords, ops, flows)
 
     # SELF-CHECK
-    doublewords, ops = read_trace(partial)
+    written_flows = flows
+    doublewords, ops, flows = read_trace(partial)
     replay(doublewords, ops, fill_unknown=False)
+    if flows != written_flows:
+        raise TraceError("%s: calls and returns read back differ from those written" % partial)
     os.replace(partial, arguments.output)
 
     loads = sum(1 for op in ops if not op[0])
     stores = len(ops) - loads
     elapsed = time.monotonic() - start
     print(
-        "%s: %d instructions, %d loads, %d stores, %d initial doublewords, %.2f s"
-        % (arguments.output, statistics["instructions"], loads, stores, len(doublewords), elapsed)
+        "%s: %d instructions, %d loads, %d stores, %d calls, %d returns, %d initial doublewords, %.2f s"
+        % (arguments.output, statistics["instructions"], loads, stores,
+           sum(1 for flow in flows if flow[1] == "C"), sum(1 for flow in flows if flow[1] == "R"),
+           len(doublewords), elapsed)
     )
     if arguments.verbose:
         for name in sorted(statistics):
