@@ -306,11 +306,17 @@ iss_replay             A program trace (``+trace=PATH``) replayed through thread
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load value
                        is checked against the trace and against the model
+iss_sweep              An interrupt of one thread (``+swept=N``) in every cycle of a window
+                       around a call and its return in a compiled program (``+program=``),
+                       one run per cycle, beside the other thread running its own program
+                       (``+other=``). Described under interrupt sweep, below
 =====================  ======================================================================
 
 The traces come from the single-thread programs, as described under program
 replay traces. The make target writes one line per trace and variant into
-``build/tb/iss_tests.txt``.
+``build/tb/iss_tests.txt``. The interrupt sweep reads ``NAME.trace`` from the
+folder in ``BLSU_ISS_DIR`` (``build/iss`` when unset), which ``make tb-test``
+sets to the trace folder of its build.
 
 Measurements
 ------------
@@ -343,6 +349,10 @@ fairness_strided_misses     The same with thread 0 loading a new line with      
 fairness_loads_only_*       The same two with thread 1 running loads only,       none
                             which alone fill both load pipes. Reported for
                             information
+flush_to_quiet_max_thread*  Most cycles from an interrupt to quiet over an       none
+                            ``iss_sweep`` run of the thread, as defined under
+                            interrupt sweep
+flush_to_quiet_median_*     The median over the same run                         none
 flush_to_quiet_max          Most cycles from an interrupt until the thread's     none
                             status shows no LQ and no SQ entry, with dispatch
                             held, over the interrupt sweep on both threads.
@@ -372,6 +382,85 @@ threads, so ``strict_trace`` runs with these settings:
 The second run of thread 1 uses fresh pages holding copies of the first run's
 data and line states, the same ROB IDs and an empty TLB, and starts in a cycle
 of the same slot parity.
+
+Interrupt sweep
+---------------
+
+A program must give the same results wherever an asynchronous interrupt lands.
+``iss_sweep`` checks this on a compiled program trace. The swept thread runs a
+stretch of its program around a call and its return, and the other thread runs
+its own program from the start. We make one run for every cycle of a window,
+each with one interrupt of the swept thread in that cycle. The interrupt
+flushes every uncommitted op of the thread, as the core model's interrupt does,
+and the thread dispatches again from the flushed op.
+
+The window is taken from the calls and returns in the trace. The test picks the
+first call, in the order of returns, whose callee runs 150 to 260 memory ops
+(``+span_min``, ``+span_max``), calls on its own, and both stores and loads. In
+the compiled programs these are mostly the saves of ``ra`` and the callee-saved
+registers and the loads that write them back before each return. The window
+ops run from two ops before the call to two ops after the return. In cycles,
+the window runs from the dispatch of its first op to the commit of its last op
+in a reference run without an interrupt. Each run starts 12 ops before the
+window and ends 12 ops after it, with memory as the trace has it at the first
+op (its initial doublewords and every earlier store).
+
+Every run starts from a reset of the block with the same memory, line states,
+empty TLBs and generator state, so it repeats the reference run exactly until
+its interrupt. The test checks that every writeback and completion of both
+threads before the interrupt equals the reference run's in cycle, ROB ID, data
+and cause. The other thread's program is cut four ops after the last one it
+dispatches by the end of the window, so it runs through the whole window and
+stops soon after. The cache model keeps its random busy answers, misses,
+evictions and invalidations, and the core model its random stalls and late
+operands, but no flush other than the interrupt.
+
+After each run:
+
+* every load value has matched the reference model and the trace at commit,
+* the block is quiet, with every committed store written to the cache once,
+* memory equals the reference model's, and each thread's pages hold what the
+  trace's stores leave in them,
+* the interrupt has landed exactly once, in its planned cycle, and the other
+  thread has not been flushed.
+
+Flush-to-quiet
+~~~~~~~~~~~~~~
+
+The swept thread holds dispatch from the interrupt until it is quiet. For an
+interrupt in cycle F, flush-to-quiet is Q - F, where Q is the first cycle after
+F in which ``status_o`` of the thread shows zero LQ, SQ and waiting-load
+counts. With dispatch held these counts can only hold killed ops, killed
+entries in the operand drain hold, and committed stores not yet moved to the
+CSB. The port does not tell the last apart from killed stores, so the figure is
+an upper bound for the killed ops alone. CSB and MSHR entries do not count,
+because a flush never frees them. The port checks fail a run in which a killed
+op is written back or completes after F. A run whose thread is not quiet 200
+cycles after F fails.
+
+Results
+~~~~~~~
+
+Both runs of ``dv/tests/tests.txt`` sweep the ``calls`` program beside
+``list``. The window is the call to ``fibonacci`` at pc ``0x10150`` before
+trace op 16 and its return before op 220, with 102 stores and 102 loads of
+saved registers on the stack between them. Each run executes trace ops 2 to
+233. The two runs take about 90 s of one core together.
+
+=====================  ==============  ============  ======  =================  ====================
+Run                    Swept thread    Window        Runs    Flush-to-quiet     Without a killed op
+                                                                                waiting for an operand
+=====================  ==============  ============  ======  =================  ====================
+``iss_sweep.1``        0               cycles 9-237  229     max 39, median 34  48 runs, max 30,
+                                                                                median 4
+``iss_sweep.2``        1               cycles 6-215  210     max 34, median 34  20 runs, max 4,
+                                                                                median 3
+=====================  ==============  ============  ======  =================  ====================
+
+Every interrupt killed ops, 36 on average in the first run and 41 in the
+second. Most of them killed an op still waiting for a late operand, so the
+median is the 32-cycle operand drain hold and two cycles more. The test prints
+the last column as a note, for information.
 
 Settings
 --------

@@ -345,6 +345,7 @@ task automatic test_iss_sweep();
   longint point_limit;
   int other_count;
   int quiet_cycles[$];
+  int quiet_without_hold[$];  // interrupts that killed no op waiting for an operand
   int killing_points;
   int killed_ops;
 
@@ -352,8 +353,8 @@ task automatic test_iss_sweep();
   other_program = "list";
   swept = 0;
   seed = 1;
-  span_min = 30;
-  span_max = 120;
+  span_min = 150;
+  span_max = 260;
   void'($value$plusargs("program=%s", swept_program));
   void'($value$plusargs("other=%s", other_program));
   void'($value$plusargs("swept=%d", swept));
@@ -382,7 +383,7 @@ task automatic test_iss_sweep();
   for (int index = sweep_first[swept]; index < last; index++) begin
     sweep_segment[swept].push_back(sweep_programs[swept].ops[index]);
   end
-  for (int index = 0; index < sweep_programs[other].ops.size() && index < 20 * (last - sweep_first[swept]);
+  for (int index = 0; index < sweep_programs[other].ops.size() && index < 4 * (last - sweep_first[swept]);
        index++) begin
     sweep_segment[other].push_back(sweep_programs[other].ops[index]);
   end
@@ -450,6 +451,7 @@ task automatic test_iss_sweep();
     int other_flushes;
     bit measured;
     int killed;
+    bit lacking;
     where = $sformatf("interrupt %0d cycles after the reset", offset);
     th = env.core.threads[swept];
     flushes = th.flushes;
@@ -482,13 +484,20 @@ task automatic test_iss_sweep();
     sweep_same_prefix(other, offset, where);
 
     killed = 0;
+    lacking = 0;
     foreach (env.core.flights[index]) begin
-      if (env.core.flights[index].thread == swept && env.core.flights[index].kill_cycle == th.interrupt_taken) begin
-        killed++;
+      tb_flight flight;
+      flight = env.core.flights[index];
+      if (flight.thread != swept || flight.kill_cycle != th.interrupt_taken) continue;
+      killed++;
+      if ((uses_base(flight.op.op) && flight.base_cycle < 0) ||
+          (uses_data(flight.op.op) && flight.data_cycle < 0)) begin
+        lacking = 1;
       end
     end
     if (killed > 0) killing_points++;
     killed_ops += killed;
+    if (!lacking) quiet_without_hold.push_back(quiet_cycles[$]);
   end
 
   finish_checks();
@@ -497,6 +506,12 @@ task automatic test_iss_sweep();
   if (killing_points == 0) fail("no interrupt of the sweep killed an op");
   begin
     int maximum;
+    maximum = 0;
+    foreach (quiet_without_hold[index]) begin
+      maximum = quiet_without_hold[index] > maximum ? quiet_without_hold[index] : maximum;
+    end
+    note($sformatf("%0d interrupts killed no op waiting for an operand, flush to quiet at most %0d, median %0.1f",
+                   quiet_without_hold.size(), maximum, sweep_median(quiet_without_hold)));
     maximum = 0;
     foreach (quiet_cycles[index]) maximum = quiet_cycles[index] > maximum ? quiet_cycles[index] : maximum;
     $display("measure flush_to_quiet thread %0d max %0d median %0.1f", swept, maximum,
