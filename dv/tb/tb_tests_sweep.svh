@@ -6,7 +6,7 @@ import "DPI-C" function void blsu_iss_flow_get(input int index, output int is_re
                                                output int position);
 import "DPI-C" function string blsu_iss_dir();
 
-localparam int SweepPrefixOps = 12;  // ops of every point ahead of the window
+localparam int SweepPrefixOps = 12;  // ops of every run ahead of the window
 localparam int SweepLeadOps = 2;  // window ops before the call
 localparam int SweepTailOps = 2;  // window ops after the return
 localparam int SweepSuffixOps = 12;
@@ -265,7 +265,9 @@ task automatic sweep_settle(string where);
   while (!(status_o[0].quiet && status_o[1].quiet && env.l1.outstanding() == 0 &&
            env.core.operands.size() == 0)) begin
     @(cycle_done);
-    if (++waited > 4000) fail($sformatf("%0s: block not quiet 4000 cycles after the last commit", where));
+    if (++waited > 4000) begin
+      fail($sformatf("%0s: block not quiet 4000 cycles after the last commit", where));
+    end
   end
   for (int thread = 0; thread < NumThreads; thread++) begin
     if (status_o[thread].lq != 0 || status_o[thread].sq != 0 || status_o[thread].csb != 0 ||
@@ -299,12 +301,13 @@ function automatic void sweep_same_prefix(int thread, longint interrupt_at, stri
     expected = sweep_reference[thread][position++];
     if (seen.cycle != expected.cycle || seen.sq != expected.sq || seen.rob_id != expected.rob_id ||
         seen.data != expected.data || seen.cause != expected.cause) begin
-      fail($sformatf("%0s: thread %0d differs from the reference run before the interrupt (%p, reference %p)",
+      fail($sformatf("%0s: thread %0d differs from the reference run before the interrupt (%p, %p)",
                      where, thread, seen, expected));
       return;
     end
   end
-  if (position < sweep_reference[thread].size() && sweep_reference[thread][position].cycle < interrupt_at) begin
+  if (position < sweep_reference[thread].size() &&
+      sweep_reference[thread][position].cycle < interrupt_at) begin
     fail($sformatf("%0s: thread %0d misses writebacks or completions of the reference run", where,
                    thread));
   end
@@ -342,11 +345,11 @@ task automatic test_iss_sweep();
   longint window_start;
   longint window_end;
   longint reference_cycles;
-  longint point_limit;
+  longint run_limit;
   int other_count;
   int quiet_cycles[$];
   int quiet_without_hold[$];  // interrupts that killed no op waiting for an operand
-  int killing_points;
+  int killing_runs;
   int killed_ops;
 
   swept_program = "calls";
@@ -383,8 +386,8 @@ task automatic test_iss_sweep();
   for (int index = sweep_first[swept]; index < last; index++) begin
     sweep_segment[swept].push_back(sweep_programs[swept].ops[index]);
   end
-  for (int index = 0; index < sweep_programs[other].ops.size() && index < 4 * (last - sweep_first[swept]);
-       index++) begin
+  for (int index = 0; index < 4 * (last - sweep_first[swept]); index++) begin
+    if (index >= sweep_programs[other].ops.size()) break;
     sweep_segment[other].push_back(sweep_programs[other].ops[index]);
   end
   sweep_place(swept, last);
@@ -438,9 +441,9 @@ task automatic test_iss_sweep();
   note($sformatf("thread %0d runs ops 0 to %0d of %0s, reference run %0d cycles", other,
                  other_count - 1, other_program, reference_cycles));
 
-  point_limit = 4 * reference_cycles + 500;
-  env.max_cycles = cycle + (window_end - window_start + 2) * (point_limit + 4200);
-  killing_points = 0;
+  run_limit = 4 * reference_cycles + 500;
+  env.max_cycles = cycle + (window_end - window_start + 2) * (run_limit + 4200);
+  killing_runs = 0;
   killed_ops = 0;
 
   // one run per cycle of the window
@@ -459,7 +462,9 @@ task automatic test_iss_sweep();
     sweep_restart(seed, swept, offset);
     measured = 0;
     while (!(env.core.finished() && measured)) begin
-      if (cycle - sweep_release > point_limit) fail($sformatf("%0s: run not done after %0d cycles", where, point_limit));
+      if (cycle - sweep_release > run_limit) begin
+        fail($sformatf("%0s: run not done after %0d cycles", where, run_limit));
+      end
       if (th.interrupt_taken >= 0 && !measured && cycle > th.interrupt_taken) begin
         if (status_o[swept].lq == 0 && status_o[swept].sq == 0 && status_o[swept].rq == 0) begin
           quiet_cycles.push_back(int'(cycle - th.interrupt_taken));
@@ -478,7 +483,9 @@ task automatic test_iss_sweep();
       fail($sformatf("%0s: the interrupt landed in cycle %0d with %0d flushes, planned once in %0d",
                      where, th.interrupt_taken - sweep_release, th.flushes - flushes, offset));
     end
-    if (env.core.threads[other].flushes != other_flushes) fail($sformatf("%0s: thread %0d flushed", where, other));
+    if (env.core.threads[other].flushes != other_flushes) begin
+      fail($sformatf("%0s: thread %0d flushed", where, other));
+    end
     sweep_settle(where);
     sweep_same_prefix(swept, offset, where);
     sweep_same_prefix(other, offset, where);
@@ -495,15 +502,15 @@ task automatic test_iss_sweep();
         lacking = 1;
       end
     end
-    if (killed > 0) killing_points++;
+    if (killed > 0) killing_runs++;
     killed_ops += killed;
     if (!lacking) quiet_without_hold.push_back(quiet_cycles[$]);
   end
 
   finish_checks();
   note($sformatf("%0d runs, %0d interrupts killed ops (%0d ops in all)", quiet_cycles.size(),
-                 killing_points, killed_ops));
-  if (killing_points == 0) fail("no interrupt of the sweep killed an op");
+                 killing_runs, killed_ops));
+  if (killing_runs == 0) fail("no interrupt of the sweep killed an op");
   begin
     int maximum;
     maximum = 0;
