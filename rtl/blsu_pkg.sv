@@ -284,6 +284,12 @@ package blsu_pkg;
     inval_kind_e          kind;
   } inval_t;
 
+  // Strict-mode owner of the cycle, for the cache
+  typedef struct packed {
+    logic                 strict;
+    thread_t              owner;
+  } slot_t;
+
   typedef struct packed {
     logic [LqCountW-1:0]  lq;
     logic [SqCountW-1:0]  sq;

@@ -74,8 +74,9 @@ module blsu_top
   output logic                                                 csr_rvalid_o,
   output xdata_t                                               csr_rdata_o,
 
-  // STATUS
-  output status_t      [NumThreads-1:0]                        status_o
+  // STATUS AND SLOT
+  output status_t      [NumThreads-1:0]                        status_o,
+  output slot_t                                                slot_o
 );
 
   localparam int unsigned MshrRequesters = LoadPipes + 1;
@@ -174,6 +175,9 @@ module blsu_top
     .slot_thread_o (slot_thread),
     .status_o
   );
+
+  assign slot_o.strict = config_q.strict;
+  assign slot_o.owner  = slot_thread;
 
   // ALLOCATION
   blsu_alloc u_alloc (
