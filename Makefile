@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test model formal synth clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth clean
 
 all: lint elab test
 
@@ -40,6 +40,7 @@ elab:
 include dv/iss/iss.mk
 include dv/tb/verilator.mk
 include dv/unit/unit.mk
+include dv/mutants/mutants.mk
 
 # The simulators build in parallel, then every run goes through one runner
 test:

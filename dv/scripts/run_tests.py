@@ -58,7 +58,7 @@ def read_known(path):
 def run_one(binary, logs, timeout, run):
     run_id, name, seed, plusargs, unit_binary = run
     if unit_binary:
-        command = [unit_binary, f"+seed={seed}"]
+        command = [unit_binary, f"+seed={seed}"] + plusargs
     else:
         command = [binary, f"+test={name}", f"+seed={seed}"] + plusargs
     log_path = os.path.join(logs, run_id + ".log")
