@@ -145,7 +145,7 @@ Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
 The test command, which CI runs:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 | Target | What it does |
@@ -153,6 +153,7 @@ make lint elab test
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the chip build, waivers in `rtl/lint/waivers.vlt` and the Makefile, each with its reason |
 | `make test` | unit testbenches, then the top-level tests and program replays, closing with `N passed, N failed` |
 | `make elab` | Yosys elaboration with checks for latches, logic loops, undriven and multiply driven nets |
+| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
 
