@@ -386,6 +386,192 @@ a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
 as ``KNOWN`` without failing the suite, and a listed run that passes is
 reported so that its line can go.
 
+Mutants
+-------
+
+A mutant is a deliberate test bug, one RTL line changed in a scratch copy to
+show that a named test notices the change. The RTL itself is never changed.
+We keep 30 of them in ``dv/mutants/mutants.tsv``, half in control logic and
+half in datapath, and ``make mutants`` runs every one against its test.
+
+Draw
+~~~~
+
+``dv/mutants/draw.py`` lists the candidate lines of every unit (each
+``rtl/*.sv`` file except the package). A candidate is a one-line assignment or
+``if`` condition outside the assertion code, whose text occurs once in its
+file and contains something the operator list can change. A line is control
+when it is an ``if`` condition, a constant flag, a logical ``&&`` or ``||``,
+or when its target names state, a valid, ready, request, grant, enable,
+select, counter, credit, pointer, flush or handshake signal. Every other line
+is datapath.
+
+For each kind the script shuffles all candidates once with ``shuf`` and takes
+them in that order until every unit has its share, which is the kind's count
+split over the units in proportion to their candidates (largest remainder).
+The fault of a line is then drawn the same way from all the faults the
+operator list gives for it. The random source is the GNU coreutils recipe for
+a repeatable ``shuf``, an AES-CTR stream of zeros keyed by the seed text, and
+the table header records the command and the seed. The first draw was::
+
+   dv/mutants/draw.py --seed blsu-mutants-1 --control 15 --datapath 15
+
+==================  =========================================================
+Operator            Change
+==================  =========================================================
+and_to_or           ``&&`` to ``||``, and or_to_and the reverse
+eq_to_ne            ``==`` to ``!=``, and ne_to_eq the reverse
+lt_to_le            ``<`` to ``<=``, le_to_lt, gt_to_ge and ge_to_gt alike
+add_to_sub          binary ``+`` to ``-``, and sub_to_add the reverse
+bit_and_to_or       binary ``&`` to ``|``, and bit_or_to_and the reverse
+constant_swap       ``1'b0`` to ``1'b1`` or back
+drop_not            a ``!`` or ``~`` removed
+drop_term           one operand of an ``||``, ``&&``, ``|`` or ``&`` removed
+off_by_one          a decimal constant (count, bound or index) raised by one
+invert_condition    an ``if`` condition negated
+==================  =========================================================
+
+Table
+~~~~~
+
+The table is tab-separated, one row per mutant: id, RTL file, the line as
+written (old), the faulty line (new), control or datapath, operator, the test
+that must fail, and a waiver reason or ``-``. A test is ``unit NAME SEED`` for
+a unit testbench or ``NAME SEED PLUSARGS`` as in ``dv/tests/tests.txt``. The
+test was chosen for each row by reading the line, and the table was committed
+before any mutant was run.
+
+Rows never change their fault. A row leaves only when its mutant does not
+build or its line is gone from the RTL, and it stays in the header as a
+comment line that starts with ``# removed`` and holds the id, file, old text
+and reason, separated by tabs. When a unit loses rows, the script draws
+replacements for that unit only, with a new seed, and appends them with fresh
+ids::
+
+   dv/mutants/draw.py --seed blsu-mutants-2 --units blsu_lq.sv --control 1 --datapath 0
+
+The new draw skips lines already in the table or removed from it. Its command
+is added to the header, and the test of each new row is filled in by hand.
+
+A unit's share joins CI in the change where the unit's own tests first pass.
+Every unit of the present draw runs in a passing unit or top-level test, so
+all 30 rows are in CI.
+
+Schemata build
+~~~~~~~~~~~~~~
+
+A build of the top-level testbench is dominated by its C++ compile, so 30
+builds do not fit in CI. ``dv/mutants/run.py`` builds once instead:
+
+#. Each row's old text must match exactly one line of its file. Otherwise the
+   run stops and names the row, which is then removed as "line gone".
+#. Each mutant alone is applied to a plain copy of the RTL and checked with
+   ``verilator --lint-only`` and ``slang``, with the line's unit as top. A
+   mutant with an error is reported as not built and fails the run until its
+   row is removed.
+#. One copy of the RTL gets every built row at once. The expression of the
+   line becomes ``(blsu_mutant_pkg::selector == 32'dN) ? (new) : (old)``, and
+   ``blsu_mutant_pkg`` sets ``selector`` from ``+mutant=N`` when the
+   simulation starts. Selector 0 is the unmutated design.
+#. ``make mutant-sims`` builds the unit testbenches and ``tb_sim`` that the
+   table names from that copy, with the project's own rules and Verilator
+   flags.
+#. Every named test runs once with ``+mutant=0`` and must pass, which shows
+   that the copy behaves as the RTL. Then every mutant runs its test with its
+   selector. All runs go through ``run_tests.py``, in parallel, with its
+   time-out and pass rules.
+
+A mutant is killed when its test fails by a check of the testbench, an RTL
+assertion or the cycle watchdog. A wall-clock time-out and a build error are
+never a kill. The run prints one line per mutant (killed, survived, waived,
+not built, no result) and a total, and exits nonzero for a survivor that is
+not waived, a mutant not built, a run without result, or a failing run of the
+unmutated copy. At most two rows may be waived, each with its reason in the
+table. A survivor gets a new test or check that kills it, or a proof with
+``eqy`` on its unit that the fault is equivalent, recorded here.
+
+Running
+~~~~~~~
+
+``make BUILD=build mutants`` runs the whole campaign into
+``build/mutants`` (``TB_JOBS`` parallel runs, ``TB_TIMEOUT`` seconds each).
+The copy is ``build/mutants/schemata/rtl``, the single-mutant copies are in
+``build/mutants/alone`` and the run logs in ``build/mutants/logs``. A single
+mutant can be rerun by hand, for example
+``build/mutants/unit/lq/sim +seed=1 +mutant=3``.
+
+Results
+~~~~~~~
+
+All 30 mutants of the first draw built and were killed, and every named test
+passed on the unmutated copy.
+
+====  =================  =========  ================  ==================  =================================
+Id    Unit               Kind       Operator          Test                Caught by
+====  =================  =========  ================  ==================  =================================
+1     sta_pipe           control    constant_swap_0   reset 1             SQ assertion a_write_flight
+2     issue              control    bit_and_to_or     unit issue          assertion ResultThreadMatches
+3     lq_entry           control    drop_term         unit lq             LQ assertion a_pick_ready
+4     load_pipe          control    constant_swap_0   miss 1              load value against the model
+5     load_pipe          control    constant_swap_0   reset 1             valid output high in reset
+6     sq_entry           control    constant_swap_1   unit sq             SQ assertion a_pick_ready
+7     csr                control    ne_to_eq          csr 1               no credit after reset
+8     alloc_queue        control    bit_or_to_and     pool_borrow 1       assertion HeldCountMatches
+9     sq                 control    invert_condition  unit sq             SQ assertion a_commit_store
+10    miss               control    constant_swap_1   miss 1              MSHR assertion a_grant_names_entry
+11    lq_entry           control    and_to_or         unit lq             pending vector check
+12    csb                control    constant_swap_1   csb_order 1         CSB assertion a_stores_conserved
+13    sq_entry           control    drop_term         unit sq             SQ assertion a_pick_ready
+14    lq                 control    drop_term         unit lq             late base check
+15    csb                control    constant_swap_1   random 13 strict    invalidation taken before retry
+16    issue              datapath   bit_and_to_or     unit issue          assertion PickReady
+17    alloc_queue        datapath   off_by_one        pool_borrow 1       allocation of a held LQ entry
+18    lq                 datapath   sub_to_add        unit lq             VA check, negative immediate
+19    pick_oldest        datapath   drop_term         unit sq             assertion a_one_source
+20    load_pipe          datapath   and_to_or         random 1            load value against the model
+21    alloc_queue        datapath   bit_and_to_or     random 11 strict    allocation of a held LQ entry
+22    sq_forward         datapath   bit_and_to_or     unit sq             forwarding search check
+23    alloc_queue        datapath   sub_to_add        pool_borrow 1       assertion PoolFreeNotNegative
+24    csb                datapath   off_by_one        csb_order 1         line write check
+25    issue              datapath   eq_to_ne          unit issue          assertion PicksOnDifferentBanks
+26    issue              datapath   drop_term         unit issue          assertion SecondWinnerOnehot
+27    sq                 datapath   add_to_sub        unit sq             event counter check
+28    age_matrix         datapath   drop_term         unit issue          age matrix check
+29    find_first         datapath   constant_swap_0   pool_borrow 1       allocation of a held LQ entry
+30    lq                 datapath   eq_to_ne          unit lq             count check
+====  =================  =========  ================  ==================  =================================
+
+Mutant 15 survived its first test, ``r5_ownership_hold``. It clears the
+ownership hold in the cycle it should start, so the invalidation port is held
+only in the fill cycle. In that test one thread writes at a time, its retry
+always goes out in the cycle after the fill, and the invalidation taken in
+that cycle is not early. The hold matters only when the retry is delayed. In
+strict mode the write port alternates between the threads, so a retry can
+wait for its thread's slot. We added the run ``random 13 +profile=strict
++knob_inval_after_own=1000``, which gives every ownership fill an L2
+invalidation of its line, to ``dv/tests/tests.txt`` and named it in row 15. It
+passes on the design and fails on the mutant in its first ownership fill. No
+row is waived and no equivalence proof was needed.
+
+The campaign was measured with ``time make BUILD=/tmp/mutants-build JOBS=3
+TB_JOBS=3 mutants`` from an empty build folder, on a shared 8-core machine at a
+load average of 20 to 36. It took 26 min 4 s of wall time and killed all 30
+mutants, and the unmutated copy passed its 11 named tests.
+
+=============================================  ===========
+Step                                           Wall time
+=============================================  ===========
+table checks and the 30 single-mutant checks   2.5 min
+schemata build (unit testbenches and tb_sim)   22.7 min
+41 runs (11 unmutated, 30 mutants)             0.9 min
+=============================================  ===========
+
+The build of ``tb_sim`` alone took 1,364 s of Verilator wall time, nearly all
+of it C++ compile, so on CI the step costs about one more top-level
+testbench build. The time on an idle machine was not measured. Object files
+are not shared with the build of ``make test``, because ccache is not part of
+the CI image.
+
 Planned cases
 -------------
 

@@ -239,6 +239,8 @@ def main():
     for kind, wanted in (("control", args.control), ("datapath", args.datapath)):
         entries = {f"{unit}:{entry[0]}": (unit, entry)
                    for unit, unit_entries in pool[kind].items() for entry in unit_entries}
+        if wanted and not pool[kind]:
+            sys.exit(f"no {kind} candidate left in the units asked for")
         share = quotas({unit: len(found) for unit, found in pool[kind].items()}, wanted)
         for key in shuf(sorted(entries), f"{args.seed}:{kind}"):
             unit, (number, line, prefix, suffix, options) = entries[key]
