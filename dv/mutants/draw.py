@@ -146,20 +146,17 @@ def candidates(path):
         yield number, line, prefix, suffix, kind, options
 
 
-def random_source(seed):
-    """The GNU coreutils recipe for a repeatable shuf, as a file."""
+def shuf(items, seed):
+    """shuf with the GNU coreutils recipe for a repeatable random source."""
     stream = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}",
                              "-nosalt", "-pbkdf2"], input=bytes(1 << 16),
                             capture_output=True, check=True).stdout
-    path = pathlib.Path(tempfile.mkdtemp()) / "random"
-    path.write_bytes(stream)
-    return path
-
-
-def shuf(items, seed):
-    result = subprocess.run(["shuf", f"--random-source={random_source(seed)}"],
-                            input="".join(f"{item}\n" for item in items), text=True,
-                            capture_output=True, check=True)
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(stream)
+        source.flush()
+        result = subprocess.run(["shuf", f"--random-source={source.name}"],
+                                input="".join(f"{item}\n" for item in items), text=True,
+                                capture_output=True, check=True)
     return result.stdout.splitlines()
 
 
