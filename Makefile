@@ -40,6 +40,7 @@ elab:
 include dv/iss/iss.mk
 include dv/tb/verilator.mk
 include dv/unit/unit.mk
+include dv/mp/mp.mk
 
 # The simulators build in parallel, then every run goes through one runner
 test:

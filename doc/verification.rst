@@ -386,6 +386,126 @@ a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
 as ``KNOWN`` without failing the suite, and a listed run that passes is
 reported so that its line can go.
 
+Two-LSU testbench
+-----------------
+
+``tb_mp`` holds two ``blsu_top`` instances on one clock and reset. Each has
+its own core model (two harts), TLB model, register port and L1 model, built
+from the classes of ``tb_pkg``, and both L1 models sit on one L2 and
+directory model (``tb_directory``). Hart ``h`` is thread ``h % 2`` of LSU
+``h / 2``, so harts 0 and 1 share LSU 0 and harts 2 and 3 share LSU 1. Every
+port check of the single-LSU testbench runs on both instances, and the end of
+a test checks that both blocks go quiet with every committed store written
+and the load and dropped-operand counters equal to the testbench's counts.
+
+Coherence model
+~~~~~~~~~~~~~~~
+
+The L1 line states absent, readable and writable are the MSI states. Line
+data lives in the L2, and an effective line write goes to the L1 copy and the
+L2 in the same cycle. The directory serves the requests for one line in the
+order it took them, which gives a single write order per line:
+
+* A miss request waits its random fill latency and then starts at the L2.
+* A read request takes the line from an L1 that holds it writable. An
+  ownership request takes it from every other L1 that holds it.
+* Each of these L1s gets an L2 invalidation on its invalidation port after a
+  random delay of 0 to 12 cycles, held until ``inval_ready_o``, and the line
+  leaves that L1 in the cycle after the notice is taken.
+* The fill done is presented only once every such copy is gone, and a later
+  request for the line starts only after that fill.
+
+The port has no downgrade, so a read request invalidates a writable copy
+instead of making it readable. The L1 models keep their random evictions
+and L2 invalidations of present lines, and the directory adds L2
+invalidations of the lines under test at 15 per mille and cycle. A notice
+whose line has already left the L1 is dropped, so no absent line is
+reported. The testbench fails if a line is ever writable in one L1 and present
+in the other, or if an ownership fill would find another copy.
+
+Every effective line write of both blocks is recorded with its hart
+(``blsu_ref_cache_write``) in one global order, and every committed op of
+harts 0 to 3 with the value the design returned (``blsu_ref_execute``), for
+the RVWMO checker. With shared memory a load can have more than one legal
+value, so the core models do not compare load values with the sequential
+model.
+
+Litmus suite
+~~~~~~~~~~~~
+
+Each test is a text file in ``dv/tests/cases/litmus`` that the testbench
+reads at run time (``+litmus=PATH``). Lines hold one keyword each, and ``#``
+starts a comment:
+
+===========================  ==========================================================
+Line                         Meaning
+===========================  ==========================================================
+``name NAME``                test name in the output
+``locations x y``            locations of the test, initial value 0
+``init x=5``                 another initial value
+``harts 0 2``                hart of each litmus thread, in thread order
+``final x``                  locations whose final value belongs to the outcome
+``thread N``                 starts the program of thread N, threads in order from 0
+``ld REG LOC``               8-byte load into a register of the thread
+``sd LOC VALUE``             8-byte store of a decimal value
+``fence PRED SUCC``          FENCE with sets made of ``r``, ``w``, ``i`` and ``o``
+``fence.tso``                FENCE.TSO
+``forbid TERMS``             an outcome that RVWMO forbids, one line per outcome
+``forbid none``              RVWMO allows every outcome
+``relaxed TERMS``            an allowed outcome whose count is reported
+===========================  ==========================================================
+
+A term is ``1:r0=1`` for a register of a thread or ``x=2`` for a final value,
+and an outcome holds when all its terms do. ``+harts=01`` moves the threads of
+a test onto other harts without editing the file.
+
+A run has 300 iterations (``+iterations``). Each iteration takes fresh lines
+for its locations, on shared pages that every hart maps at the same virtual
+address, at a random word of the line. Every fresh line starts absent in both
+L1s, readable in a random set of them, or writable in one, so loads and
+stores meet hits, read misses and ownership misses. The programs are added to
+the harts' programs, and each hart starts after a random skew of 0 to 32
+cycles (``+skew``). The core models keep their random dispatch stalls, late
+operands, commit delays and flushes. An iteration ends when every hart of the
+test has committed its ops, every committed store is written and no miss is
+outstanding. The outcome is then taken from the committed load values and the
+L2.
+
+An iteration fails at once if a register or final value is neither the
+initial value nor a value the test stores there. At the end the run prints
+every outcome seen with its count, marking forbidden ones, and the count of
+each forbidden and relaxed outcome. It fails if any forbidden outcome was
+seen, naming the first iteration and its outcome. The runner copies the
+``LITMUS`` summary line of each run into its output.
+
+The two-thread tests use harts on different LSUs. WRC puts its writer and its
+last reader on LSU 0 and the middle hart on LSU 1, and IRIW has one writer on
+each LSU with a reader beside each. Same-LSU runs of some tests are listed
+with ``+harts=01``.
+
+===========  =================================================  ===============================
+Test         Programs                                           Forbidden outcome
+===========  =================================================  ===============================
+MP           x=1, y=1 against loads of y, x                     flag seen, old data
+SB           x=1, load y against y=1, load x                    both loads see 0
+LB           load x, y=1 against load y, x=1                    both loads see 1
+S            x=2, y=1 against load y, x=1                       flag seen and x ends 2
+R            x=1, y=1 against y=2, load x                       y ends 2 and the load sees 0
+2+2W         x=1, y=2 against y=1, x=2                          x and y both end 1
+WRC          x=1, then load x, y=1, then loads of y, x          x and y seen 1, then x seen 0
+IRIW         x=1 and y=1, read by two harts in opposite order   the two orders disagree
+CoRR         x=1 against two loads of x                         1 then 0
+CoWR         x=1, load x against x=2                            0, or 2 with x ending 1
+CoRW         load x, x=1 against x=2                            1, or 2 with x ending 2
+===========  =================================================  ===============================
+
+The ``_fence`` variant of a test adds the fences named in its file, and the
+``_tso`` variant puts FENCE.TSO in the same places where it orders the pair
+(not in SB and R, because FENCE.TSO does not order a store before a later
+load). The plain variants of MP, SB, LB, S, R, 2+2W, WRC and IRIW forbid
+nothing and report how often the relaxed outcome appeared. The coherence
+tests forbid their outcomes with and without fences.
+
 Planned cases
 -------------
 
@@ -420,8 +540,6 @@ These need parts that are not built yet, or are not written yet:
   with a fault on either half and on both (the reference model has the mode).
 * An RVWMO checker over the record the reference model keeps (coherence order
   per address, load value axiom, preserved program order with fences, LR and
-  SC atomicity), and two LSU instances on the shared memory model, where the
-  L2 takes a line from one L1 when the other gets ownership, with the litmus
-  tests that need it.
+  SC atomicity), run over the two-LSU testbench.
 * Fairness at the write port: a thread with a ready write granted within two
   cycles while the other thread writes continuously.

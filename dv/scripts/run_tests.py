@@ -11,7 +11,7 @@ import sys
 import time
 
 
-def read_runs(paths):
+def read_runs(paths, mp_binary=None):
     runs = []
     seen = set()
     for path in paths:
@@ -22,24 +22,35 @@ def read_runs(paths):
                     continue
                 fields = line.split()
                 binary = None
-                if fields[0] == "unit":
+                kind = "tb"
+                if fields[0] == "mp":
+                    # two-LSU testbench: mp NAME SEED [plusargs]
+                    if len(fields) < 3:
+                        sys.exit(f"{path}:{number}: expected 'mp name seed [plusargs]'")
+                    if not mp_binary:
+                        sys.exit(f"{path}:{number}: an mp run needs --mp-binary")
+                    binary = mp_binary
+                    kind = "mp"
+                    fields = ["mp_" + fields[1]] + fields[2:]
+                elif fields[0] == "unit":
                     # unit testbench: unit NAME BINARY SEED
                     if len(fields) != 4 or not fields[3].isdigit():
                         sys.exit(f"{path}:{number}: expected 'unit name binary seed'")
                     binary = fields[2]
+                    kind = "unit"
                     fields = ["unit_" + fields[1], fields[3]]
                 if len(fields) < 2 or not fields[1].isdigit():
                     sys.exit(f"{path}:{number}: expected 'name seed [plusargs]'")
                 name, seed, plusargs = fields[0], fields[1], fields[2:]
                 run_id = f"{name}.{seed}"
                 for arg in plusargs:
-                    match = re.match(r"\+(profile|trace)=(.*)", arg)
+                    match = re.match(r"\+(profile|trace|litmus|harts)=(.*)", arg)
                     if match:
                         run_id += "." + os.path.splitext(os.path.basename(match.group(2)))[0]
                 if run_id in seen:
                     sys.exit(f"{path}:{number}: run {run_id} listed twice")
                 seen.add(run_id)
-                runs.append((run_id, name, seed, plusargs, binary))
+                runs.append((run_id, name, seed, plusargs, binary, kind))
     return runs
 
 
@@ -56,9 +67,12 @@ def read_known(path):
 
 
 def run_one(binary, logs, timeout, run):
-    run_id, name, seed, plusargs, unit_binary = run
+    run_id, name, seed, plusargs, run_binary, kind = run
+    unit_binary = run_binary if kind == "unit" else None
     if unit_binary:
         command = [unit_binary, f"+seed={seed}"]
+    elif kind == "mp":
+        command = [run_binary, f"+test={name[len('mp_'):]}", f"+seed={seed}"] + plusargs
     else:
         command = [binary, f"+test={name}", f"+seed={seed}"] + plusargs
     log_path = os.path.join(logs, run_id + ".log")
@@ -87,9 +101,10 @@ def run_one(binary, logs, timeout, run):
         else:
             passed_line = None
     else:
-        passed_line = re.search(rf"^TEST PASSED {re.escape(name)}$", text, re.MULTILINE)
+        test = name[len("mp_"):] if kind == "mp" else name
+        passed_line = re.search(rf"^TEST PASSED {re.escape(test)}$", text, re.MULTILINE)
     failed_line = re.search(r"^TEST FAILED .*$", text, re.MULTILINE)
-    measures = re.findall(r"^MEASURE .*$", text, re.MULTILINE)
+    measures = re.findall(r"^(?:MEASURE|LITMUS) .*$", text, re.MULTILINE)
     if timed_out:
         reason = f"timed out after {timeout:.0f} s"
     elif failed_line:
@@ -109,6 +124,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("lists", nargs="+", help="test list files")
     parser.add_argument("--binary", required=True, help="simulator binary")
+    parser.add_argument("--mp-binary", help="two-LSU simulator binary, for mp runs")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=300.0, help="seconds per run")
     parser.add_argument("--known", help="known issues list")
@@ -116,9 +132,10 @@ def main():
     parser.add_argument("--only", help="run only the ids matching this regular expression")
     args = parser.parse_args()
 
-    if not os.access(args.binary, os.X_OK):
-        sys.exit(f"simulator binary {args.binary} not found")
-    runs = read_runs(args.lists)
+    for path in (args.binary, args.mp_binary):
+        if path and not os.access(path, os.X_OK):
+            sys.exit(f"simulator binary {path} not found")
+    runs = read_runs(args.lists, args.mp_binary)
     if args.only:
         runs = [run for run in runs if re.search(args.only, run[0])]
     if not runs:

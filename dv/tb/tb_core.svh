@@ -123,6 +123,7 @@ class tb_core;
   bit keep_flights;
   tb_flight flights[$];
   bit mode_settled = 1;
+  bit check_values = 1;  // cleared where harts share memory and a load has more than one legal value
 
   // port values
   logic [NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
@@ -362,7 +363,7 @@ class tb_core;
       fail($sformatf("%0s completed without an exception; the model expects cause %0d tval %h",
                      flight.text(), cause, tval));
     end
-    if (flight.op.op == OpLoad) begin
+    if (flight.op.op == OpLoad && check_values) begin
       if (value != flight.value) begin
         fail($sformatf("%0s returned %h, the model expects %h (written back in cycle %0d)",
                        flight.text(), flight.value, value, flight.done_cycle));

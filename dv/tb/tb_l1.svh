@@ -49,7 +49,7 @@ class tb_l1;
   tb_core core;
   line_state_e state[longint unsigned];
   bit [LineW-1:0] copy[longint unsigned];
-  int page_thread[longint unsigned];  // PA page to owning thread
+  int page_thread[longint unsigned];  // PA page to owning thread, -1 shared by every thread
   bit store_only[longint unsigned];  // lines no load reads, so every miss on them is a write miss
 
   // requests of the last cycle
@@ -125,7 +125,7 @@ class tb_l1;
   function bit pa_owned(longint unsigned pa, thread_t thread);
     longint unsigned page;
     page = pa >> PageBits;
-    return page_thread.exists(page) && page_thread[page] == int'(thread);
+    return page_thread.exists(page) && (page_thread[page] < 0 || page_thread[page] == int'(thread));
   endfunction
 
   function bit fill_blocked(longint unsigned line);
@@ -201,7 +201,7 @@ class tb_l1;
       pick = -1;
       for (int index = 0; index < MshrEntries; index++) begin
         if (mshr[index].busy && mshr[index].due <= cycle && !fill_blocked(mshr[index].line) &&
-            (pick < 0 || mshr[index].due < mshr[pick].due)) begin
+            memory.fill_allowed(this, index) && (pick < 0 || mshr[index].due < mshr[pick].due)) begin
           pick = index;
         end
       end
@@ -240,9 +240,15 @@ class tb_l1;
         inval.line = line_addr_t'(mshr[fill_index].line);
         inval.kind = InvalL2;
       end else if (notices.size() > 0) begin
-        inval_valid = 1;
-        inval.line = line_addr_t'(notices.pop_front());
-        inval.kind = InvalL2;
+        // a notice whose line left meanwhile is dropped, so no absent line is reported
+        while (notices.size() > 0 && !inval_valid) begin
+          longint unsigned line;
+          line = notices.pop_front();
+          if (line_state(line) == LineAbsent) continue;
+          inval_valid = 1;
+          inval.line = line_addr_t'(line);
+          inval.kind = InvalL2;
+        end
       end else if (state.num() > 0 && rng.chance(knobs.evict_rate + knobs.l2_inval_rate)) begin
         int skip;
         longint unsigned line;
@@ -360,6 +366,7 @@ class tb_l1;
       mshr[index].kind = miss_req.kind;
       mshr[index].thread = miss_req.thread;
       mshr[index].due = cycle + memory.fill_latency();
+      memory.miss_taken(this, index);
       if (verbose > 0) note($sformatf("miss request MSHR %0d line %h %0s thread %0d", index,
                                       longint'(miss_req.line) << LineOffW, miss_req.kind == MissOwn ? "own" : "read", miss_req.thread));
       entry.cycle = cycle;

@@ -46,10 +46,18 @@ class tb_memory;
   endfunction
 
   // An ownership grant takes the line from every other L1.
-  function void grant_ownership(tb_l1 owner, longint unsigned line);
+  virtual function void grant_ownership(tb_l1 owner, longint unsigned line);
     foreach (clients[index]) begin
       if (clients[index] != owner) clients[index].l2_invalidate(line);
     end
+  endfunction
+
+  // Hooks for a coherent L2 with more than one L1
+  virtual function void miss_taken(tb_l1 client, int index);
+  endfunction
+
+  virtual function bit fill_allowed(tb_l1 client, int index);
+    return 1;
   endfunction
 endclass
 

@@ -40,4 +40,4 @@ $(TB_BUILD)/iss_tests.txt: $(ISS_TRACES)
 tb-test: tb-build $(TB_BUILD)/iss_tests.txt $(UNIT_LIST)
 	$(TB_PYTHON) dv/scripts/run_tests.py --binary $(TB_BIN) --jobs $(TB_JOBS) \
 	  --timeout $(TB_TIMEOUT) --known dv/tests/known_issues.txt --logs $(TB_BUILD)/logs \
-	  $(UNIT_LIST) dv/tests/tests.txt $(TB_BUILD)/iss_tests.txt
+	  $(UNIT_LIST) dv/tests/tests.txt $(TB_BUILD)/iss_tests.txt $(TB_RUN_ARGS)

@@ -1,0 +1,10 @@
+package tb_mp_pkg;
+  import blsu_pkg::*;
+  import tb_pkg::*;
+
+  localparam int unsigned Lsus = 2;
+
+  `include "tb_directory.svh"
+  `include "tb_litmus.svh"
+
+endpackage
