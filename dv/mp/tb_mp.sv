@@ -109,24 +109,6 @@ module tb_mp;
       .csr_rdata_o     (csr_rdata_o[lsu]),
       .status_o        (status_o[lsu])
     );
-
-    // Shared mode holds a miss request until ready. The property works on local
-    // copies, since $past of an unpacked array element does not elaborate.
-    logic miss_valid;
-    logic miss_ready;
-    miss_req_t miss_request;
-
-    assign miss_valid = miss_valid_o[lsu];
-    assign miss_ready = miss_ready_i[lsu];
-    assign miss_request = miss_o[lsu];
-
-    property miss_held;
-      @(posedge clk_i) disable iff (!rst_ni)
-      miss_valid && !miss_ready |=> miss_valid && miss_request == $past(miss_request);
-    endproperty
-
-    assert property (miss_held)
-    else fail($sformatf("LSU %0d miss request dropped or changed before miss_ready_i", lsu));
   end
 
   // ENVIRONMENT
@@ -184,6 +166,8 @@ module tb_mp;
     bit in_reset;
     credit_t [NumThreads-1:0] credit_seen[Lsus];
     status_t [NumThreads-1:0] status_seen[Lsus];
+    bit miss_waiting[Lsus];
+    miss_req_t miss_last[Lsus];
     for (int lsu = 0; lsu < Lsus; lsu++) begin
       dispatch_valid_i[lsu] = '0;
       operand_valid_i[lsu] = '0;
@@ -230,6 +214,17 @@ module tb_mp;
           env[lsu].core.sample(dispatch_tag_o[lsu], load_wb_valid_o[lsu], load_wb_o[lsu],
                                complete_valid_o[lsu], complete_o[lsu], replay_valid_o[lsu],
                                replay_o[lsu], atomic_busy_o[lsu], status_o[lsu], credit_o[lsu]);
+        end
+        // shared mode holds a miss request with its content until ready
+        if (!in_reset && miss_waiting[lsu] && (miss_valid_o[lsu] !== 1'b1 || miss_o[lsu] !== miss_last[lsu])) begin
+          fail($sformatf("LSU %0d miss request dropped or changed before miss_ready_i", lsu));
+        end
+        miss_waiting[lsu] = !in_reset && miss_valid_o[lsu] && !miss_ready_i[lsu];
+        miss_last[lsu] = miss_o[lsu];
+        if (verbose > 1 && miss_valid_o[lsu]) begin
+          note($sformatf("LSU %0d miss port MSHR %0d line %h thread %0d kind %0d ready %b", lsu,
+                         miss_o[lsu].mshr, longint'(miss_o[lsu].line) << LineOffW, miss_o[lsu].thread,
+                         miss_o[lsu].kind, miss_ready_i[lsu]));
         end
         env[lsu].tlb.sample(in_reset, tlb_req_valid_o[lsu], tlb_req_o[lsu]);
         env[lsu].l1.sample(in_reset, cache_rd_valid_o[lsu], cache_rd_o[lsu], cache_wr_valid_o[lsu],
@@ -431,7 +426,10 @@ module tb_mp;
         foreach (litmus.threads[thread]) begin
           tb_thread th;
           th = hart_thread(litmus.harts[thread]);
-          if (cycle >= start[thread]) th.dispatch_enable = 1;
+          if (cycle >= start[thread] && !th.dispatch_enable) begin
+            th.dispatch_enable = 1;
+            env[litmus.harts[thread] / NumThreads].core.last_progress = cycle;
+          end
           if (!th.finished() || !th.drain.all_written()) done = 0;
         end
         foreach (env[lsu]) if (env[lsu].l1.outstanding() != 0) done = 0;
