@@ -406,7 +406,8 @@ data lives in the L2, and an effective line write goes to the L1 copy and the
 L2 in the same cycle. The directory serves the requests for one line in the
 order it took them, which gives a single write order per line:
 
-* A miss request waits its random fill latency and then starts at the L2.
+* A miss request waits its random fill latency (2 to 20 cycles in the litmus
+  runs) and then starts at the L2.
 * A read request takes the line from an L1 that holds it writable. An
   ownership request takes it from every other L1 that holds it.
 * Each of these L1s gets an L2 invalidation on its invalidation port after a
@@ -459,12 +460,12 @@ A term is ``1:r0=1`` for a register of a thread or ``x=2`` for a final value,
 and an outcome holds when all its terms do. ``+harts=01`` moves the threads of
 a test onto other harts without editing the file.
 
-A run has 300 iterations (``+iterations``). Each iteration takes fresh lines
+A run has 200 iterations (``+iterations``). Each iteration takes fresh lines
 for its locations, on shared pages that every hart maps at the same virtual
 address, at a random word of the line. Every fresh line starts absent in both
 L1s, readable in a random set of them, or writable in one, so loads and
 stores meet hits, read misses and ownership misses. The programs are added to
-the harts' programs, and each hart starts after a random skew of 0 to 32
+the harts' programs, and each hart starts after a random skew of 0 to 24
 cycles (``+skew``). The core models keep their random dispatch stalls, late
 operands, commit delays and flushes. An iteration ends when every hart of the
 test has committed its ops, every committed store is written and no miss is

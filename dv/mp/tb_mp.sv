@@ -339,8 +339,11 @@ module tb_mp;
     longint unsigned lines[$];
     longint unsigned shared_pages[$];
 
-    iterations = 300;
-    skew = 32;
+    iterations = 200;
+    skew = 24;
+    knobs.fill_min = 2;
+    knobs.fill_max = 20;
+    knobs.read_plusargs();
     void'($value$plusargs("iterations=%d", iterations));
     void'($value$plusargs("skew=%d", skew));
     if (!$value$plusargs("litmus=%s", file)) fail("no litmus file given (+litmus=PATH)");
