@@ -507,6 +507,40 @@ load). The plain variants of MP, SB, LB, S, R, 2+2W, WRC and IRIW forbid
 nothing and report how often the relaxed outcome appeared. The coherence
 tests forbid their outcomes with and without fences.
 
+Litmus results
+~~~~~~~~~~~~~~
+
+We ran every line of ``dv/tests/mp_tests.txt`` once, 200 iterations each, with
+the present build, which has no snoop replay. The forbidden outcome appears in
+these runs, all listed in the known-issues file:
+
+==========================  =====================  ================================
+Run                         Forbidden outcomes     Cause
+==========================  =====================  ================================
+mp_fence                    3 of 200               load-load order not kept
+mp_tso                      3 of 200               load-load order not kept
+sb_fence                    43 of 200              load after FENCE W,R not replayed
+r_fence                     2 of 200               load after FENCE W,R not replayed
+wrc_fence                   2 of 200               load-load order not kept
+iriw_fence                  1 of 200               load-load order not kept
+iriw_tso                    3 of 200               load-load order not kept
+corr                        3 of 200               load-load order not kept
+corr_fence                  3 of 200               load-load order not kept
+mp_fence, harts 0 and 1     1 of 200               load-load order not kept
+sb_fence, harts 0 and 1     32 of 200              load after FENCE W,R not replayed
+corr, harts 0 and 1         5 of 200               load-load order not kept
+==========================  =====================  ================================
+
+Every one of these needs a load that executed early to be replayed when its
+line is invalidated or written by another hart before the load commits.
+wrc_tso passed with its seed, although it depends on the same mechanism. The
+LB, S, 2+2W, CoWR and CoRW runs saw no forbidden outcome. The relaxed outcome
+never appears in the plain LB, S and 2+2W runs, because stores reach the cache
+only after commit and in order, and it did not appear in the plain WRC run
+with its seed. The plain MP, SB, R and IRIW runs saw their relaxed outcome 5,
+43, 3 and 3 times. One run takes 20 to
+40 s of a heavily shared machine.
+
 Planned cases
 -------------
 
