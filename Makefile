@@ -42,6 +42,7 @@ include dv/model/model.mk
 include dv/tb/verilator.mk
 include dv/unit/unit.mk
 include dv/mutants/mutants.mk
+include dv/mp/mp.mk
 
 # The simulators build in parallel, then every run goes through one runner
 test:
