@@ -79,6 +79,7 @@ class tb_thread;
   int committed;
   int exceptions;
   int flushes;
+  int directed_flushes;  // planned flush points taken, alone or inside an older replay
   int replays;
   int low_lq_cycles;
   int low_sq_cycles;
@@ -290,6 +291,7 @@ class tb_core;
         flushed = 1;
       end
     end else if (flush_from != 0 && thread.flush_cycle == cycle) begin
+      thread.directed_flushes++;
       // a replay in the same cycle loses to an older directed flush point
       foreach (thread.rob[position]) begin
         if ((flush_from < 0 || position < flush_from) && thread.rob[position].index >= thread.flush_index) begin

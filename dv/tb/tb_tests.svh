@@ -690,8 +690,8 @@ task automatic test_flush_sweep();
   start();
   run_programs();
   finish_checks();
-  if (env.core.threads[0].flushes != planned) begin
-    fail($sformatf("%0d flushes made, %0d planned", env.core.threads[0].flushes, planned));
+  if (env.core.threads[0].directed_flushes != planned) begin
+    fail($sformatf("%0d flushes made, %0d planned", env.core.threads[0].directed_flushes, planned));
   end
   pass();
 endtask
