@@ -2260,6 +2260,8 @@ task automatic test_strict_trace();
     env.tlb.spaces[1].cached.delete();
     env.core.threads[1].done_log.delete();
     env.core.threads[1].keep_done = 1;
+    // both runs start from an untrained predictor (enable and clear)
+    csr_write('h018, 64'h3);
     if (run == 1) begin
       env.core.threads[0].dispatch_enable = 1;
       wait_cycles(200);
@@ -2308,6 +2310,7 @@ task automatic test_strict_trace();
                  traces[0].size(), traces[1].size(), env.core.threads[0].committed));
   if (traces[0].size() < solo_ops.size() / 2) fail("thread 1's trace is too short");
   measure("strict_trace_differences", real'(differences), 0.0, 0);
+  if (differences != 0) fail($sformatf("thread 1's trace differs in %0d entries beside thread 0", differences));
   set_mode(0);
   finish_checks();
   pass();
