@@ -179,41 +179,61 @@ module blsu_issue
     oldest_pending = lq_pending_i & ~pending_blocked;
   end
 
+  // FAIR SHARE
+  // While one thread is on misses and the other is not, the thread on misses goes behind
+  // every load of the other thread in the pick order, so it only fills pick slots the other
+  // thread leaves free. After FairWindow - 1 cycles without a pick it is owed one and goes
+  // ahead, on pipe 0 only, until it picks. All of this comes from registers and the entry
+  // threads, so the reordered matrix is ready before the ready vector.
+  localparam int unsigned FairWindow = 8;  // owed a pick after this many cycles
+  localparam int unsigned FairCountW = $clog2(FairWindow);
+
+  logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
+  logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
+  logic [NumThreads-1:0] yielding;
+  logic [NumThreads-1:0] owed;
+  logic [NumThreads-1:0] owed_pick;  // yielding thread ahead this cycle, pipe 0 only
+  logic reordered;
+  thread_t first_thread;
+  lq_vec_t first_class;
+  logic [LqEntries-1:0][LqEntries-1:0] pick_older;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      yielding[thread] = yield_q[thread] && !config_i.strict;
+      owed[thread] = idle_q[thread] == FairCountW'(FairWindow - 1);
+      owed_pick[thread] = yielding[thread] && owed[thread];
+    end
+    reordered = |yielding;
+    first_thread = yielding[0] ? thread_t'(!owed[0]) : thread_t'(owed[1]);
+
+    for (int unsigned entry = 0; entry < LqEntries; entry++) begin
+      first_class[entry] = reordered && (lq_thread_i[entry] == first_thread);
+    end
+    for (int unsigned row = 0; row < LqEntries; row++) begin
+      pick_older[row] = first_class[row] ? (lq_older_o[row] | ~first_class)
+          : (lq_older_o[row] & ~first_class);
+    end
+  end
+
   // ELIGIBILITY
-  // A thread one below its cap gets first-time picks on pipe 0 only, and a thread
-  // under fair share is limited to pipe 0 in the cycles it may pick. Both keep pipe 1
-  // independent of pipe 0's thread, so the bank winners can be formed in parallel.
+  // A thread one below its cap gets first-time picks on pipe 0 only, and so does a thread
+  // owed a fair-share pick. Both keep pipe 1 independent of pipe 0's thread, so the bank
+  // winners can be formed in parallel.
   lq_vec_t first_time_allowed;
-  lq_vec_t eligible_base;
   lq_vec_t eligible_pipe0;
   lq_vec_t eligible_pipe1;
   lq_vec_t pipe0_only;
-  logic [NumThreads-1:0] has_eligible;
-  logic [NumThreads-1:0] fair_limited;
-  logic [NumThreads-1:0] fair_blocked;
-  logic [NumThreads-1:0] fair_token_d, fair_token_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
       first_time_allowed[entry] = lq_replay_i[entry] | oldest_pending[entry]
           | ~at_cap[lq_thread_i[entry]];
     end
-    eligible_base = lq_ready_i & lq_in_slot & first_time_allowed;
-
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      has_eligible[thread] = |(eligible_base & lq_of_thread[thread]);
-    end
-
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      fair_limited[thread] = !config_i.strict && miss_waiting_i[thread]
-          && !miss_waiting_i[NumThreads-1-thread]
-          && has_eligible[thread] && has_eligible[NumThreads-1-thread];
-      fair_blocked[thread] = fair_limited[thread] && !fair_token_q[thread];
-    end
+    eligible_pipe0 = lq_ready_i & lq_in_slot & first_time_allowed;
 
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
-      eligible_pipe0[entry] = eligible_base[entry] & ~fair_blocked[lq_thread_i[entry]];
-      pipe0_only[entry] = fair_limited[lq_thread_i[entry]]
+      pipe0_only[entry] = owed_pick[lq_thread_i[entry]]
           | (one_below_cap[lq_thread_i[entry]] & ~lq_replay_i[entry] & ~oldest_pending[entry]);
     end
     eligible_pipe1 = eligible_pipe0 & ~pipe0_only;
@@ -230,7 +250,7 @@ module blsu_issue
       .clk_i,
       .rst_ni,
       .req_i   (eligible_pipe0),
-      .older_i (lq_older_o),
+      .older_i (pick_older),
       .valid_o (pipe0_valid),
       .onehot_o(pipe0_onehot),
       .index_o (pipe0_index)
@@ -255,14 +275,14 @@ module blsu_issue
     bank_blocked = '0;
     for (int unsigned other = 0; other < LqEntries; other++) begin
       if (eligible_pipe1[other]) begin
-        bank_blocked = bank_blocked | (lq_older_o[other] & lq_on_bank[lq_bank_i[other]]);
+        bank_blocked = bank_blocked | (pick_older[other] & lq_on_bank[lq_bank_i[other]]);
       end
     end
     bank_winner = eligible_pipe1 & ~bank_blocked;
 
     winner_rows = '0;
     for (int unsigned other = 0; other < LqEntries; other++) begin
-      winner_rows[other] = bank_winner[other] ? lq_older_o[other] : '0;
+      winner_rows[other] = bank_winner[other] ? pick_older[other] : '0;
     end
     older_winners = census(winner_rows);
     first_winner  = bank_winner & ~older_winners.any;
@@ -371,19 +391,28 @@ module blsu_issue
     end
   end
 
-  // FAIR SHARE TOKEN
+  // NEXT FAIR-SHARE STATE
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      fair_token_d[thread] = !(fair_limited[thread] && fair_token_q[thread]
-          && |(pipe0_onehot & lq_of_thread[thread]));
+      yield_d[thread] = !config_i.strict && miss_waiting_i[thread]
+          && !miss_waiting_i[NumThreads-1-thread];
+      if (thread_picks[thread] != '0) begin
+        idle_d[thread] = '0;
+      end else if (owed[thread]) begin
+        idle_d[thread] = idle_q[thread];
+      end else begin
+        idle_d[thread] = idle_q[thread] + 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fair_token_q <= '1;
+      yield_q <= '0;
+      idle_q  <= '0;
     end else begin
-      fair_token_q <= fair_token_d;
+      yield_q <= yield_d;
+      idle_q  <= idle_d;
     end
   end
 
@@ -426,8 +455,25 @@ module blsu_issue
     `BLSU_ASSERT(PickUnderCap,
                  !load_pick_o[pipe].valid || lq_replay_i[load_pick_o[pipe].index]
                  || oldest_pending[load_pick_o[pipe].index] || !at_cap[pick_thread[pipe]])
-    `BLSU_ASSERT(PickNotFairBlocked, !load_pick_o[pipe].valid || !fair_blocked[pick_thread[pipe]])
     `BLSU_ASSERT_KNOWN(PickKnown, load_pick_o[pipe])
+  end
+
+  // Fair share against the eligible loads of each thread
+  logic [NumThreads-1:0] has_eligible;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      has_eligible[thread] = |(eligible_pipe0 & lq_of_thread[thread]);
+    end
+  end
+
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_fair
+    `BLSU_ASSERT(OwedPickTaken,
+                 !owed_pick[thread] || !has_eligible[thread]
+                 || (load_pick_o[0].valid && pick_thread[0] == 1'(thread)))
+    `BLSU_ASSERT(YieldingThreadBehind,
+                 !yielding[thread] || owed[thread] || !has_eligible[NumThreads-1-thread]
+                 || (load_pick_o[0].valid && pick_thread[0] != 1'(thread)))
   end
 
   // First-time picks against the capped count of this cycle
@@ -462,9 +508,8 @@ module blsu_issue
   `BLSU_ASSERT(
       OneFirstTimePickBelowCap,
       !load_pick_o[1].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
-  `BLSU_ASSERT(
-      OneFairPickPerCycle,
-      !load_pick_o[1].valid || !fair_limited[pick_thread[1]] || (pick_thread[0] != pick_thread[1]))
+  `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
+  `BLSU_ASSERT(OwedPickOnPipeZero, !load_pick_o[1].valid || !owed_pick[pick_thread[1]])
   `BLSU_ASSERT(BankWinnerPerBank, $countones(bank_winner) <= Banks)
   `BLSU_ASSERT_ONEHOT0(FirstWinnerOnehot, first_winner)
   `BLSU_ASSERT_ONEHOT0(SecondWinnerOnehot, second_winner)

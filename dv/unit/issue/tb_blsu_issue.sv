@@ -7,6 +7,8 @@ module tb_blsu_issue;
   localparam int unsigned ReportLimit = 20;
   localparam int unsigned PickDepth = 3;  // pick to P3
   localparam int unsigned StreamCycles = 200;
+  localparam int unsigned FairWindow = 8;  // a thread on misses is owed a pick after 7 idle cycles
+  localparam int unsigned FairCycles = 800;
 
   // CLOCK AND RESET
   logic clk_i;
@@ -69,8 +71,11 @@ module tb_blsu_issue;
   sq_vec_t sq_owner;
   logic [LqEntries-1:0][BankW-1:0] lq_entry_bank;
   longint unsigned next_sequence;
-  logic [NumThreads-1:0] fair_token;  // thread may take its one pick this cycle
-  logic [NumThreads-1:0] picked_last;  // limited thread picked in the cycle before
+  logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
+  int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
+  int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
+  longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
+  longint cycle_count;
   logic [NumThreads-1:0] bound_at_cap;  // capped count plus picks of the cycle before
   logic [NumThreads-1:0] bound_one_below;
   int unsigned cap_before[NumThreads];  // cap of the cycle before
@@ -98,8 +103,10 @@ module tb_blsu_issue;
   int unsigned seen_cap_block;
   int unsigned seen_oldest_pending_at_cap;
   int unsigned seen_below_cap_single;
-  int unsigned seen_fair_block;
-  int unsigned seen_fair_limit;
+  int unsigned seen_fair_behind;
+  int unsigned seen_fair_owed;
+  int unsigned seen_fair_leftover;
+  int unsigned seen_both_misses;
   int unsigned seen_strict_pick;
   int unsigned seen_two_picks;
   int unsigned seen_four_inserts;
@@ -118,8 +125,11 @@ module tb_blsu_issue;
     int unsigned pipe1_index;
     logic sta_valid;
     int unsigned sta_index;
-    logic [NumThreads-1:0] token_next;
-    logic [NumThreads-1:0] limited;
+    logic [NumThreads-1:0] yielding;
+    logic [NumThreads-1:0] owed;
+    logic [NumThreads-1:0] has_eligible;
+    lq_vec_t eligible;
+    lq_vec_t first_class;
     logic [NumThreads-1:0] at_cap;
     logic [NumThreads-1:0] one_below;
     int unsigned capped[NumThreads];
@@ -169,6 +179,14 @@ module tb_blsu_issue;
     return best;
   endfunction
 
+  // The same with the loads of first_class ahead of all others
+  function automatic int first_lq(input lq_vec_t request, input lq_vec_t first_class);
+    int best;
+    best = oldest_lq(request & first_class);
+    if (best < 0) best = oldest_lq(request & ~first_class);
+    return best;
+  endfunction
+
   function automatic int oldest_sq(input sq_vec_t request);
     int best;
     best = -1;
@@ -182,17 +200,19 @@ module tb_blsu_issue;
 
   // EXPECTED PICKS
   // Pipe 0 takes the oldest eligible load. Pipe 1 takes the oldest eligible load on
-  // another bank, where a thread one below its cap may not place a first-time load
-  // and a fair-share limited thread may not place any load. The cap stops first-time
+  // another bank, where a thread one below its cap may not place a first-time load and
+  // a thread owed a fair-share pick may not place any load. The cap stops first-time
   // picks except for the oldest pending load of the thread. The cap is checked against
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
+  // In shared mode a thread that was on misses in the cycle before, beside a thread
+  // that was not, goes behind every load of the other thread, unless it has gone
+  // FairWindow - 1 cycles without a pick, in which case it goes ahead on pipe 0 only.
   function automatic expect_t predict();
     expect_t result;
     lq_vec_t eligible;
     lq_vec_t pipe1_candidates;
     sq_vec_t store_candidates;
-    logic [NumThreads-1:0] has_eligible;
     int pick;
 
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -211,6 +231,8 @@ module tb_blsu_issue;
         result.at_cap[thread] = bound_at_cap[thread];
         result.one_below[thread] = bound_one_below[thread];
       end
+      result.yielding[thread] = yield_state[thread] && !config_i.strict;
+      result.owed[thread] = idle_cycles[thread] == FairWindow - 1;
     end
 
     eligible = '0;
@@ -223,21 +245,21 @@ module tb_blsu_issue;
         eligible[entry] = 1'b1;
       end
     end
+    result.eligible = eligible;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      result.has_eligible[thread] = |(eligible & ((thread == 0) ? ~lq_thread_i : lq_thread_i));
+    end
 
+    result.first_class = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      has_eligible[thread] = |(eligible & ((thread == 0) ? ~lq_thread_i : lq_thread_i));
-    end
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      result.limited[thread] = !config_i.strict && miss_waiting_i[thread]
-          && !miss_waiting_i[1-thread] && has_eligible[0] && has_eligible[1];
-    end
-    for (int entry = 0; entry < lq_size; entry++) begin
-      if (result.limited[lq_thread_i[entry]] && !fair_token[lq_thread_i[entry]]) begin
-        eligible[entry] = 1'b0;
+      if (result.yielding[thread]) begin
+        int first;
+        first = result.owed[thread] ? thread : 1 - thread;
+        result.first_class = (first == 0) ? ~lq_thread_i : lq_thread_i;
       end
     end
 
-    pick = oldest_lq(eligible);
+    pick = first_lq(eligible, result.first_class);
     result.pipe0_valid = pick >= 0;
     result.pipe0_index = (pick >= 0) ? pick : 0;
 
@@ -248,19 +270,14 @@ module tb_blsu_issue;
         thread = int'(lq_thread_i[entry]);
         pipe1_candidates[entry] = eligible[entry]
             && (lq_bank_i[entry] != lq_bank_i[result.pipe0_index])
-            && !result.limited[thread]
+            && !(result.yielding[thread] && result.owed[thread])
             && !(result.one_below[thread] && !lq_replay_i[entry]
                  && entry != result.oldest_pending[thread]);
       end
     end
-    pick = oldest_lq(pipe1_candidates);
+    pick = first_lq(pipe1_candidates, result.first_class);
     result.pipe1_valid = pick >= 0;
     result.pipe1_index = (pick >= 0) ? pick : 0;
-
-    for (int thread = 0; thread < NumThreads; thread++) begin
-      result.token_next[thread] = !(result.limited[thread] && fair_token[thread]
-          && result.pipe0_valid && int'(lq_thread_i[result.pipe0_index]) == thread);
-    end
 
     for (int entry = 0; entry < sq_size; entry++) begin
       store_candidates[entry] = sta_ready_i[entry]
@@ -335,10 +352,54 @@ module tb_blsu_issue;
       check(first_time[thread] <= room, $sformatf(
             "thread %0d took %0d first-time picks with room for %0d", thread,
             first_time[thread], room));
-      if (expected.limited[thread]) begin
-        check(picks_of[thread] <= 1, $sformatf("fair-share thread %0d took two picks", thread));
-        check(!(picked_last[thread] && picks_of[thread] != 0), $sformatf(
-              "fair-share thread %0d picked in two cycles in a row", thread));
+    end
+
+    // fair share, from the eligible loads alone
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      int other;
+      logic pipe0_ahead;
+      logic pipe1_ahead;
+      other = 1 - thread;
+      if (!expected.yielding[thread]) continue;
+      pipe0_ahead = load_pick_o[0].valid && int'(lq_thread_i[load_pick_o[0].index]) == thread
+          && expected.has_eligible[other];
+      pipe1_ahead = 1'b0;
+      if (load_pick_o[1].valid && int'(lq_thread_i[load_pick_o[1].index]) == thread) begin
+        for (int entry = 0; entry < lq_size; entry++) begin
+          if (expected.eligible[entry] && int'(lq_thread_i[entry]) == other
+              && lq_bank_i[entry] != lq_bank_i[load_pick_o[0].index]
+              && !(expected.one_below[other] && !lq_replay_i[entry]
+                   && entry != expected.oldest_pending[other])) begin
+            pipe1_ahead = 1'b1;
+          end
+        end
+      end
+      check(!pipe1_ahead, $sformatf("thread %0d on misses took pipe 1 ahead of thread %0d",
+                                    thread, other));
+      if (pipe0_ahead) begin
+        check(expected.owed[thread], $sformatf(
+              "thread %0d on misses took pipe 0 ahead of thread %0d before its owed pick",
+              thread, other));
+        check(cycle_count - ahead_cycle[thread] >= longint'(FairWindow), $sformatf(
+              "thread %0d on misses went ahead twice in %0d cycles", thread,
+              cycle_count - ahead_cycle[thread]));
+        check(picks_of[thread] == 1, $sformatf("thread %0d took %0d picks going ahead",
+                                                thread, picks_of[thread]));
+        ahead_cycle[thread] = cycle_count;
+        seen_fair_owed++;
+      end
+      if (expected.has_eligible[thread] && picks_of[thread] == 0) begin
+        starve_run[thread]++;
+        check(starve_run[thread] < FairWindow, $sformatf(
+              "thread %0d on misses had an eligible load and no pick for %0d cycles", thread,
+              starve_run[thread]));
+      end else begin
+        starve_run[thread] = 0;
+      end
+      if (picks_of[thread] != 0 && !pipe0_ahead) seen_fair_leftover++;
+      if (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == other
+          && oldest_lq(expected.eligible) != int'(expected.pipe0_index)) begin
+        seen_fair_behind++;
       end
     end
     if (sta_pick_o.valid) begin
@@ -376,12 +437,10 @@ module tb_blsu_issue;
           && first_time_ready(thread)) begin
         seen_bound_above_count++;
       end
-      if (expected.limited[thread]) begin
-        if (fair_token[thread]) seen_fair_limit++;
-        else seen_fair_block++;
-      end
+      if (!expected.yielding[thread]) starve_run[thread] = 0;
     end
     if (config_i.strict && (load_pick_o[0].valid || sta_pick_o.valid)) seen_strict_pick++;
+    if (!config_i.strict && miss_waiting_i == '1 && expected.has_eligible == '1) seen_both_misses++;
   endfunction
 
   // Age matrices against sequence numbers, for every pair of live entries
@@ -418,7 +477,7 @@ module tb_blsu_issue;
 
   // ONE CYCLE
   // Inputs are set after the falling edge, checked before the rising edge, and the
-  // model takes the allocations and the fair-share token at the rising edge.
+  // model takes the allocations and the fair-share state at the rising edge.
   task automatic step();
     int unsigned inserts;
     lq_pick_t [LoadPipes-1:0] picks;
@@ -489,10 +548,15 @@ module tb_blsu_issue;
     end
     if (inserts == NumThreads * LanesPerThread) seen_four_inserts++;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      picked_last[thread] = expected.limited[thread] && expected.pipe0_valid
-          && int'(lq_thread_i[expected.pipe0_index]) == thread;
+      logic picked;
+      picked = (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread)
+          || (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread);
+      if (picked) idle_cycles[thread] = 0;
+      else if (idle_cycles[thread] < FairWindow - 1) idle_cycles[thread]++;
+      yield_state[thread] = !config_i.strict && miss_waiting_i[thread]
+          && !miss_waiting_i[1-thread];
     end
-    fair_token = expected.token_next;
+    cycle_count++;
     for (int thread = 0; thread < NumThreads; thread++) begin
       int bound;
       bound = int'(expected.capped[thread]);
@@ -532,8 +596,12 @@ module tb_blsu_issue;
     rst_ni = 1'b1;
     lq_live = '0;
     sq_live = '0;
-    fair_token = '1;
-    picked_last = '0;
+    yield_state = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      idle_cycles[thread] = 0;
+      starve_run[thread] = 0;
+      ahead_cycle[thread] = cycle_count - longint'(FairWindow);
+    end
     bound_at_cap = '0;
     bound_one_below = '0;
     for (int thread = 0; thread < NumThreads; thread++) cap_before[thread] = ReplayCapDefault;
@@ -770,22 +838,51 @@ module tb_blsu_issue;
     ready_load(33, 3, 1'b0);
     ready_load(34, 4, 1'b0);
     directed_step(1'b1, 0, 1'b1, 1, "no misses: age order");
+
+    // thread 0 on misses goes behind thread 1 and is owed a pick every eighth cycle
     miss_waiting_i[0] = 1'b1;
-    directed_step(1'b1, 0, 1'b1, 32, "limited: one pick");
-    directed_step(1'b1, 32, 1'b1, 33, "limited: skip a cycle");
-    directed_step(1'b1, 0, 1'b1, 32, "limited: one pick again");
-    lq_ready_i[32] = 1'b0;
+    directed_step(1'b1, 0, 1'b1, 1, "on misses: behind from the next cycle");
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "on misses: behind thread 1");
+    end
+    directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
+    directed_step(1'b1, 32, 1'b1, 33, "behind again after the owed pick");
     lq_ready_i[33] = 1'b0;
     lq_ready_i[34] = 1'b0;
-    directed_step(1'b1, 0, 1'b1, 1, "other thread idle: no limit");
-    lq_ready_i[34] = 1'b1;
-    directed_step(1'b1, 0, 1'b1, 34, "limited after an unlimited cycle");
+    directed_step(1'b1, 32, 1'b1, 0, "left-over pipe 1 slot");
+    lq_ready_i[32] = 1'b0;
+    directed_step(1'b1, 0, 1'b1, 1, "other thread idle: both pipes");
+
+    // both on misses: age order from the next cycle
+    lq_ready_i[32] = 1'b1;
+    lq_ready_i[33] = 1'b1;
     miss_waiting_i[1] = 1'b1;
-    directed_step(1'b1, 0, 1'b1, 1, "both threads on misses: no limit");
-    miss_waiting_i[1] = 1'b0;
+    directed_step(1'b1, 32, 1'b1, 33, "both on misses: behind for one more cycle");
+    directed_step(1'b1, 0, 1'b1, 1, "both on misses: age order");
+
+    // thread 1 on misses behind younger loads of thread 0
+    lq_ready_i[0] = 1'b0;
+    lq_ready_i[1] = 1'b0;
+    miss_waiting_i[0] = 1'b0;
+    allocate(0, 0, 1'b0, 2);
+    allocate(0, 1, 1'b0, 3);
+    directed_step(1'b1, 32, 1'b1, 33, "thread 1 on misses: age order for one cycle");
+    ready_load(2, 5, 1'b0);
+    ready_load(3, 6, 1'b0);
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 2, 1'b1, 3, "thread 1 on misses: behind thread 0");
+    end
+    directed_step(1'b1, 32, 1'b1, 2, "thread 1 owed pick on pipe 0");
+
+    // an owed thread keeps both pipes in its strict slot
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 2, 1'b1, 3, "thread 1 behind until owed");
+    end
     config_i.strict = 1'b1;
+    slot_thread_i = 1'b1;
+    directed_step(1'b1, 32, 1'b1, 33, "strict slot: age order on both pipes");
     slot_thread_i = 1'b0;
-    directed_step(1'b1, 0, 1'b1, 1, "no fair share in strict mode");
+    directed_step(1'b1, 2, 1'b1, 3, "strict slot of the other thread");
   endtask
 
   task automatic directed_strict();
@@ -949,7 +1046,7 @@ module tb_blsu_issue;
       sta_ready_i[entry] = sq_live[entry] && ($urandom_range(99) < ready_percent);
     end
 
-    miss_waiting_i = 2'($urandom_range(3));
+    if ($urandom_range(9) == 0) miss_waiting_i = 2'($urandom_range(3));
     slot_thread_i = ~slot_thread_i;
   endfunction
 
@@ -1023,6 +1120,87 @@ module tb_blsu_issue;
           "hit stream picked %0d loads in %0d cycles", stream_picks, StreamCycles));
   endtask
 
+  // FAIR-SHARE STREAMS
+  // Both threads allocate two loads a cycle that hit, with the yielding thread's
+  // share of the LQ held low. Thread on_misses has miss_waiting_i set, and with
+  // both set so has the other. The other thread can fill both pipes every cycle.
+  task automatic fair_stream_phase(input int unsigned on_misses, input logic both,
+                                   input logic strict);
+    int unsigned picks[NumThreads];
+    int unsigned other;
+    string name;
+    other = 1 - on_misses;
+    apply_reset();
+    set_mode(strict, ReplayCapDefault, ReplayCapDefault);
+    clear_vectors();
+    slot_thread_i = '0;
+    miss_waiting_i[on_misses] = 1'b1;
+    miss_waiting_i[other] = both;
+    for (int thread = 0; thread < NumThreads; thread++) picks[thread] = 0;
+    for (int unsigned cycle = 0; cycle < FairCycles + 20; cycle++) begin
+      logic [63:0] lq_taken;
+      int unsigned live[NumThreads];
+      drive_results(0, 0);
+      for (int entry = 0; entry < lq_size; entry++) begin
+        if (lq_live[entry] && lq_picked[entry] && !lq_flight[entry]) lq_live[entry] = 1'b0;
+      end
+      for (int thread = 0; thread < NumThreads; thread++) live[thread] = 0;
+      for (int entry = 0; entry < lq_size; entry++) begin
+        if (lq_live[entry]) live[lq_owner[entry]]++;
+      end
+      lane_alloc_i = '0;
+      lq_taken = '0;
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (live[thread] >= ((thread == int'(on_misses)) ? 12 : 24)) continue;
+        for (int lane = 0; lane < LanesPerThread; lane++) begin
+          int entry;
+          entry = free_entry(1'b0, lq_taken);
+          if (entry < 0) continue;
+          lq_taken[entry] = 1'b1;
+          allocate(thread, lane, 1'b0, entry);
+          lq_entry_bank[entry] = BankW'(2 * $urandom_range(3) + lane);
+        end
+      end
+      for (int entry = 0; entry < lq_size; entry++) begin
+        lq_thread_i[entry] = lq_live[entry] ? lq_owner[entry] : 1'b0;
+        lq_bank_i[entry] = lq_entry_bank[entry];
+        lq_capped_i[entry] = lq_live[entry] && lq_flight[entry];
+        lq_ready_i[entry] = lq_live[entry] && !lq_flight[entry];
+        lq_pending_i[entry] = lq_live[entry];
+        lq_replay_i[entry] = 1'b0;
+      end
+      #1;
+      if (cycle >= 20) begin
+        for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+          if (load_pick_o[pipe].valid) picks[lq_thread_i[load_pick_o[pipe].index]]++;
+        end
+      end
+      step();
+      bound_known = 1'b1;
+      if (strict) slot_thread_i = ~slot_thread_i;
+    end
+    name = $sformatf("thread %0d on misses", on_misses);
+    if (both) name = {name, ", both on misses"};
+    if (strict) name = {name, ", strict"};
+    $display("fair stream, %s: %0d and %0d picks of threads 0 and 1 in %0d cycles", name,
+             picks[0], picks[1], FairCycles);
+    if (strict) begin
+      check(picks[on_misses] >= FairCycles - 2, $sformatf(
+            "strict: thread %0d took %0d picks in %0d slots", on_misses, picks[on_misses],
+            FairCycles / 2));
+    end else if (both) begin
+      check(picks[on_misses] > FairCycles / FairWindow + 1, $sformatf(
+            "both on misses: thread %0d limited to %0d picks", on_misses, picks[on_misses]));
+    end else begin
+      check(picks[on_misses] >= FairCycles / FairWindow, $sformatf(
+            "thread %0d on misses took %0d picks in %0d cycles", on_misses, picks[on_misses],
+            FairCycles));
+      check(picks[other] >= LoadPipes * FairCycles - (FairCycles / FairWindow + 1), $sformatf(
+            "thread %0d took %0d picks beside thread %0d on misses", other, picks[other],
+            on_misses));
+    end
+  endtask
+
   // MAIN
   initial begin
     void'($urandom(Seed));
@@ -1043,8 +1221,11 @@ module tb_blsu_issue;
     seen_cap_block = 0;
     seen_oldest_pending_at_cap = 0;
     seen_below_cap_single = 0;
-    seen_fair_block = 0;
-    seen_fair_limit = 0;
+    seen_fair_behind = 0;
+    seen_fair_owed = 0;
+    seen_fair_leftover = 0;
+    seen_both_misses = 0;
+    cycle_count = 0;
     seen_strict_pick = 0;
     seen_two_picks = 0;
     seen_four_inserts = 0;
@@ -1063,14 +1244,20 @@ module tb_blsu_issue;
     directed_fair_share();
     directed_strict();
     stream_phase();
+    fair_stream_phase(0, 1'b0, 1'b0);
+    fair_stream_phase(1, 1'b0, 1'b0);
+    fair_stream_phase(0, 1'b1, 1'b0);
+    fair_stream_phase(1, 1'b0, 1'b1);
 
     apply_reset();
     random_phase(RandomCycles);
 
     $display("coverage: second picks %0d, cap blocks %0d, oldest pending at cap %0d,",
              seen_second_pick, seen_cap_block, seen_oldest_pending_at_cap);
-    $display("  single first-time below cap %0d, fair limited %0d, fair blocked %0d,",
-             seen_below_cap_single, seen_fair_limit, seen_fair_block);
+    $display("  single first-time below cap %0d, behind the other thread %0d,",
+             seen_below_cap_single, seen_fair_behind);
+    $display("  owed picks ahead %0d, left-over picks %0d, both on misses %0d,",
+             seen_fair_owed, seen_fair_leftover, seen_both_misses);
     $display("  strict picks %0d, two picks %0d, four inserts %0d,", seen_strict_pick,
              seen_two_picks, seen_four_inserts);
     $display("  cap changes %0d, bound at cap above the count %0d", seen_cap_change,
@@ -1079,7 +1266,8 @@ module tb_blsu_issue;
              seen_leave_credit, seen_wait_result, seen_wait_woken);
     $display("  P3 kills %0d, P3 ops of freed entries %0d", seen_p3_kill, seen_stale_p3);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
-        || seen_below_cap_single == 0 || seen_fair_limit == 0 || seen_fair_block == 0
+        || seen_below_cap_single == 0 || seen_fair_behind == 0 || seen_fair_owed == 0
+        || seen_fair_leftover == 0 || seen_both_misses == 0
         || seen_strict_pick == 0 || seen_two_picks == 0 || seen_four_inserts == 0
         || seen_cap_change == 0 || seen_bound_above_count == 0 || seen_leave_credit == 0
         || seen_wait_result == 0 || seen_wait_woken == 0 || seen_p3_kill == 0
