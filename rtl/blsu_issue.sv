@@ -188,6 +188,14 @@ module blsu_issue
   localparam int unsigned FairWindow = 8;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
+  // A held-back sequential stream misses about once in 72 cycles, between which
+  // miss_waiting_i drops. The thread stays on misses for this long after it, to avoid
+  // handing it both pipes in age order between lines.
+  localparam int unsigned MissHoldCycles = 128;
+  localparam int unsigned MissHoldW = $clog2(MissHoldCycles);
+
+  logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_d, miss_hold_q;
+  logic [NumThreads-1:0] on_misses;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
   logic [NumThreads-1:0] yielding;
@@ -394,8 +402,18 @@ module blsu_issue
   // NEXT FAIR-SHARE STATE
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      yield_d[thread] = !config_i.strict && miss_waiting_i[thread]
-          && !miss_waiting_i[NumThreads-1-thread];
+      on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0);
+      if (miss_waiting_i[thread]) begin
+        miss_hold_d[thread] = MissHoldW'(MissHoldCycles - 1);
+      end else if (miss_hold_q[thread] != '0) begin
+        miss_hold_d[thread] = miss_hold_q[thread] - 1'b1;
+      end else begin
+        miss_hold_d[thread] = '0;
+      end
+    end
+
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      yield_d[thread] = !config_i.strict && on_misses[thread] && !on_misses[NumThreads-1-thread];
       if (thread_picks[thread] != '0) begin
         idle_d[thread] = '0;
       end else if (owed[thread]) begin
@@ -408,11 +426,13 @@ module blsu_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      yield_q <= '0;
-      idle_q  <= '0;
+      miss_hold_q <= '0;
+      yield_q     <= '0;
+      idle_q      <= '0;
     end else begin
-      yield_q <= yield_d;
-      idle_q  <= idle_d;
+      miss_hold_q <= miss_hold_d;
+      yield_q     <= yield_d;
+      idle_q      <= idle_d;
     end
   end
 

@@ -9,6 +9,7 @@ module tb_blsu_issue;
   localparam int unsigned StreamCycles = 200;
   localparam int unsigned FairWindow = 8;  // a thread on misses is owed a pick after 7 idle cycles
   localparam int unsigned FairCycles = 800;
+  localparam int unsigned MissHoldCycles = 128;  // on misses this long after miss_waiting_i
 
   // CLOCK AND RESET
   logic clk_i;
@@ -72,6 +73,7 @@ module tb_blsu_issue;
   logic [LqEntries-1:0][BankW-1:0] lq_entry_bank;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
+  int unsigned miss_hold[NumThreads];  // cycles the thread stays on misses without miss_waiting_i
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
@@ -205,8 +207,9 @@ module tb_blsu_issue;
   // picks except for the oldest pending load of the thread. The cap is checked against
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
-  // In shared mode a thread that was on misses in the cycle before, beside a thread
-  // that was not, goes behind every load of the other thread, unless it has gone
+  // A thread is on misses in a cycle with miss_waiting_i set and MissHoldCycles - 1
+  // cycles after it. In shared mode a thread that was on misses in the cycle before,
+  // beside a thread that was not, goes behind every load of the other thread, unless it has gone
   // FairWindow - 1 cycles without a pick, in which case it goes ahead on pipe 0 only.
   function automatic expect_t predict();
     expect_t result;
@@ -483,6 +486,7 @@ module tb_blsu_issue;
     lq_pick_t [LoadPipes-1:0] picks;
     load_result_t [LoadPipes-1:0] results;
     int leaves_of[NumThreads];
+    logic [NumThreads-1:0] on_misses;
     #1;
     compare_age();
     compare_cycle();
@@ -553,8 +557,12 @@ module tb_blsu_issue;
           || (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread);
       if (picked) idle_cycles[thread] = 0;
       else if (idle_cycles[thread] < FairWindow - 1) idle_cycles[thread]++;
-      yield_state[thread] = !config_i.strict && miss_waiting_i[thread]
-          && !miss_waiting_i[1-thread];
+      on_misses[thread] = miss_waiting_i[thread] || miss_hold[thread] != 0;
+    end
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      yield_state[thread] = !config_i.strict && on_misses[thread] && !on_misses[1-thread];
+      if (miss_waiting_i[thread]) miss_hold[thread] = MissHoldCycles - 1;
+      else if (miss_hold[thread] != 0) miss_hold[thread]--;
     end
     cycle_count++;
     for (int thread = 0; thread < NumThreads; thread++) begin
@@ -598,6 +606,7 @@ module tb_blsu_issue;
     sq_live = '0;
     yield_state = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
+      miss_hold[thread] = 0;
       idle_cycles[thread] = 0;
       starve_run[thread] = 0;
       ahead_cycle[thread] = cycle_count - longint'(FairWindow);
@@ -853,24 +862,45 @@ module tb_blsu_issue;
     lq_ready_i[32] = 1'b0;
     directed_step(1'b1, 0, 1'b1, 1, "other thread idle: both pipes");
 
-    // both on misses: age order from the next cycle
+    // still on misses for MissHoldCycles after miss_waiting_i, then age order
     lq_ready_i[32] = 1'b1;
     lq_ready_i[33] = 1'b1;
-    miss_waiting_i[1] = 1'b1;
-    directed_step(1'b1, 32, 1'b1, 33, "both on misses: behind for one more cycle");
-    directed_step(1'b1, 0, 1'b1, 1, "both on misses: age order");
-
-    // thread 1 on misses behind younger loads of thread 0
-    lq_ready_i[0] = 1'b0;
-    lq_ready_i[1] = 1'b0;
     miss_waiting_i[0] = 1'b0;
+    for (int unsigned cycle = 0; cycle < MissHoldCycles; cycle++) begin
+      if (cycle % FairWindow == 0) begin
+        directed_step(1'b1, 32, 1'b1, 33, "held on misses: behind thread 1");
+      end else begin
+        step();
+      end
+    end
+    directed_step(1'b1, 0, 1'b1, 1, "hold over: age order");
+
+    // both on misses: age order throughout
+    miss_waiting_i = '1;
+    directed_step(1'b1, 0, 1'b1, 1, "both on misses: age order");
+    directed_step(1'b1, 0, 1'b1, 1, "both on misses: age order");
+  endtask
+
+  task automatic directed_fair_share_thread1();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    miss_waiting_i[1] = 1'b1;
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
     allocate(0, 0, 1'b0, 2);
     allocate(0, 1, 1'b0, 3);
-    directed_step(1'b1, 32, 1'b1, 33, "thread 1 on misses: age order for one cycle");
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(32, 2, 1'b0);
+    ready_load(33, 3, 1'b0);
     ready_load(2, 5, 1'b0);
     ready_load(3, 6, 1'b0);
-    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
-      directed_step(1'b1, 2, 1'b1, 3, "thread 1 on misses: behind thread 0");
+
+    // two idle cycles already count towards the owed pick
+    for (int unsigned cycle = 3; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 2, 1'b1, 3, "thread 1 on misses: behind younger loads of thread 0");
     end
     directed_step(1'b1, 32, 1'b1, 2, "thread 1 owed pick on pipe 0");
 
@@ -926,6 +956,7 @@ module tb_blsu_issue;
   int unsigned wait_percent;
   int unsigned kill_percent;
   int unsigned bank_range;
+  logic [NumThreads-1:0] miss_threads;  // threads that may raise miss_waiting_i
 
   function automatic int free_entry(input logic store, input logic [63:0] taken);
     int unsigned entries;
@@ -1046,7 +1077,7 @@ module tb_blsu_issue;
       sta_ready_i[entry] = sq_live[entry] && ($urandom_range(99) < ready_percent);
     end
 
-    if ($urandom_range(9) == 0) miss_waiting_i = 2'($urandom_range(3));
+    if ($urandom_range(9) == 0) miss_waiting_i = 2'($urandom_range(3)) & miss_threads;
     slot_thread_i = ~slot_thread_i;
   endfunction
 
@@ -1061,6 +1092,7 @@ module tb_blsu_issue;
         wait_percent = $urandom_range(0, 80);
         kill_percent = $urandom_range(0, 10);
         bank_range = ($urandom_range(2) == 0) ? 2 : 8;
+        miss_threads = 2'($urandom_range(3));
       end
       if (cycle != 0 && cycle % 9973 == 0) begin
         apply_reset();
@@ -1242,6 +1274,7 @@ module tb_blsu_issue;
     directed_cap();
     directed_second_winner();
     directed_fair_share();
+    directed_fair_share_thread1();
     directed_strict();
     stream_phase();
     fair_stream_phase(0, 1'b0, 1'b0);
