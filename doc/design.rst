@@ -131,12 +131,38 @@ subtracted, which lets a single thread streaming hits keep both load pipes busy
 with six loads in flight under the default cap. A cycle in which the cap register
 changes counts as at the cap.
 
-Fair share in shared mode: when both threads have eligible loads and only one
-of them is on misses (a load waiting on a miss, or a miss outcome in the last
-16 cycles, because with short fills a streaming thread often has no load
-waiting at the moment of a pick), that thread picks on pipe 0 only and
-gets no pick in the cycle after one. When both threads wait on misses, neither
-is limited, because neither is the one being crowded out.
+Fair share in shared mode. A thread is on misses while it has a load waiting on
+a miss or has had a miss outcome in the last 16 cycles (``miss_waiting`` from
+the LQ), and for 128 cycles after that. The hold is needed because a sequential
+stream that is held back misses only once per line, about every 72 cycles, and
+would otherwise be released between lines and take both pipes in age order.
+While exactly one thread is on misses, its loads go behind every load of the
+other thread in the pick order, and age order holds within each thread. The
+thread on misses then fills only the pipe slots that the other thread leaves
+free. Once it has gone 7 cycles without a pick it is owed one, and it goes ahead
+of the other thread on pipe 0 only until it picks. It therefore gets at least
+one pick in every 8 cycles in which it has an eligible load, and the other
+thread loses at most one pick in 8 cycles, which leaves it 1.875 of 2 picks per
+cycle. When both threads are on misses, or in strict mode, age order applies
+unchanged.
+
+The reordering is applied to a copy of the age matrix that only the pickers
+read. A row of the thread that goes first is ORed with the other thread's
+column mask, and a row of the other thread is ANDed with its inverse. The
+thread that goes first comes from a registered yield bit (the miss state of the
+cycle before) and a registered count of cycles since the thread's last pick, so
+the copy is formed from flops while the ready vector settles. This cycle's
+picks only update the count. Nothing in front of the pickers reduces the ready
+vector, and a thread on misses whose partner has nothing eligible takes both
+pipes at once.
+
+We changed the rule from one pick every other cycle for the thread on misses.
+That rule leaves it up to half of pipe 0, so a thread that fills both pipes on
+its own (2 loads per cycle) keeps at most 1.5 loads per cycle, 0.75 of its solo
+rate. The fairness target (at least 0.9 of the solo rate) needs the thread on
+misses held below 0.2 picks per cycle while the other thread can use every
+slot. With the old rule the loads-only ratios measured 0.84 (sequential misses)
+and 0.94 (strided).
 
 Strict mode: an even slot picks only thread 0 on all three pipes and an odd slot
 only thread 1. The slot counter restarts when a mode takes effect.

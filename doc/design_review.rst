@@ -58,8 +58,11 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - In shared mode a thread with loads waiting on misses gets at most one
        load-pipe pick every other cycle while the other thread has ready loads.
-     - ``fairness`` measurement (fill latency 1, sequential and strided
-       misses). See the README for the result.
+       That rule was later replaced, because it held a loads-only stream to
+       0.75 of its solo rate. The thread on misses now goes behind the other
+       thread's loads, with one owed pick after 7 cycles without one.
+     - ``fairness`` measurement (fill latency 1 and 80, sequential and strided
+       misses, both thread roles). See the README for the result.
    * - DR-5
      - Two loads on one line miss in one cycle. Each pipe allocates its own
        MSHR and two requests leave on a one-wide port. A dropped request hangs

@@ -554,6 +554,26 @@ Shared mode is the reset mode. Each thread has its reserve, the rest of each
 queue is pooled, the MSHR quotas come from the register, and the pipes and the
 write port serve the oldest or the alternating thread.
 
+On the load pipes a thread on misses gives way in shared mode. A thread is on
+misses while one of its loads waits for a fill or went to a miss in the last 16
+cycles, and for 128 cycles after that. While exactly one thread is on misses,
+that thread's loads are picked only in slots the other thread's loads cannot
+take, except that after 7 cycles without a load-pipe pick it takes pipe 0 ahead
+of the other thread once. The rule follows the miss state of the cycle before.
+When both threads are on misses the pipes serve the oldest load. The guarantees
+are:
+
+====================================  ==================================================
+Thread                                Guarantee
+====================================  ==================================================
+On misses                             At least one load-pipe pick in every 8 consecutive
+                                      cycles in which it has a load that could be picked
+Not on misses                         Every load-pipe slot its loads can take, less at
+                                      most one pipe-0 pick in every 8 cycles
+====================================  ==================================================
+
+A pick is seen as the load's TLB request on its pipe in the next cycle.
+
 In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
 slots to thread 1, counted from the cycle after the mode took effect. Picks on
 all three pipes, the write port, miss requests and atomic accesses of a slot

@@ -332,17 +332,20 @@ loads_per_cycle             Writebacks per cycle over 20,000 cycles of a 2:1    
                             load and store stream from both threads, every
                             access a hit, after 2,000 cycles of warm-up
 stores_per_cycle            Store completions per cycle over the same window     at least 0.9
-fairness_sequential_misses  Thread 1's writebacks and store completions per      at least 0.9
-                            cycle on the 2:1 all-hit stream of the throughput
-                            target, beside thread 0 streaming sequential 8-byte
-                            loads over absent lines, divided by its rate alone.
-                            Shared mode, fill latency 1 (the shortest the model
-                            gives), 3,000 cycles after 500 of warm-up
-fairness_strided_misses     The same with thread 0 loading a new line with       at least 0.9
-                            every load
-fairness_loads_only_*       The same two with thread 1 running loads only,       none
-                            which alone fill both load pipes. Reported for
-                            information
+fairness_sequential_misses  The measured thread's writebacks and store            at least 0.9
+                            completions per cycle on the 2:1 all-hit stream of
+                            the throughput target, beside the other thread
+                            streaming sequential 8-byte loads over absent
+                            lines, divided by its rate alone. Shared mode,
+                            3,000 cycles after 500 of warm-up
+fairness_strided_misses     The same with the thread on misses loading a new     at least 0.9
+                            line with every load
+fairness_loads_only_*       The same two with the measured thread running        at least 0.9
+                            loads only, which alone fill both load pipes
+fairness_*_miss_picks       Load-pipe picks of the thread on misses per cycle    at least 0.125
+                            in which it has an eligible load, for each of the
+                            four ratios
+fairness_*solo_rate         The measured thread's rate alone on each stream      none
 flush_to_quiet_max          Most cycles from an interrupt until the thread's     none
                             status shows no LQ and no SQ entry, with dispatch
                             held, over the interrupt sweep on both threads.
@@ -354,6 +357,13 @@ strict_trace_differences    Entries of thread 1's writeback and completion      
                             thread 0's loads, stores, cache misses and TLB
                             misses, strict mode
 ==========================  ===================================================  ========
+
+The fairness test has four runs: thread 1 measured beside thread 0 on misses
+and the reverse (``+measured=0``), each with a fill latency of 1 cycle (the
+shortest the model gives) and of 80 cycles (``+fill=80``). Unlike the other
+measurements, a fairness ratio or miss-thread pick rate under its target fails
+the run. Whether the thread on misses has an eligible load is read inside the
+issue unit, because no port shows it.
 
 The strict-mode comparison holds only while the models do not couple the
 threads, so ``strict_trace`` runs with these settings:

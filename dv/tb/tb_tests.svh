@@ -2085,31 +2085,53 @@ task automatic test_mode_switch();
 endtask
 
 // MEASUREMENTS
-// Thread 1's all-hit load rate alone and beside thread 0 streaming misses,
-// sequential and then one line per load, with the shortest fill latency.
+// One thread's all-hit rate alone and beside the other thread streaming misses,
+// sequential and then one line per load. +measured names the measured thread
+// (1 unless given) and +fill the fill latency (1 unless given, the shortest the
+// model gives). A ratio under 0.9 or a miss thread under its minimum pick rate
+// fails the run.
 task automatic test_fairness();
+  localparam real FairnessRatio = 0.9;
+  localparam real MissPickRate = 0.125;  // one pick in 8 cycles with an eligible load
   int window;
   int warmup;
+  int measured;
+  int missing;
+  int fill;
   real solo[2];
   real rates[2][2];
+  real pick_rates[2][2];
+  string stream_names[2];
+  string miss_names[2];
+  string missed[$];
   longint unsigned seq_next;
   longint unsigned stride_next;
   window = 3000;
   warmup = 500;
+  measured = 1;
+  fill = 1;
+  stream_names = '{"", "loads_only_"};
+  miss_names = '{"sequential", "strided"};
   void'($value$plusargs("window=%d", window));
+  void'($value$plusargs("measured=%d", measured));
+  void'($value$plusargs("fill=%d", fill));
+  if (measured != 0 && measured != 1) fail($sformatf("no thread %0d to measure", measured));
+  missing = 1 - measured;
   knobs.quiet_core();
   knobs.quiet_memory();
-  knobs.fill_min = 1;
-  knobs.fill_max = 1;
+  knobs.fill_min = fill;
+  knobs.fill_max = fill;
   env.standard_pages(3, 0, 0);
   env.warm_everything();
   knobs.line_absent = 1000;
   for (int page = 0; page < 128; page++) begin
-    void'(env.map_page(0, 64'h2000_0000 + longint'(page) * PageBytes, PageOk));
+    void'(env.map_page(missing, 64'h2000_0000 + longint'(page) * PageBytes, PageOk));
   end
   env.tlb.set_capacity(1024);
   foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
   start();
+  note($sformatf("thread %0d measured, thread %0d on misses, fill latency %0d", measured, missing, fill));
+
   // Stream 0 is the 2:1 all-hit stream of the throughput target, stream 1 loads only.
   // Each stream's misses go to pages the other has not touched.
   for (int stream = 0; stream < 2; stream++) begin
@@ -2119,25 +2141,28 @@ task automatic test_fairness();
       int ops;
       int others;
       int picks;
+      int eligible;
+      int measured_idle;
+      longint held[2];
       for (int index = 0; index < (window + warmup) * 5 / 2; index++) begin
         longint unsigned va;
-        va = env.normal_pages[1][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8);
+        va = env.normal_pages[measured][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8);
         if (stream == 0 && index % 3 == 2) begin
-          env.add(1, with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch,
-                                   OperandWithDispatch));
+          env.add(measured, with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch,
+                                          OperandWithDispatch));
         end else begin
-          env.add(1, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
+          env.add(measured, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
         end
       end
       if (phase == 1) begin
         for (int index = 0; index < 8000; index++) begin
-          env.add(0, with_operands(env.load(seq_next, SizeDouble), OperandWithDispatch, 0));
+          env.add(missing, with_operands(env.load(seq_next, SizeDouble), OperandWithDispatch, 0));
           seq_next += 8;
         end
       end else if (phase == 2) begin
         for (int index = 0; index < 48 * LinesPerPage; index++) begin
-          env.add(0, with_operands(env.load(stride_next + longint'(index % 8) * 8, SizeDouble),
-                                   OperandWithDispatch, 0));
+          env.add(missing, with_operands(env.load(stride_next + longint'(index % 8) * 8, SizeDouble),
+                                         OperandWithDispatch, 0));
           stride_next += LineBytes;
         end
       end
@@ -2145,33 +2170,66 @@ task automatic test_fairness();
       ops = 0;
       others = 0;
       picks = 0;
+      eligible = 0;
+      measured_idle = 0;
+      held = '{0, 0};
+
+      // The issue unit's eligible vector is not on a port, so it is read inside the block
       repeat (window) begin
         @(cycle_done);
         for (int port = 0; port < LoadPipes; port++) begin
-          if (tlb_req_valid_o[port] && tlb_req_o[port].thread == 0) picks++;
+          if (tlb_req_valid_o[port] && tlb_req_o[port].thread == thread_t'(missing)) picks++;
         end
+        if (u_dut.u_issue.has_eligible[missing]) eligible++;
+        if (!u_dut.u_issue.has_eligible[measured]) measured_idle++;
+        held[0] += longint'(status_o[0].lq);
+        held[1] += longint'(status_o[1].lq);
         for (int pipe = 0; pipe < LoadPipes; pipe++) begin
-          if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 1) ops++;
-          if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == 0) others++;
+          if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == thread_t'(measured)) ops++;
+          if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == thread_t'(missing)) others++;
         end
-        if (complete_valid_o[1]) ops++;
+        if (complete_valid_o[measured]) ops++;
       end
-      if (env.core.threads[1].next_index >= program_size(1)) fail("thread 1's stream ran dry inside the window");
-      if (phase > 0 && env.core.threads[0].next_index >= program_size(0)) fail("thread 0's stream ran dry inside the window");
-      if (phase == 0) solo[stream] = real'(ops) / real'(window);
-      else rates[stream][phase - 1] = real'(ops) / real'(window);
-      note($sformatf("stream %0d phase %0d: thread 1 %0.3f ops per cycle, thread 0 %0.3f loads and %0.3f load-pipe picks per cycle",
-                     stream, phase, real'(ops) / real'(window), real'(others) / real'(window), real'(picks) / real'(window)));
+      if (env.core.threads[measured].next_index >= program_size(measured)) begin
+        fail($sformatf("thread %0d's stream ran dry inside the window", measured));
+      end
+      if (phase > 0 && env.core.threads[missing].next_index >= program_size(missing)) begin
+        fail($sformatf("thread %0d's stream ran dry inside the window", missing));
+      end
+      if (phase > 0 && eligible == 0) fail($sformatf("thread %0d never had an eligible load", missing));
+      if (phase == 0) begin
+        solo[stream] = real'(ops) / real'(window);
+      end else begin
+        rates[stream][phase-1] = real'(ops) / real'(window);
+        pick_rates[stream][phase-1] = real'(picks) / real'(eligible);
+      end
+      note($sformatf("stream %0d phase %0d: thread %0d %0.3f ops per cycle, thread %0d %0.3f loads and %0.3f load-pipe picks per cycle, eligible in %0d of %0d cycles",
+                     stream, phase, measured, real'(ops) / real'(window), missing, real'(others) / real'(window),
+                     real'(picks) / real'(window), eligible, window));
+      note($sformatf("  thread %0d without an eligible load in %0d cycles, LQ entries held on average %0.1f and %0.1f",
+                     measured, measured_idle, real'(held[0]) / real'(window), real'(held[1]) / real'(window)));
       drop_unissued(0);
       drop_unissued(1);
       run_programs();
       wait_quiet(4000);
     end
   end
-  measure("fairness_sequential_misses", rates[0][0] / solo[0], 0.9, 1);
-  measure("fairness_strided_misses", rates[0][1] / solo[0], 0.9, 1);
-  info_measure("fairness_loads_only_sequential_misses", rates[1][0] / solo[1]);
-  info_measure("fairness_loads_only_strided_misses", rates[1][1] / solo[1]);
+
+  for (int stream = 0; stream < 2; stream++) begin
+    info_measure($sformatf("fairness_%0ssolo_rate", stream_names[stream]), solo[stream]);
+    for (int pattern = 0; pattern < 2; pattern++) begin
+      string name;
+      real ratio;
+      ratio = rates[stream][pattern] / solo[stream];
+      name = $sformatf("fairness_%0s%0s_misses", stream_names[stream], miss_names[pattern]);
+      measure(name, ratio, FairnessRatio, 1);
+      if (ratio < FairnessRatio) missed.push_back(name);
+      name = $sformatf("fairness_%0s%0s_miss_picks", stream_names[stream], miss_names[pattern]);
+      measure(name, pick_rates[stream][pattern], MissPickRate, 1);
+      if (pick_rates[stream][pattern] < MissPickRate) missed.push_back(name);
+    end
+  end
+  if (missed.size() != 0) fail($sformatf("fairness targets missed: %p", missed));
   finish_checks();
   pass();
 endtask

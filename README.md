@@ -89,14 +89,14 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use, full forward | `latency` | 4 cycles | 4 cycles |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
-| Thread 1's 2:1 all-hit rate beside thread 0 streaming sequential misses, relative to alone | `fairness` | 1.00 | at least 0.9 |
-| The same beside strided misses | `fairness` | 1.01 | at least 0.9 |
+| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles | `fairness` | 0.998 to 1.007 | at least 0.9 |
+| The same with the measured thread on loads only (2.0 loads per cycle alone) | `fairness` | 0.936 to 0.945 | at least 0.9 |
+| Load-pipe picks of the thread on misses per cycle with an eligible load, loads-only stream | `fairness` | 0.126 to 0.138 | at least 0.125 |
 | Thread 1's completion trace in strict mode, differences with and without thread 0 | `strict_trace` | 0 | 0 |
 
-For information, the `fairness` test also runs thread 1 on loads only, which
-alone fill both load pipes at 2.0 loads per cycle. Beside thread 0's misses it
-then keeps 0.84 (sequential) and 0.94 (strided) of that rate, because the fair
-share leaves the miss-streaming thread one pick every other cycle.
+In shared mode a thread on misses goes behind the other thread's loads and is
+owed one load-pipe pick after 7 cycles without one, so beside a thread that
+fills both pipes it gets one pick in 8 cycles.
 
 `make model` runs both Murphi models to completion with no error (protocol
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
