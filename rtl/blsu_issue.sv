@@ -180,11 +180,9 @@ module blsu_issue
   end
 
   // FAIR SHARE
-  // While one thread is on misses and the other is not, the thread on misses goes behind
-  // every load of the other thread in the pick order, so it only fills pick slots the other
-  // thread leaves free. After FairWindow - 1 cycles without a pick it is owed one and goes
-  // ahead, on pipe 0 only, until it picks. All of this comes from registers and the entry
-  // threads, so the reordered matrix is ready before the ready vector.
+  // A thread on misses beside one that is not goes behind every load of the other thread,
+  // and after FairWindow - 1 cycles without a pick goes ahead once on pipe 0. The reordered
+  // matrix comes from flops only, so it settles before the ready vector.
   localparam int unsigned FairWindow = 8;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
