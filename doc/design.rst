@@ -140,21 +140,22 @@ While exactly one thread is on misses, its loads go behind every load of the
 other thread in the pick order, and age order holds within each thread. The
 thread on misses then fills only the pipe slots that the other thread leaves
 free. Once it has gone 7 cycles without a pick it is owed one, and it goes ahead
-of the other thread on pipe 0 only until it picks. It therefore gets at least
-one pick in every 8 cycles in which it has an eligible load, and the other
-thread loses at most one pick in 8 cycles, which leaves it 1.875 of 2 picks per
-cycle. When both threads are on misses, or in strict mode, age order applies
-unchanged.
+of the other thread on pipe 0 until it picks, while pipe 1 keeps it behind. It
+therefore gets at least one pick in every 8 cycles in which it has an eligible
+load, and the other thread loses at most one pick in 8 cycles, which leaves it
+1.875 of 2 picks per cycle. When both threads are on misses, or in strict mode,
+age order applies unchanged.
 
-The reordering is applied to a copy of the age matrix that only the pickers
-read. A row of the thread that goes first is ORed with the other thread's
-column mask, and a row of the other thread is ANDed with its inverse. The
-thread that goes first comes from a registered yield bit (the miss state of the
-cycle before) and a registered count of cycles since the thread's last pick, so
-the copy is formed from flops while the ready vector settles. This cycle's
-picks only update the count. Nothing in front of the pickers reduces the ready
-vector, and a thread on misses whose partner has nothing eligible takes both
-pipes at once.
+The reordering is applied to two copies of the age matrix, one for pipe 0 and
+one for the bank winners of pipe 1, which differ only in a cycle with an owed
+pick. A row of the thread that goes first is ORed with the other thread's column
+mask, and a row of the other thread is ANDed with its inverse. The thread that
+goes first comes from a registered yield bit (the miss state of the cycle
+before) and a registered count of cycles since the thread's last pick, so the
+copies are formed from flops while the ready vector settles. This cycle's picks
+only update the count. Nothing in front of the pickers reduces the ready vector,
+and a thread on misses whose partner has nothing eligible takes both pipes at
+once.
 
 We changed the rule from one pick every other cycle for the thread on misses.
 That rule leaves it up to half of pipe 0, so a thread that fills both pipes on

@@ -181,8 +181,9 @@ module blsu_issue
 
   // FAIR SHARE
   // A thread on misses beside one that is not goes behind every load of the other thread,
-  // and after FairWindow - 1 cycles without a pick goes ahead once on pipe 0. The reordered
-  // matrix comes from flops only, so it settles before the ready vector.
+  // and after FairWindow - 1 cycles without a pick goes ahead once on pipe 0. Pipe 1 keeps
+  // it behind even then, so a partner with nothing on pipe 1 still leaves it both pipes.
+  // The reordered matrices come from flops only, so they settle before the ready vector.
   localparam int unsigned FairWindow = 8;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
@@ -198,11 +199,14 @@ module blsu_issue
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
   logic [NumThreads-1:0] yielding;
   logic [NumThreads-1:0] owed;
-  logic [NumThreads-1:0] owed_pick;  // yielding thread ahead this cycle, pipe 0 only
+  logic [NumThreads-1:0] owed_pick;  // yielding thread ahead on pipe 0 this cycle
   logic reordered;
-  thread_t first_thread;
-  lq_vec_t first_class;
-  logic [LqEntries-1:0][LqEntries-1:0] pick_older;
+  thread_t pipe0_first;
+  thread_t pipe1_first;
+  lq_vec_t pipe0_class;
+  lq_vec_t pipe1_class;
+  logic [LqEntries-1:0][LqEntries-1:0] pipe0_older;
+  logic [LqEntries-1:0][LqEntries-1:0] pipe1_older;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
@@ -210,22 +214,25 @@ module blsu_issue
       owed[thread] = idle_q[thread] == FairCountW'(FairWindow - 1);
       owed_pick[thread] = yielding[thread] && owed[thread];
     end
-    reordered = |yielding;
-    first_thread = yielding[0] ? thread_t'(!owed[0]) : thread_t'(owed[1]);
+    reordered   = |yielding;
+    pipe0_first = yielding[0] ? thread_t'(!owed[0]) : thread_t'(owed[1]);
+    pipe1_first = thread_t'(yielding[0]);
 
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
-      first_class[entry] = reordered && (lq_thread_i[entry] == first_thread);
+      pipe0_class[entry] = reordered && (lq_thread_i[entry] == pipe0_first);
+      pipe1_class[entry] = reordered && (lq_thread_i[entry] == pipe1_first);
     end
     for (int unsigned row = 0; row < LqEntries; row++) begin
-      pick_older[row] = first_class[row] ? (lq_older_o[row] | ~first_class)
-          : (lq_older_o[row] & ~first_class);
+      pipe0_older[row] = pipe0_class[row] ? (lq_older_o[row] | ~pipe0_class)
+          : (lq_older_o[row] & ~pipe0_class);
+      pipe1_older[row] = pipe1_class[row] ? (lq_older_o[row] | ~pipe1_class)
+          : (lq_older_o[row] & ~pipe1_class);
     end
   end
 
   // ELIGIBILITY
-  // A thread one below its cap gets first-time picks on pipe 0 only, and so does a thread
-  // owed a fair-share pick. Both keep pipe 1 independent of pipe 0's thread, so the bank
-  // winners can be formed in parallel.
+  // A thread one below its cap gets first-time picks on pipe 0 only. That keeps pipe 1
+  // independent of pipe 0's thread, so the bank winners can be formed in parallel.
   lq_vec_t first_time_allowed;
   lq_vec_t eligible_pipe0;
   lq_vec_t eligible_pipe1;
@@ -239,8 +246,8 @@ module blsu_issue
     eligible_pipe0 = lq_ready_i & lq_in_slot & first_time_allowed;
 
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
-      pipe0_only[entry] = owed_pick[lq_thread_i[entry]]
-          | (one_below_cap[lq_thread_i[entry]] & ~lq_replay_i[entry] & ~oldest_pending[entry]);
+      pipe0_only[entry] = one_below_cap[lq_thread_i[entry]] & ~lq_replay_i[entry]
+          & ~oldest_pending[entry];
     end
     eligible_pipe1 = eligible_pipe0 & ~pipe0_only;
   end
@@ -256,7 +263,7 @@ module blsu_issue
       .clk_i,
       .rst_ni,
       .req_i   (eligible_pipe0),
-      .older_i (pick_older),
+      .older_i (pipe0_older),
       .valid_o (pipe0_valid),
       .onehot_o(pipe0_onehot),
       .index_o (pipe0_index)
@@ -281,14 +288,14 @@ module blsu_issue
     bank_blocked = '0;
     for (int unsigned other = 0; other < LqEntries; other++) begin
       if (eligible_pipe1[other]) begin
-        bank_blocked = bank_blocked | (pick_older[other] & lq_on_bank[lq_bank_i[other]]);
+        bank_blocked = bank_blocked | (pipe1_older[other] & lq_on_bank[lq_bank_i[other]]);
       end
     end
     bank_winner = eligible_pipe1 & ~bank_blocked;
 
     winner_rows = '0;
     for (int unsigned other = 0; other < LqEntries; other++) begin
-      winner_rows[other] = bank_winner[other] ? pick_older[other] : '0;
+      winner_rows[other] = bank_winner[other] ? pipe1_older[other] : '0;
     end
     older_winners = census(winner_rows);
     first_winner  = bank_winner & ~older_winners.any;
@@ -527,12 +534,12 @@ module blsu_issue
       OneFirstTimePickBelowCap,
       !load_pick_o[1].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
   `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
-  `BLSU_ASSERT(OwedPickOnPipeZero, !load_pick_o[1].valid || !owed_pick[pick_thread[1]])
   `BLSU_ASSERT(BankWinnerPerBank, $countones(bank_winner) <= Banks)
   `BLSU_ASSERT_ONEHOT0(FirstWinnerOnehot, first_winner)
   `BLSU_ASSERT_ONEHOT0(SecondWinnerOnehot, second_winner)
-  `BLSU_ASSERT(FirstWinnerIsPipeZero,
-               (eligible_pipe1 != eligible_pipe0) || (first_winner == pipe0_onehot))
+  `BLSU_ASSERT(
+      FirstWinnerIsPipeZero,
+      (eligible_pipe1 != eligible_pipe0) || (owed_pick != '0) || (first_winner == pipe0_onehot))
 
   `BLSU_ASSERT(StaPickReady, !sta_pick_o.valid || sta_ready_i[sta_pick_o.index])
   `BLSU_ASSERT(StaPickIndexMatches, !sta_pick_o.valid || sta_onehot[sta_pick_o.index])

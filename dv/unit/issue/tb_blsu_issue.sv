@@ -131,7 +131,8 @@ module tb_blsu_issue;
     logic [NumThreads-1:0] owed;
     logic [NumThreads-1:0] has_eligible;
     lq_vec_t eligible;
-    lq_vec_t first_class;
+    lq_vec_t pipe0_class;
+    lq_vec_t pipe1_class;
     logic [NumThreads-1:0] at_cap;
     logic [NumThreads-1:0] one_below;
     int unsigned capped[NumThreads];
@@ -202,15 +203,16 @@ module tb_blsu_issue;
 
   // EXPECTED PICKS
   // Pipe 0 takes the oldest eligible load. Pipe 1 takes the oldest eligible load on
-  // another bank, where a thread one below its cap may not place a first-time load and
-  // a thread owed a fair-share pick may not place any load. The cap stops first-time
+  // another bank, where a thread one below its cap may not place a first-time load.
+  // The cap stops first-time
   // picks except for the oldest pending load of the thread. The cap is checked against
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
   // A thread is on misses in a cycle with miss_waiting_i set and MissHoldCycles - 1
   // cycles after it. In shared mode a thread that was on misses in the cycle before,
-  // beside a thread that was not, goes behind every load of the other thread, unless it has gone
-  // FairWindow - 1 cycles without a pick, in which case it goes ahead on pipe 0 only.
+  // beside a thread that was not, goes behind every load of the other thread. Once it has
+  // gone FairWindow - 1 cycles without a pick it goes ahead on pipe 0, and stays behind on
+  // pipe 1.
   function automatic expect_t predict();
     expect_t result;
     lq_vec_t eligible;
@@ -253,16 +255,18 @@ module tb_blsu_issue;
       result.has_eligible[thread] = |(eligible & ((thread == 0) ? ~lq_thread_i : lq_thread_i));
     end
 
-    result.first_class = '0;
+    result.pipe0_class = '0;
+    result.pipe1_class = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       if (result.yielding[thread]) begin
         int first;
         first = result.owed[thread] ? thread : 1 - thread;
-        result.first_class = (first == 0) ? ~lq_thread_i : lq_thread_i;
+        result.pipe0_class = (first == 0) ? ~lq_thread_i : lq_thread_i;
+        result.pipe1_class = (thread == 0) ? lq_thread_i : ~lq_thread_i;
       end
     end
 
-    pick = first_lq(eligible, result.first_class);
+    pick = first_lq(eligible, result.pipe0_class);
     result.pipe0_valid = pick >= 0;
     result.pipe0_index = (pick >= 0) ? pick : 0;
 
@@ -273,12 +277,11 @@ module tb_blsu_issue;
         thread = int'(lq_thread_i[entry]);
         pipe1_candidates[entry] = eligible[entry]
             && (lq_bank_i[entry] != lq_bank_i[result.pipe0_index])
-            && !(result.yielding[thread] && result.owed[thread])
             && !(result.one_below[thread] && !lq_replay_i[entry]
                  && entry != result.oldest_pending[thread]);
       end
     end
-    pick = first_lq(pipe1_candidates, result.first_class);
+    pick = first_lq(pipe1_candidates, result.pipe1_class);
     result.pipe1_valid = pick >= 0;
     result.pipe1_index = (pick >= 0) ? pick : 0;
 
@@ -386,8 +389,6 @@ module tb_blsu_issue;
         check(cycle_count - ahead_cycle[thread] >= longint'(FairWindow), $sformatf(
               "thread %0d on misses went ahead twice in %0d cycles", thread,
               cycle_count - ahead_cycle[thread]));
-        check(picks_of[thread] == 1, $sformatf("thread %0d took %0d picks going ahead",
-                                                thread, picks_of[thread]));
         ahead_cycle[thread] = cycle_count;
         seen_fair_owed++;
       end
@@ -856,8 +857,18 @@ module tb_blsu_issue;
     end
     directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
     directed_step(1'b1, 32, 1'b1, 33, "behind again after the owed pick");
+    lq_ready_i[0] = 1'b0;
+    lq_ready_i[1] = 1'b0;
+    for (int unsigned cycle = 2; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "on misses, nothing ready");
+    end
+    lq_ready_i[0] = 1'b1;
+    lq_ready_i[1] = 1'b1;
+    lq_ready_i[32] = 1'b0;
     lq_ready_i[33] = 1'b0;
     lq_ready_i[34] = 1'b0;
+    directed_step(1'b1, 0, 1'b1, 1, "owed, other thread idle: both pipes");
+    lq_ready_i[32] = 1'b1;
     directed_step(1'b1, 32, 1'b1, 0, "left-over pipe 1 slot");
     lq_ready_i[32] = 1'b0;
     directed_step(1'b1, 0, 1'b1, 1, "other thread idle: both pipes");
