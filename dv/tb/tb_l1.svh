@@ -73,6 +73,7 @@ class tb_l1;
   thread_t miss_last_thread;
   longint unsigned last_own_line;
   bit own_retried;  // the line of the last ownership fill was written since
+  slot_t slot;  // slot_o of this cycle, taken before drive
 
   // port values
   cache_rd_resp_t rd_resp[LoadPipes];
@@ -94,6 +95,7 @@ class tb_l1;
   int read_misses;
   int fills;
   int late_fills;  // fill done presented after its due cycle
+  int bank_clashes;  // reads answered busy for the write or fill of their cycle
   int invalidations;
 
   function new(int id, tb_memory memory);
@@ -128,6 +130,21 @@ class tb_l1;
     return page_thread.exists(page) && page_thread[page] == int'(thread);
   endfunction
 
+  // Ways are split by thread, and a line sits in the ways of the thread whose page holds it.
+  function int line_thread(longint unsigned line);
+    longint unsigned page;
+    page = line >> (PageBits - LineOffW);
+    return page_thread.exists(page) ? page_thread[page] : -1;
+  endfunction
+
+  // A fill writes every bank of the array, a line write the banks of its mask.
+  function bit bank_taken(longint unsigned pa);
+    int bank;
+    bank = int'((pa >> WordOffW) & (Banks - 1));
+    if (fill_index >= 0) return 1;
+    return write_valid && write_req.mask[bank*WordBytes+:WordBytes] != 0;
+  endfunction
+
   function bit fill_blocked(longint unsigned line);
     return inval_valid && inval.line == line_addr_t'(line);
   endfunction
@@ -148,6 +165,9 @@ class tb_l1;
         reads++;
         if (rng.chance(knobs.read_busy)) begin
           rd_resp[pipe].status = CacheBusy;
+        end else if (knobs.bank_conflict != 0 && bank_taken(read_req[pipe].pa)) begin
+          rd_resp[pipe].status = CacheBusy;
+          bank_clashes++;
         end else if (current == LineAbsent ||
                      (read_req[pipe].need_writable && current != LineWritable)) begin
           rd_resp[pipe].status = CacheMiss;
@@ -193,7 +213,7 @@ class tb_l1;
       inval_valid = 0;
     end
 
-    // fill done for the oldest due request
+    // fill done for the oldest due request, in strict mode only in its thread's slot
     fill_valid = 0;
     fill_mshr = mshr_idx_t'(rng.range(0, MshrEntries - 1));
     begin
@@ -201,6 +221,7 @@ class tb_l1;
       pick = -1;
       for (int index = 0; index < MshrEntries; index++) begin
         if (mshr[index].busy && mshr[index].due <= cycle && !fill_blocked(mshr[index].line) &&
+            (!slot.strict || mshr[index].thread == slot.owner) &&
             (pick < 0 || mshr[index].due < mshr[pick].due)) begin
           pick = index;
         end
@@ -244,15 +265,16 @@ class tb_l1;
         inval.line = line_addr_t'(notices.pop_front());
         inval.kind = InvalL2;
       end else if (state.num() > 0 && rng.chance(knobs.evict_rate + knobs.l2_inval_rate)) begin
-        int skip;
-        longint unsigned line;
-        skip = rng.range(0, state.num() - 1);
-        void'(state.first(line));
-        for (int step = 0; step < skip; step++) void'(state.next(line));
-        inval_valid = 1;
-        inval.line = line_addr_t'(line);
-        inval.kind = rng.range(0, knobs.evict_rate + knobs.l2_inval_rate - 1) < knobs.evict_rate ?
-            InvalEvict : InvalL2;
+        longint unsigned candidates[$];
+        foreach (state[line]) begin
+          if (!slot.strict || line_thread(line) == int'(slot.owner)) candidates.push_back(line);
+        end
+        if (candidates.size() > 0) begin
+          inval_valid = 1;
+          inval.line = line_addr_t'(candidates[rng.range(0, candidates.size() - 1)]);
+          inval.kind = rng.range(0, knobs.evict_rate + knobs.l2_inval_rate - 1) < knobs.evict_rate ?
+              InvalEvict : InvalL2;
+        end
       end
     end
   endfunction

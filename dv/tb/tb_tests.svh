@@ -1926,7 +1926,9 @@ task automatic switch_during_traffic(bit strict, output longint active);
   longint written;
   longint quiet_seen;
   bit pending_seen;
+  int slot_changes;
   active = -1;
+  slot_changes = strict ? slot_starts.size() : slot_ends.size();
   pending_seen = 0;
   quiet_seen = -1;
   env.core.mode_settled = 0;
@@ -1963,6 +1965,20 @@ task automatic switch_during_traffic(bit strict, output longint active);
   if (quiet_seen < 0) fail("the mode changed before both threads were quiet");
   if (active - quiet_seen > 4) begin
     fail($sformatf("both threads quiet in cycle %0d, the mode read back only in %0d", quiet_seen, active));
+  end
+
+  // slot_o follows the mode, and strict mode starts in thread 0's slot
+  begin
+    longint changed;
+    if ((strict ? slot_starts.size() : slot_ends.size()) != slot_changes + 1) begin
+      fail($sformatf("slot_o.strict changed %0d times for one mode change", (strict ? slot_starts.size() : slot_ends.size()) - slot_changes));
+    end
+    changed = strict ? slot_starts[$] : slot_ends[$];
+    if (changed < quiet_seen || changed > active) begin
+      fail($sformatf("slot_o.strict changed in cycle %0d, outside the quiet cycle %0d and the readback in %0d", changed,
+                     quiet_seen, active));
+    end
+    if (strict && slot_mismatches[SlotOrder] != 0) fail(slot_first_mismatch[SlotOrder]);
   end
   env.core.strict_mode = strict;
   env.l1.strict_mode = strict;
@@ -2027,6 +2043,11 @@ task automatic test_mode_switch();
   run_programs();
   wait_quiet(4000);
   strict_end = cycle;
+  begin
+    string problem;
+    problem = slot_summary();
+    if (problem != "") fail(problem);
+  end
   check_slots(active + 1, strict_end);
 
   // back to shared during traffic
@@ -2079,7 +2100,24 @@ task automatic test_mode_switch();
   end
   csr_write('h008, 64'h0C0C);
   csr_write('h010, 64'h0808);
+
+  // strict again and back to shared, each with traffic in flight
+  for (int thread = 0; thread < NumThreads; thread++) env.random_program(thread, 600);
+  wait_cycles(150);
+  switch_during_traffic(1, active);
+  for (int thread = 0; thread < NumThreads; thread++) env.random_program(thread, 400);
+  wait_cycles(150);
+  switch_during_traffic(0, active);
   run_programs();
+  if (slot_starts.size() != 2 || slot_ends.size() != 2) begin
+    fail($sformatf("slot_o entered strict mode %0d times and left it %0d times, 2 each expected", slot_starts.size(),
+                   slot_ends.size()));
+  end
+  begin
+    string problem;
+    problem = slot_summary();
+    if (problem != "") fail(problem);
+  end
   finish_checks();
   pass();
 endtask
@@ -2176,16 +2214,21 @@ task automatic test_fairness();
   pass();
 endtask
 
-// Strict mode with a cache model that does not couple the threads: thread
-// 1's writeback and completion trace alone and beside thread 0's traffic.
+// Strict mode with a cache whose reads answer busy on a bank written in the
+// same cycle: thread 1's writeback and completion trace alone, and beside
+// several kinds of thread 0 traffic.
 task automatic test_strict_trace();
-  longint unsigned first_pages[$];
-  longint unsigned second_pages[$];
+  localparam int Runs = 5;
+  string kinds[Runs];
+  longint unsigned pages[Runs][$];
   tb_op_t solo_ops[$];
   rob_id_t start_id;
-  tb_done_t traces[2][$];
-  longint starts[2];
-  int differences;
+  tb_done_t traces[Runs][$];
+  longint starts[Runs];
+  int differences[Runs];
+  int total;
+  string problem;
+  kinds = '{"idle", "mixed", "misses", "passing", "flushes"};
   knobs.quiet_core();
   knobs.quiet_memory();
   knobs.walk_min = 6;
@@ -2193,17 +2236,20 @@ task automatic test_strict_trace();
   knobs.fill_min = 10;
   knobs.fill_max = 10;
   knobs.tlb_entries = 3;
+  knobs.bank_conflict = 1;
   env.tlb.set_capacity(3);
 
-  // thread 0 pages, thread 1 pages and their copies
-  for (int page = 0; page < 4; page++) void'(env.map_page(0, 64'h4000_0000 + longint'(page) * PageBytes, PageOk));
+  // thread 0 pages, thread 1 pages and a copy of them for every later run
+  for (int page = 0; page < 24; page++) void'(env.map_page(0, 64'h4000_0000 + longint'(page) * PageBytes, PageOk));
+  void'(env.map_page(0, 64'h5000_0000, PagePageFault));
+  void'(env.map_page(0, 64'h5080_0000, PageAccessFault));
   for (int page = 0; page < 4; page++) begin
     longint unsigned va;
     va = 64'h4100_0000 + longint'(page) * PageBytes;
     void'(env.map_page(1, va, PageOk));
-    first_pages.push_back(va);
+    pages[0].push_back(va);
   end
-  for (int line = 0; line < 8; line++) env.hot_lines[1].push_back(first_pages[line % 4] + longint'(line * 7) * LineBytes);
+  for (int line = 0; line < 8; line++) env.hot_lines[1].push_back(pages[0][line % 4] + longint'(line * 7) * LineBytes);
   for (int line = 0; line < 8; line++) env.hot_lines[0].push_back(env.normal_pages[0][line % 4] + longint'(line * 5) * LineBytes);
   env.mix_fence = 20;
   env.mix_misaligned = 60;
@@ -2215,28 +2261,23 @@ task automatic test_strict_trace();
     op.data_delay = OperandWithDispatch;
     solo_ops.push_back(op);
   end
-  for (int page = 0; page < 4; page++) begin
-    longint unsigned va;
-    longint unsigned from;
-    longint unsigned to;
-    va = 64'h4200_0000 + longint'(page) * PageBytes;
-    to = env.map_page(1, va, PageOk);
-    second_pages.push_back(va);
-    from = env.translate(1, first_pages[page]);
-    for (int line = 0; line < LinesPerPage; line++) env.l1.set_line((to >> LineOffW) + longint'(line), LineAbsent);
-    for (int word = 0; word < PageBytes / 8; word++) begin
-      env.set_dword(to + longint'(word * 8), env.memory.get_dword(from + longint'(word * 8)));
+  for (int run = 1; run < Runs; run++) begin
+    for (int page = 0; page < 4; page++) begin
+      longint unsigned va;
+      longint unsigned from;
+      longint unsigned to;
+      va = 64'h4200_0000 + longint'(run) * 64'h10_0000 + longint'(page) * PageBytes;
+      to = env.map_page(1, va, PageOk);
+      pages[run].push_back(va);
+      from = env.translate(1, pages[0][page]);
+      for (int line = 0; line < LinesPerPage; line++) env.l1.set_line((to >> LineOffW) + longint'(line), LineAbsent);
+      for (int word = 0; word < PageBytes / 8; word++) begin
+        env.set_dword(to + longint'(word * 8), env.memory.get_dword(from + longint'(word * 8)));
+      end
+      for (int line = 0; line < LinesPerPage; line++) begin
+        env.l1.set_line((to >> LineOffW) + longint'(line), env.l1.line_state((from >> LineOffW) + longint'(line)));
+      end
     end
-    for (int line = 0; line < LinesPerPage; line++) begin
-      env.l1.set_line((to >> LineOffW) + longint'(line), env.l1.line_state((from >> LineOffW) + longint'(line)));
-    end
-  end
-  for (int index = 0; index < 3000; index++) begin
-    tb_op_t op;
-    op = env.random_op(0);
-    op.base_delay = OperandWithDispatch;
-    op.data_delay = OperandWithDispatch;
-    env.add(0, op);
   end
   env.core.threads[0].dispatch_enable = 0;
   env.core.threads[1].dispatch_enable = 0;
@@ -2244,70 +2285,83 @@ task automatic test_strict_trace();
   start();
   set_mode(1);
 
-  for (int run = 0; run < 2; run++) begin
+  for (int run = 0; run < Runs; run++) begin
+    int misses_before;
+    int flushes_before;
+    int committed_before;
+
+    // the same program, ROB IDs and PCs on this run's pages, an empty TLB and predictor
     foreach (solo_ops[index]) begin
       tb_op_t op;
       op = solo_ops[index];
-      if (run == 1) begin
-        for (int page = 0; page < 4; page++) begin
-          if ((op.va >> PageBits) == (first_pages[page] >> PageBits)) op.va = op.va - first_pages[page] + second_pages[page];
-        end
+      for (int page = 0; page < 4; page++) begin
+        if ((op.va >> PageBits) == (pages[0][page] >> PageBits)) op.va = op.va - pages[0][page] + pages[run][page];
       end
       env.add(1, op);
       env.core.threads[1].ops[$].pc = solo_ops[index].pc;
     end
     env.core.threads[1].tail_id = start_id;
     env.tlb.spaces[1].cached.delete();
+    csr_write(PredictorReg, 64'h3);
+    wait_cycles(20);
     env.core.threads[1].done_log.delete();
     env.core.threads[1].keep_done = 1;
-    if (run == 1) begin
+    misses_before = 0;
+    foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].thread == 0) misses_before++;
+    flushes_before = env.core.threads[0].flushes + env.core.threads[0].exceptions;
+    committed_before = env.core.threads[0].committed;
+
+    // thread 0 starts first, so that its traffic is in flight throughout
+    if (run > 0) begin
+      add_strict_traffic(kinds[run], 4000);
       env.core.threads[0].dispatch_enable = 1;
       wait_cycles(200);
     end
-    while ((cycle + 1 - starts[0]) % 2 != 0 || cycle < 10) @(cycle_done);
+    wait_slot_of(1);
     env.core.threads[1].dispatch_enable = 1;
     starts[run] = cycle + 1;
-    if (run == 0) begin
-      while (!env.core.threads[1].finished()) @(cycle_done);
-    end else begin
-      while (!env.core.threads[1].finished()) begin
-        @(cycle_done);
-        if (env.core.threads[0].finished()) fail("thread 0's traffic ended before thread 1's program");
-      end
+    while (!env.core.threads[1].finished()) begin
+      @(cycle_done);
+      if (run > 0 && env.core.threads[0].finished()) fail($sformatf("thread 0's %0s traffic ended before thread 1's program", kinds[run]));
     end
     env.core.threads[1].keep_done = 0;
     traces[run] = env.core.threads[1].done_log;
-    if (run == 1) begin
+    if (run > 0) begin
+      int misses;
       drop_unissued(0);
       run_programs();
+      misses = -misses_before;
+      foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].thread == 0) misses++;
+      note($sformatf("thread 0 %0s: %0d ops committed, %0d miss requests, %0d flushes and exceptions", kinds[run],
+                     env.core.threads[0].committed - committed_before, misses,
+                     env.core.threads[0].flushes + env.core.threads[0].exceptions - flushes_before));
+      if (env.core.threads[0].committed - committed_before < 200) fail($sformatf("thread 0 %0s: too few ops committed", kinds[run]));
+      if (kinds[run] == "misses" && misses < 300) fail($sformatf("thread 0 made only %0d miss requests", misses));
+      if (kinds[run] == "flushes" && env.core.threads[0].flushes + env.core.threads[0].exceptions - flushes_before < 20) begin
+        fail("thread 0 took fewer than 20 flushes and exceptions");
+      end
     end
     wait_quiet(4000);
     env.core.threads[0].dispatch_enable = 0;
     env.core.threads[1].dispatch_enable = 0;
   end
   if (env.l1.late_fills != 0) fail($sformatf("%0d fills came late, so the cache model coupled the threads", env.l1.late_fills));
-
-  differences = traces[0].size() > traces[1].size() ? traces[0].size() - traces[1].size() :
-      traces[1].size() - traces[0].size();
-  for (int index = 0; index < traces[0].size() && index < traces[1].size(); index++) begin
-    tb_done_t alone;
-    tb_done_t beside;
-    alone = traces[0][index];
-    beside = traces[1][index];
-    if (alone.cycle - starts[0] != beside.cycle - starts[1] || alone.sq != beside.sq ||
-        alone.rob_id != beside.rob_id || alone.data != beside.data || alone.cause != beside.cause) begin
-      if (differences == 0) begin
-        note($sformatf("first difference at entry %0d: alone cycle %0d %0s ROB %h data %h, beside thread 0 cycle %0d %0s ROB %h data %h",
-                       index, alone.cycle - starts[0], alone.sq ? "completion" : "writeback", alone.rob_id, alone.data,
-                       beside.cycle - starts[1], beside.sq ? "completion" : "writeback", beside.rob_id, beside.data));
-      end
-      differences++;
-    end
-  end
-  note($sformatf("thread 1 trace: %0d entries alone, %0d beside thread 0 (%0d ops of thread 0 committed)",
-                 traces[0].size(), traces[1].size(), env.core.threads[0].committed));
   if (traces[0].size() < solo_ops.size() / 2) fail("thread 1's trace is too short");
-  measure("strict_trace_differences", real'(differences), 0.0, 0);
+  note($sformatf("%0d reads answered busy for a write or fill of their bank", env.l1.bank_clashes));
+  if (env.l1.bank_clashes == 0) fail("no read met a write or fill on its bank");
+
+  // compare every run with the run alone
+  total = 0;
+  for (int run = 1; run < Runs; run++) begin
+    differences[run] = trace_differences(traces[0], traces[run], starts[0], starts[run], kinds[run]);
+    note($sformatf("thread 1 trace: %0d entries alone, %0d beside thread 0 %0s traffic, %0d differences",
+                   traces[0].size(), traces[run].size(), kinds[run], differences[run]));
+    total += differences[run];
+  end
+  measure("strict_trace_differences", real'(total), 0.0, 0);
+  problem = slot_summary();
+  if (total != 0) fail($sformatf("thread 1's trace differs in %0d entries beside thread 0's traffic", total));
+  if (problem != "") fail(problem);
   set_mode(0);
   finish_checks();
   pass();
@@ -2349,6 +2403,7 @@ task automatic run_test();
       bit found;
       run_speculation_test(test_name, found);
       if (!found) run_sweep_test(test_name, found);
+      if (!found) run_strict_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase

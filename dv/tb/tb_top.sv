@@ -58,6 +58,7 @@ module tb_top;
   logic                                              csr_rvalid_o;
   xdata_t                                            csr_rdata_o;
   status_t      [NumThreads-1:0]                     status_o;
+  slot_t                                             slot_o;
 
   blsu_top u_dut (
     .clk_i,
@@ -105,7 +106,8 @@ module tb_top;
     .csr_wdata_i,
     .csr_rvalid_o,
     .csr_rdata_o,
-    .status_o
+    .status_o,
+    .slot_o
   );
 
   // ENVIRONMENT
@@ -115,6 +117,7 @@ module tb_top;
   bit reset_release_request;
   status_t [NumThreads-1:0] status_seen;
   credit_t [NumThreads-1:0] credit_seen;
+  slot_t slot_seen;
   int first_cycle_dispatches;
   int first_cycle_invalidations;
 
@@ -185,6 +188,8 @@ module tb_top;
       in_reset = !rst_ni;
       credit_seen = credit_o;
       status_seen = status_o;
+      slot_seen = slot_o;
+      env.l1.slot = in_reset ? slot_t'(0) : slot_o;
       if (first) begin
         for (int thread = 0; thread < NumThreads; thread++) begin
           if (credit_o[thread] !== 4'b1111) begin
@@ -214,6 +219,7 @@ module tb_top;
       end else begin
         if (credit_o !== credit_seen) fail("credit_o changed within a cycle");
         if (status_o !== status_seen) fail("status_o changed within a cycle");
+        if (slot_o !== slot_seen) fail("slot_o changed within a cycle");
         if (first && inval_valid_i) begin
           if (!inval_ready_o) fail("invalidation refused in the first cycle after reset");
           first_cycle_invalidations++;
@@ -225,6 +231,7 @@ module tb_top;
         note($sformatf("miss port MSHR %0d line %h thread %0d kind %0d ready %b", miss_o.mshr,
                        longint'(miss_o.line) << LineOffW, miss_o.thread, miss_o.kind, miss_ready_i));
       end
+      check_slot_owner(in_reset);
       env.tlb.sample(in_reset, tlb_req_valid_o, tlb_req_o);
       env.l1.sample(in_reset, cache_rd_valid_o, cache_rd_o, cache_wr_valid_o, cache_wr_o,
                     miss_valid_o, miss_o, inval_ready_o, atomic_busy_o);
@@ -358,6 +365,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_speculation.svh"
   `include "tb_tests_sweep.svh"
+  `include "tb_tests_strict.svh"
 
   initial begin : control
     int seed;

@@ -1,0 +1,290 @@
+// SLOT OWNERS AT THE PORTS
+typedef enum int {
+  SlotTlb   = 0,
+  SlotRead  = 1,
+  SlotWrite = 2,
+  SlotMiss  = 3,
+  SlotOrder = 4,
+  SlotKinds = 5
+} slot_kind_e;
+
+int slot_mismatches[SlotKinds];
+string slot_first_mismatch[SlotKinds];
+slot_t slot_last;
+longint strict_cycles;
+longint slot_starts[$];  // first strict cycle after each change to strict mode
+longint slot_ends[$];  // first shared cycle after each change back
+
+function automatic string slot_kind_text(slot_kind_e kind);
+  case (kind)
+    SlotTlb: return "TLB request";
+    SlotRead: return "cache read";
+    SlotWrite: return "cache write";
+    SlotMiss: return "miss request";
+    default: return "slot order";
+  endcase
+endfunction
+
+function automatic void slot_mismatch(slot_kind_e kind, string text);
+  if (slot_mismatches[kind] == 0) slot_first_mismatch[kind] = $sformatf("cycle %0d: %0s", cycle, text);
+  slot_mismatches[kind]++;
+endfunction
+
+// Counted rather than failed at once, so that a test can still report its
+// trace comparison while the slot alignment is wrong.
+function automatic void check_slot_owner(bit in_reset);
+  if (in_reset) begin
+    slot_last = '0;
+    return;
+  end
+  if (!slot_o.strict) begin
+    if (slot_last.strict) slot_ends.push_back(cycle);
+    slot_last = slot_o;
+    return;
+  end
+  strict_cycles++;
+
+  // owner sequence
+  if (!slot_last.strict) begin
+    slot_starts.push_back(cycle);
+    if (slot_o.owner != 0) slot_mismatch(SlotOrder, "thread 1 owns the first strict-mode cycle");
+  end else if (slot_o.owner == slot_last.owner) begin
+    slot_mismatch(SlotOrder, $sformatf("thread %0d owns two cycles in a row", slot_o.owner));
+  end
+
+  // every request of the cycle
+  for (int port = 0; port < TlbPorts; port++) begin
+    if (tlb_req_valid_o[port] && tlb_req_o[port].thread != slot_o.owner) begin
+      slot_mismatch(SlotTlb, $sformatf("port %0d asks for thread %0d in thread %0d's slot", port,
+                                       tlb_req_o[port].thread, slot_o.owner));
+    end
+  end
+  for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+    if (cache_rd_valid_o[pipe] && cache_rd_o[pipe].thread != slot_o.owner) begin
+      slot_mismatch(SlotRead, $sformatf("port %0d reads for thread %0d in thread %0d's slot", pipe,
+                                        cache_rd_o[pipe].thread, slot_o.owner));
+    end
+  end
+  if (cache_wr_valid_o && cache_wr_o.thread != slot_o.owner) begin
+    slot_mismatch(SlotWrite, $sformatf("thread %0d writes in thread %0d's slot", cache_wr_o.thread, slot_o.owner));
+  end
+  if (miss_valid_o && miss_o.thread != slot_o.owner) begin
+    slot_mismatch(SlotMiss, $sformatf("thread %0d requests MSHR %0d in thread %0d's slot", miss_o.thread,
+                                      miss_o.mshr, slot_o.owner));
+  end
+  slot_last = slot_o;
+endfunction
+
+// Prints the slot findings and returns the first problem, or "" when there is none.
+function automatic string slot_summary();
+  string problem;
+  problem = "";
+  note($sformatf("strict mode: %0d cycles, slot mismatches: TLB %0d, read %0d, write %0d, miss %0d, order %0d",
+                 strict_cycles, slot_mismatches[SlotTlb], slot_mismatches[SlotRead], slot_mismatches[SlotWrite],
+                 slot_mismatches[SlotMiss], slot_mismatches[SlotOrder]));
+  for (int kind = 0; kind < SlotKinds; kind++) begin
+    if (slot_mismatches[kind] == 0) continue;
+    note($sformatf("first %0s mismatch, %0s", slot_kind_text(slot_kind_e'(kind)), slot_first_mismatch[kind]));
+    if (problem == "") begin
+      problem = $sformatf("strict mode: %0d %0s mismatches with slot_o, the first in %0s", slot_mismatches[kind],
+                          slot_kind_text(slot_kind_e'(kind)), slot_first_mismatch[kind]);
+    end
+  end
+  if (strict_cycles == 0 && problem == "") problem = "slot_o never showed strict mode";
+  return problem;
+endfunction
+
+// Waits for a cycle owned by the thread, so that the next cycle is the other's.
+task automatic wait_slot_of(int thread);
+  int waited;
+  waited = 0;
+  while (!(slot_o.strict && int'(slot_o.owner) == thread)) begin
+    @(cycle_done);
+    if (++waited > 100) fail($sformatf("slot_o showed no strict-mode cycle of thread %0d in 100 cycles", thread));
+  end
+endtask
+
+// THREAD 0 TRAFFIC
+function automatic void randomize_lines(int thread);
+  foreach (env.pa_pages[index]) begin
+    if (env.l1.page_thread[env.pa_pages[index]] == thread) env.l1.init_line_states(env.pa_pages[index] << PageBits);
+  end
+endfunction
+
+// Appends one kind of traffic to thread 0's program. Every choice is made here,
+// so the run itself draws nothing that could change thread 1's timing.
+function automatic void add_strict_traffic(string kind, int count);
+  tb_thread th;
+  int first;
+  th = env.core.threads[0];
+  first = program_size(0);
+  case (kind)
+    // loads, stores, fences and faults on a small TLB, some operands late
+    "mixed": begin
+      randomize_lines(0);
+      env.mix_fence = 30;
+      env.mix_fault = 15;
+      env.mix_hot = 500;
+      for (int index = 0; index < count; index++) begin
+        tb_op_t op;
+        op = env.random_op(0);
+        op.base_delay = rng.chance(300) ? rng.range(1, 12) : OperandWithDispatch;
+        op.data_delay = rng.chance(300) ? rng.range(1, 12) : OperandWithDispatch;
+        env.add(0, op);
+      end
+    end
+
+    // a new line on every load, stores to absent lines for ownership
+    "misses": begin
+      int line;
+      lines_absent(0);
+      line = 0;
+      for (int index = 0; index < count; index++) begin
+        longint unsigned va;
+        tb_op_t op;
+        va = env.normal_pages[0][(line / LinesPerPage) % env.normal_pages[0].size()] +
+            longint'(line % LinesPerPage) * LineBytes + longint'(rng.range(0, Banks - 1) * WordBytes);
+        line++;
+        if (index % 4 == 3) op = env.store(va, SizeDouble, rng.next());
+        else op = env.load(va, SizeDouble);
+        env.add(0, with_operands(op, OperandWithDispatch, OperandWithDispatch));
+      end
+    end
+
+    // a store with a late base, then loads of its word that could pass it
+    "passing": begin
+      randomize_lines(0);
+      for (int index = 0; index + 3 < count; index += 4) begin
+        longint unsigned va;
+        va = env.hot_lines[0][rng.range(0, env.hot_lines[0].size() - 1)] + longint'(rng.range(0, Banks - 1) * WordBytes);
+        env.add(0, with_operands(env.store(va, SizeDouble, rng.next()), rng.range(6, 14), OperandWithDispatch));
+        env.add(0, with_operands(env.load(va, SizeDouble), OperandWithDispatch, OperandWithDispatch));
+        env.add(0, with_operands(env.load(va + 4, SizeWord), OperandWithDispatch, OperandWithDispatch));
+        env.add(0, with_operands(env.random_op(0), OperandWithDispatch, OperandWithDispatch));
+      end
+    end
+
+    // mispredict flushes, interrupts and exceptions
+    "flushes": begin
+      randomize_lines(0);
+      env.mix_fault = 40;
+      for (int index = 0; index < count; index++) begin
+        tb_op_t op;
+        op = env.random_op(0);
+        op.base_delay = rng.chance(200) ? rng.range(1, 8) : OperandWithDispatch;
+        op.data_delay = OperandWithDispatch;
+        env.add(0, op);
+        if (index % 17 == 5) th.flush_plan[first + index] = rng.range(1, 8);
+        if (index % 71 == 40) th.interrupt_plan[first + index] = rng.range(2, 12);
+      end
+    end
+    default: fail($sformatf("unknown thread 0 traffic %0s", kind));
+  endcase
+endfunction
+
+function automatic int trace_differences(input tb_done_t alone[$], input tb_done_t beside[$], input longint alone_start,
+                                         input longint beside_start, input string kind);
+  int differences;
+  differences = alone.size() > beside.size() ? alone.size() - beside.size() : beside.size() - alone.size();
+  for (int index = 0; index < alone.size() && index < beside.size(); index++) begin
+    if (alone[index].cycle - alone_start != beside[index].cycle - beside_start || alone[index].sq != beside[index].sq ||
+        alone[index].rob_id != beside[index].rob_id || alone[index].data != beside[index].data ||
+        alone[index].cause != beside[index].cause) begin
+      if (differences == 0) begin
+        note($sformatf("%0s: first difference at entry %0d: alone cycle %0d %0s ROB %h data %h, beside cycle %0d %0s ROB %h data %h",
+                       kind, index, alone[index].cycle - alone_start, alone[index].sq ? "completion" : "writeback",
+                       alone[index].rob_id, alone[index].data, beside[index].cycle - beside_start,
+                       beside[index].sq ? "completion" : "writeback", beside[index].rob_id, beside[index].data));
+      end
+      differences++;
+    end
+  end
+  return differences;
+endfunction
+
+// LOAD-TO-USE
+// Lone hits of each thread in strict mode, the base presented at dispatch or
+// late and in cycles of either owner. The best case must be five cycles.
+task automatic test_strict_load_to_use();
+  int latency[NumThreads][NumThreads][$];  // by thread and by owner of the base cycle
+  string problem;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.bank_conflict = 1;
+  env.standard_pages(2, 0, 0);
+  env.warm_everything();
+  start();
+  set_mode(1);
+
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    for (int round = 0; round < 16; round++) begin
+      int first;
+      int base_owner;
+      longint unsigned va;
+      tb_flight flight;
+      va = env.normal_pages[thread][0] + longint'(round * 7 % LinesPerPage) * LineBytes + longint'(round % Banks * 8);
+      first = program_size(thread);
+      env.add(thread, with_hold(with_operands(env.load(va, SizeDouble), round % 2 == 0 ? OperandWithDispatch : 1 + round % 3,
+                                              0), HoldOlderIdle, 3 + round % 4));
+      run_programs();
+      flight = flight_of(thread, first);
+      base_owner = int'((flight.base_cycle - slot_starts[$]) % NumThreads);
+      latency[thread][base_owner].push_back(int'(flight.done_cycle - flight.base_cycle));
+    end
+  end
+
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    int best;
+    best = 1000;
+    for (int owner = 0; owner < NumThreads; owner++) begin
+      foreach (latency[thread][owner][index]) begin
+        if (latency[thread][owner][index] < best) best = latency[thread][owner][index];
+      end
+    end
+    note($sformatf("thread %0d strict load to use: base in thread 0's cycle %p, in thread 1's cycle %p", thread,
+                   latency[thread][0], latency[thread][1]));
+    measure($sformatf("strict_load_to_use_thread%0d", thread), real'(best), 5.0, 0);
+    if (best != 5) fail($sformatf("thread %0d strict-mode load to use is %0d cycles at best, not 5", thread, best));
+  end
+  problem = slot_summary();
+  if (problem != "") fail(problem);
+  finish_checks();
+  pass();
+endtask
+
+// RANDOM STRICT TRAFFIC
+// Both threads on random programs with misses, flushes and the bank-coupled
+// cache, checked against slot_o in every cycle.
+task automatic test_strict_random();
+  string problem;
+  knobs.bank_conflict = 1;
+  knobs.flush_mispredict = 6;
+  knobs.flush_interrupt = 2;
+  knobs.line_absent = 500;
+  knobs.fill_max = 40;
+  env.standard_pages(4, 12, 1);
+  env.tlb.set_capacity(3);
+  for (int thread = 0; thread < NumThreads; thread++) env.random_program(thread, 2000);
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+  start();
+  set_mode(1);
+  env.core.threads[0].dispatch_enable = 1;
+  env.core.threads[1].dispatch_enable = 1;
+  run_programs();
+  note($sformatf("%0d reads answered busy for a write or fill of their bank", env.l1.bank_clashes));
+  if (env.l1.bank_clashes == 0) fail("no read met a write or fill on its bank");
+  problem = slot_summary();
+  if (problem != "") fail(problem);
+  finish_checks();
+  pass();
+endtask
+
+task automatic run_strict_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "strict_load_to_use": test_strict_load_to_use();
+    "strict_random": test_strict_random();
+    default: found = 0;
+  endcase
+endtask
