@@ -106,6 +106,15 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
 * Random evictions and L2 invalidations of present lines are presented on the
   invalidation port and held until taken. A fill for a line with a notice
   pending waits for the notice.
+* With ``+knob_bank_conflict=1`` a read and a write or fill of one cycle meet
+  on the banks. A line write takes the banks of its byte mask and a fill takes
+  every bank, and a read of the same cycle on a taken bank answers busy. The
+  default leaves reads and writes independent.
+* The model takes the slot owner from ``slot_o`` at the start of every cycle.
+  While ``slot_o.strict`` is set, a thread's fill done is presented, and its
+  line written, only in a cycle that thread owns. The ways are split by thread
+  (a line sits in the ways of the thread whose page holds it), so an eviction
+  notice in strict mode names only a line of the cycle's owner.
 * The miss handling of the cache model is reset with the block, so requests
   outstanding at a reset are dropped without a fill done. Line state, data and
   pending invalidations stay, and the TLB model is not reset at all, so walks
@@ -149,6 +158,11 @@ miss request                   shared mode: held with its content until ready. S
 invalidation                   ready low only in reset, within four cycles after an ownership
                                fill (the fill cycle counted), or with an atomic busy. A notice for the line of an
                                ownership fill is not taken before the write retry
+slot                           ``slot_o`` does not change within a cycle. In strict mode the owner
+                               alternates every cycle and is thread 0 in the first strict cycle.
+                               Every TLB request, cache read, cache write and miss request of a
+                               strict cycle carries the owner's thread. Mismatches are counted
+                               per port and reported at the end of the tests that check them
 registers                      read data valid exactly in the cycle after a read
 replay, atomic busy            replay requests are acted on. ``atomic_busy_o`` stays low while
                                no atomic is dispatched
@@ -406,12 +420,22 @@ r6_quota_full          MSHR_QUOTA written with 16 for thread 0 reads back 15. Wi
                        fill
 mode_switch            MODE set to strict during traffic of both threads: the pending bit,
                        every credit low until both threads are quiet, and the mode read back
-                       within 4 cycles of that. In strict mode every cache read, taken miss
-                       request and line write of a cycle belongs to one thread, and the owner
-                       alternates cycle by cycle. Back to shared during traffic. Then
-                       REPLAY_CAP and MSHR_QUOTA writes during miss traffic (thread 0 cap 2,
-                       quota 2): read back, thread 0 holding at most 2 MSHRs at each new
-                       request from 40 cycles after the write and at most 3 waiting loads
+                       within 4 cycles of that. ``slot_o.strict`` changes once, between the
+                       quiet cycle and the readback, with thread 0 owning the first strict
+                       cycle. In strict mode every request at the ports carries the slot
+                       owner's thread, and every cache read, taken miss request and line
+                       write of a cycle belongs to one thread. Back to shared during
+                       traffic. Then REPLAY_CAP and MSHR_QUOTA writes during miss traffic
+                       (thread 0 cap 2, quota 2): read back, thread 0 holding at most 2
+                       MSHRs at each new request from 40 cycles after the write and at most
+                       3 waiting loads. Last, strict and back to shared once more, each
+                       switch with traffic in flight. Every op of both threads commits once
+                       with its checked value
+strict_load_to_use     Strict-mode load-to-use measurements, below
+strict_random          Random programs of 2,000 ops on both threads in strict mode, with
+                       flushes, faults, cache and TLB misses and ``+knob_bank_conflict=1``.
+                       The slot checks at the ports must find no mismatch, and at least one
+                       read must have met a write or fill on its bank
 latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below
@@ -563,13 +587,20 @@ flush_to_quiet_max          Most cycles from an interrupt until the thread's    
                             stores still in the SQ count, the CSB does not
 strict_trace_differences    Entries of thread 1's writeback and completion       0
                             trace (cycle from its start, ROB ID, data, cause)
-                            that differ between a run alone and a run beside
-                            thread 0's loads, stores, cache misses and TLB
-                            misses, strict mode
+                            that differ between its run alone and its runs
+                            beside four kinds of thread 0 traffic, strict
+                            mode, summed over the four. Any difference fails
+                            the test
+strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of   exactly 5
+                            the thread in strict mode, the smallest of 16, the
+                            base with dispatch or 1 to 3 cycles late and in
+                            cycles of both owners. A smaller value also fails
+                            the test
 ==========================  ===================================================  ========
 
 The strict-mode comparison holds only while the models do not couple the
-threads, so ``strict_trace`` runs with these settings:
+threads through anything the specification leaves to the cache. ``strict_trace``
+therefore runs with these settings:
 
 * a fixed walk latency of 6 cycles and a TLB of 3 entries per thread, so both
   threads take TLB misses
@@ -577,14 +608,37 @@ threads, so ``strict_trace`` runs with these settings:
   requests in its own slots, so with an even latency every fill done falls in
   its owner's slot parity and the single fill port never delays one thread's
   fill for the other's. The test fails if any fill done came later than due
-* no busy answers, evictions or L2 invalidations, and ``miss_ready_i`` always
-  high
-* each thread on its own pages, every operand with dispatch (the late-operand
-  ports are shared), and a core model without random stalls or flushes
+* ``+knob_bank_conflict=1``, so a read answers busy on a bank that the write
+  or a fill of its cycle takes. The cache is still allowed to do this, because
+  in strict mode every access of a cycle belongs to its owner. The test fails
+  if no read met a write or fill
+* no random busy answers, evictions or L2 invalidations, and ``miss_ready_i``
+  always high
+* each thread on its own pages, thread 1's operands with dispatch (the
+  late-operand ports are shared), and a core model without random stalls or
+  flushes. Thread 0's late operands, flushes and interrupts are planned when
+  its program is built, so no random choice during a run depends on it
 
-The second run of thread 1 uses fresh pages holding copies of the first run's
-data and line states, the same ROB IDs and an empty TLB, and starts in a cycle
-of the same slot parity.
+Thread 1 runs one program of 400 random ops (loads, stores, fences, misaligned
+and crossing accesses on a small hot set) five times. Every run uses fresh
+pages holding copies of the first run's data and line states, the same ROB IDs
+and PCs, an empty TLB and a cleared predictor, and starts in the cycle after
+one of thread 1's slots. Thread 0 is idle in the first run, and starts 200
+cycles ahead of thread 1 in the others with 4,000 ops of one kind:
+
+* ``mixed``: random ops over 24 pages with a 3-entry TLB, fences, page and
+  access faults, and 30 % of operands 1 to 12 cycles late
+* ``misses``: every load on a new absent line, every fourth op a store to an
+  absent line (ownership requests)
+* ``passing``: a store whose base comes 6 to 14 cycles late, two loads of its
+  word and one random op, repeated
+* ``flushes``: random ops with a directed flush every 17 ops, an interrupt
+  every 71 ops and 4 % faulting accesses
+
+Each busy run must commit at least 200 ops of thread 0, the ``misses`` run must
+make 300 miss requests and the ``flushes`` run must take 20 flushes and
+exceptions. Thread 0 must still have work when thread 1 finishes. The slot
+checks at the ports must find no mismatch.
 
 Interrupt sweep
 ---------------
