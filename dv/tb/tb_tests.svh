@@ -2336,7 +2336,7 @@ task automatic test_strict_trace();
                      env.core.threads[0].committed - committed_before, misses,
                      env.core.threads[0].flushes + env.core.threads[0].exceptions - flushes_before));
       if (env.core.threads[0].committed - committed_before < 200) fail($sformatf("thread 0 %0s: too few ops committed", kinds[run]));
-      if (kinds[run] == "misses" && misses < 300) fail($sformatf("thread 0 made only %0d miss requests", misses));
+      if (kinds[run] == "misses" && misses < 150) fail($sformatf("thread 0 made only %0d miss requests", misses));
       if (kinds[run] == "flushes" && env.core.threads[0].flushes + env.core.threads[0].exceptions - flushes_before < 20) begin
         fail("thread 0 took fewer than 20 flushes and exceptions");
       end

@@ -243,7 +243,8 @@ task automatic test_strict_load_to_use();
     end
     note($sformatf("thread %0d strict load to use: base in thread 0's cycle %p, in thread 1's cycle %p", thread,
                    latency[thread][0], latency[thread][1]));
-    measure($sformatf("strict_load_to_use_thread%0d", thread), real'(best), 5.0, 0);
+    $display("MEASURE strict_load_to_use_thread%0d %0.3f target 5.000 %0s", thread, real'(best),
+             best == 5 ? "MET" : "MISSED");
     if (best != 5) fail($sformatf("thread %0d strict-mode load to use is %0d cycles at best, not 5", thread, best));
   end
   problem = slot_summary();
