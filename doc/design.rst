@@ -537,6 +537,9 @@ Rules for the units still to come
 Snoop replay and the atomics unit are not built yet. These rules are fixed now
 because the units above already leave room for them.
 
+* Violation search for atomics. An AMO or SC resolves its address on the
+  store-address pipe like a store, and its S3 runs the same violation search,
+  so a load that passed it before its address was known is replayed.
 * Snoop replay. An invalidation, an eviction or a write by the other thread on
   line X marks the executed uncommitted loads on X. Loads in P2 or P3 are
   cancelled and picked again. Written-back loads are replayed through the ROB,

@@ -7,7 +7,11 @@ same state, full queues, errors and resets in mid-operation, and the timing
 budget. Each finding below was shown with a failing case. The plan was fixed
 before the RTL was written, and the fix is part of the specification.
 
-A second reading of the plan later found the cases R-1 to R-6.
+A second reading of the plan later found the cases R-1 to R-6. Later changes
+of the architecture (loads passing stores with the registered pick, and the new
+fair share) were read the same way by a reviewer who had no part in them, who
+worked concrete cases through the changed specification. Those findings are
+A-1 to A-8.
 
 .. list-table::
    :header-rows: 1
@@ -177,3 +181,74 @@ A second reading of the plan later found the cases R-1 to R-6.
      - A load that found no MSHR within quota wakes on any fill done. The quota
        register is clamped to 15, so the other thread can always get an entry.
      - ``r6_quota_full``, model run ``make model``.
+   * - A-1
+     - Thread 0's CSB is full of lines waiting on ownership, so a committed
+       store Y stays in the SQ while the ROB commits 130 more ops. A younger
+       load L forwards from Y, then an older store R to the same bytes
+       resolves. By the wrapped ROB-ID compare Y looks younger than R, no
+       request is raised and L keeps Y's data.
+     - high
+     - A forward from a committed SQ store is marked like a CSB forward, which
+       is older than every uncommitted store, so only a source that was live at
+       the load's search is compared by ROB ID.
+     - SQ unit testbench (the committed flag of the forwarding source). No
+       top-level test holds a committed store in the SQ across a ROB-ID wrap
+       yet.
+   * - A-2
+     - Thread 0 streams ``lbu`` misses (one miss in 64 loads). Held back, it
+       outlasts the 128-cycle hold, is released with an old backlog and takes
+       both pipes for about 20 cycles, so thread 1's loads-only stream keeps
+       about 0.85 of its solo rate.
+     - medium
+     - See the fair-share text of the design notes and the fairness runs.
+     - ``fairness`` runs with byte and halfword miss streams.
+   * - A-3
+     - Both threads' loads all fall on bank 0. The thread on misses can never
+       use pipe 1, so its owed pick every 8 cycles takes pipe 0 from the other
+       thread, which keeps 7/8 of its solo rate.
+     - medium
+     - See the fair-share text of the design notes and the fairness runs.
+     - ``fairness`` run with both streams on one bank.
+   * - A-4
+     - The held-back thread borrows the whole LQ pool and the other thread
+       keeps its 16 reserved entries, too few for two loads per cycle once
+       the ROB commits two cycles late.
+     - medium
+     - See the fair-share text of the design notes and the fairness runs.
+     - ``fairness`` run with a late-committing ROB.
+   * - A-5
+     - A load is picked in the cycle its thread is flushed, its entry is freed
+       and allocated again, and the registered pick mark moves the new entry
+       to in flight without a pick, so its thread hangs.
+     - medium
+     - No change. Allocation takes priority over the mark, and a freed or
+       killed entry ignores it. The entry's release is registered, so it
+       cannot be allocated in the cycle after the pick.
+     - LQ assertion ``a_alloc_unmarked`` (allocation never meets a mark),
+       ``flush_sweep``, ``random`` flush profiles.
+   * - A-6
+     - An AMO with a late base and a younger load of the same word: the load
+       passes the unresolved AMO and reads the value from before it.
+     - low
+     - Atomics are not built. Their address resolution on the store-address
+       pipe must run the same violation search, which the rules for the
+       units still to come now state.
+     - Not yet written (atomics not built).
+   * - A-7
+     - A load whose PC folds onto a trained SSIT entry of its thread takes
+       five cycles from its operand to its value, even when no store is
+       named, so the four-cycle load-to-use is lost for such loads.
+     - low
+     - Not fixed. Making the load ready at once and cancelling the pick in P1
+       when the prediction names an unresolved store would keep four cycles.
+       It is listed as a known issue.
+     - ``latency`` (loads that do not hit the SSIT). Known issue
+       ``ssit-load-to-use``.
+   * - A-8
+     - The other thread misses once in 128 cycles, so both threads count as
+       on misses and plain age order hands the pipes to the held-back
+       thread's older backlog.
+     - low
+     - Not fixed. The all-hit figure of the requirement is not affected. A
+       rate-based test of "on misses" would close it.
+     - Known issue ``fair-share-rare-misses``.
