@@ -268,7 +268,9 @@ module blsu_load_pipe
   assign result_o.wake_tag = p3_wake_tag;
   assign result_o.wake_seen = p3_wake_seen;
   assign result_o.pa = p3_translated ? p3_pa_q : '0;
-  assign result_o.forwarded = p3_from_sq;
+  // A committed source can have waited in the SQ behind a full CSB for longer than the ROB-ID
+  // wrap, so it is marked like a CSB source, which is older than every uncommitted store.
+  assign result_o.forwarded = p3_from_sq && !sq_found_i.committed;
   assign result_o.source_rob_id = sq_found_i.rob_id;
 
   // EVENTS

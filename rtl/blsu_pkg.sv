@@ -346,7 +346,7 @@ package blsu_pkg;
     logic [QueueIdxW-1:0] wake_tag;  // walk tag, MSHR or SQ index
     logic                 wake_seen;  // wake event already seen in flight
     pa_t                  pa;
-    logic                 forwarded;  // data from an SQ store
+    logic                 forwarded;  // data from an uncommitted SQ store
     rob_id_t              source_rob_id;  // that store's ROB ID
   } load_result_t;
 
@@ -365,6 +365,7 @@ package blsu_pkg;
     logic                 atomic;  // it is an AMO or SC
     sq_idx_t              index;
     rob_id_t              rob_id;
+    logic                 committed;  // its ROB ID may be stale against live ops
     xdata_t               data;  // in byte-lane position
   } sq_found_t;
 

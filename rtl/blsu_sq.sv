@@ -329,6 +329,7 @@ module blsu_sq
         .source_ok_i (source_ok),
         .thread_i    (thread),
         .rob_id_i    (rob_id),
+        .committed_i (committed),
         .pa_i        (pa),
         .mask_i      (mask),
         .data_valid_i(data_valid),

@@ -8,6 +8,7 @@ module blsu_sq_forward
     input  sq_vec_t                                   source_ok_i,   // live, translated, no fault
     input  sq_vec_t                                   thread_i,
     input  rob_id_t    [SqEntries-1:0]                rob_id_i,
+    input  sq_vec_t                                   committed_i,
     input  pa_t        [SqEntries-1:0]                pa_i,
     input  byte_mask_t [SqEntries-1:0]                mask_i,
     input  sq_vec_t                                   data_valid_i,
@@ -80,6 +81,7 @@ module blsu_sq_forward
   assign found_o.atomic = |(source & atomic_i);
   assign found_o.index = source_index;
   assign found_o.rob_id = source_rob_id;
+  assign found_o.committed = |(source & committed_i);
   assign found_o.data = source_data << {source_offset, 3'b000};
 
   // ASSERTIONS

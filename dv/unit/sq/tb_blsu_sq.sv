@@ -1053,6 +1053,12 @@ module tb_blsu_sq;
                 found_o[pipe].rob_id,
                 m[expected.index].rob
                 ));
+          check(found_o[pipe].committed == m[expected.index].committed, $sformatf(
+                "search %0d source committed %0d expected %0d",
+                pipe,
+                found_o[pipe].committed,
+                m[expected.index].committed
+                ));
           if (expected.data_valid) begin
             check(found_o[pipe].data == expected.data, $sformatf("search %0d data", pipe));
           end
