@@ -20,6 +20,7 @@ tb_flight resolved_at[longint];  // store by its S3 cycle
 bit resolved_ambiguous[longint];
 int completion_checks;
 int base_producer[int];  // thread 0 program position to the load its base waits for
+int base_lag[int];  // extra cycles after the producer's writeback, 0 when absent
 
 // HELPERS
 function automatic bit same_word(longint unsigned first, longint unsigned second);
@@ -163,14 +164,14 @@ function automatic void note_resolve(tlb_req_t request, longint s3);
     tb_flight flight;
     flight = thread.rob[position];
     if (flight.op.op != OpStore || flight.resolve_cycle != -1 || flight.done_cycle >= 0) continue;
-    if (!same_word(flight.op.va, request.va) || flight.base_cycle < 0 || flight.base_cycle > s3 - 4) continue;
+    if (flight.op.va != request.va || flight.base_cycle < 0 || flight.base_cycle > s3 - 4) continue;
     if (crosses_word(flight.op.size, WordOffW'(flight.op.va))) crossing = 1;
     else candidates.push_back(flight);
   end
   if (candidates.size() == 0) return;
   resolved_at[s3] = candidates[0];
   resolved_ambiguous[s3] = candidates.size() > 1 || crossing;
-  if (resolved_ambiguous[s3]) foreach (candidates[position]) candidates[position].resolve_cycle = -2;
+  if (resolved_ambiguous[s3]) candidates[0].resolve_cycle = -2;
   else candidates[0].resolve_cycle = s3;
   if (verbose > 0) note($sformatf("S3 of %0s%0s", candidates[0].text(), resolved_ambiguous[s3] ? " (ambiguous)" : ""));
 endfunction
@@ -180,6 +181,7 @@ function automatic void check_replay(int thread, replay_req_t request, tb_flight
   tb_flight named;
   tb_flight store;
   named = null;
+  store = null;
   record.cycle = cycle;
   record.thread = thread;
   record.rob_id = request.rob_id;
@@ -272,6 +274,7 @@ task automatic follow_base_producers();
       if (!env.core.threads[0].incarnation.exists(base_producer[item.owner.index])) continue;
       producer = env.core.threads[0].incarnation[base_producer[item.owner.index]];
       if (producer.killed || producer.done_cycle < 0) continue;
+      if (base_lag.exists(item.owner.index) && cycle < producer.done_cycle + base_lag[item.owner.index]) continue;
       if (item.due > cycle + 1) item.due = cycle + 1;
     end
   end
@@ -766,6 +769,8 @@ task automatic test_r1_pointer_chase();
     env.add(0, store);
     env.core.threads[0].ops[$].pc = 64'h8000_1004;
     base_producer[2 * step + 1] = 2 * step;
+    // S's address takes one add more than the next L's, so an untrained L passes S
+    base_lag[2 * step + 1] = 1;
   end
   boundaries = '{32, 96, 2 * iterations};
 
