@@ -15,6 +15,7 @@ class tb_flight;
   longint commit_cycle = -1;
   longint kill_cycle = -1;
   bit killed;
+  bit snoop_kept;  // oldest op at a snoop of its line, so its value may predate the write
   xdata_t value;
   exc_cause_e cause;
   va_t tval;
@@ -123,6 +124,7 @@ class tb_core;
   bit keep_flights;
   tb_flight flights[$];
   bit mode_settled = 1;
+  bit unchecked_words[longint unsigned];  // PA words both threads write, left to the RVWMO checker
 
   // port values
   logic [NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
@@ -363,7 +365,7 @@ class tb_core;
                      flight.text(), cause, tval));
     end
     if (flight.op.op == OpLoad) begin
-      if (value != flight.value) begin
+      if (value != flight.value && !flight.snoop_kept && !unchecked_words.exists(pa >> WordOffW)) begin
         fail($sformatf("%0s returned %h, the model expects %h (written back in cycle %0d)",
                        flight.text(), flight.value, value, flight.done_cycle));
       end

@@ -133,6 +133,13 @@ class tb_env;
     return pa;
   endfunction
 
+  // A page of another thread mapped into this thread as well.
+  function void share_page(int thread, longint unsigned va, longint unsigned pa);
+    tlb.spaces[thread].map(va, pa, PageOk);
+    blsu_ref_map(core.threads[thread].hart, va, pa, int'(PageOk));
+    l1.shared_page[pa >> PageBits] = 1;
+  endfunction
+
   // Initial memory, written to the L1 copy as well when the line is present.
   function void set_dword(longint unsigned pa, longint unsigned value);
     longint unsigned line;

@@ -41,6 +41,16 @@ typedef struct {
   inval_kind_e     kind;
 } tb_inval_log_t;
 
+// A notice a test places, optionally with another hart's 8-byte store behind it.
+typedef struct {
+  longint          due;
+  longint unsigned line;
+  inval_kind_e     kind;
+  bit              write;
+  longint unsigned pa;
+  longint unsigned value;
+} tb_notice_t;
+
 // L1 data cache of one LSU: line state, its own copy of line data, the read,
 // write, miss and invalidation ports. Every answer is for the previous cycle.
 class tb_l1;
@@ -51,6 +61,7 @@ class tb_l1;
   bit [LineW-1:0] copy[longint unsigned];
   int page_thread[longint unsigned];  // PA page to owning thread
   bit store_only[longint unsigned];  // lines no load reads, so every miss on them is a write miss
+  bit shared_page[longint unsigned];  // PA pages both threads map
 
   // requests of the last cycle
   bit read_valid[LoadPipes];
@@ -63,6 +74,10 @@ class tb_l1;
 
   tb_mshr_t mshr[MshrEntries];
   longint unsigned notices[$];  // L2 invalidations from other L1s, not yet presented
+  tb_notice_t directed[$];  // test notices, ahead of the others from their due cycle
+  bit inval_write;  // the presented notice carries a write of another hart
+  longint unsigned inval_pa;
+  longint unsigned inval_value;
   longint last_own_fill = -100;
   longint last_fill = -100;  // any kind, since a CSB write miss can wait on a read fill
   bit strict_mode;
@@ -95,6 +110,7 @@ class tb_l1;
   int fills;
   int late_fills;  // fill done presented after its due cycle
   int invalidations;
+  int remote_writes;
 
   function new(int id, tb_memory memory);
     this.id = id;
@@ -125,6 +141,7 @@ class tb_l1;
   function bit pa_owned(longint unsigned pa, thread_t thread);
     longint unsigned page;
     page = pa >> PageBits;
+    if (shared_page.exists(page)) return 1;
     return page_thread.exists(page) && page_thread[page] == int'(thread);
   endfunction
 
@@ -189,8 +206,10 @@ class tb_l1;
     // invalidation accepted last cycle, gone from now
     if (inval_taken) begin
       set_line(inval.line, LineAbsent);
+      if (inval_write) remote_write(inval_pa, inval_value);
       inval_taken = 0;
       inval_valid = 0;
+      inval_write = 0;
     end
 
     // fill done for the oldest due request
@@ -233,6 +252,22 @@ class tb_l1;
 
     miss_ready = rng.chance(knobs.miss_ready);
 
+    // A directed write to a line this L1 does not hold needs no notice and lands at once.
+    while (!inval_valid && directed.size() > 0 && directed[0].due <= cycle) begin
+      tb_notice_t notice;
+      notice = directed.pop_front();
+      if (line_state(notice.line) == LineAbsent) begin
+        if (notice.write) remote_write(notice.pa, notice.value);
+        continue;
+      end
+      inval_valid = 1;
+      inval.line = line_addr_t'(notice.line);
+      inval.kind = notice.kind;
+      inval_write = notice.write;
+      inval_pa = notice.pa;
+      inval_value = notice.value;
+    end
+
     // invalidation notice, held until taken
     if (!inval_valid) begin
       if (fill_index >= 0 && mshr[fill_index].kind == MissOwn && rng.chance(knobs.inval_after_own)) begin
@@ -255,6 +290,31 @@ class tb_l1;
             InvalEvict : InvalL2;
       end
     end
+  endfunction
+
+  // Another hart's store, written to memory behind the block and recorded for
+  // the reference model as a store of RemoteHart and one coherence-point write.
+  function void remote_write(longint unsigned pa, longint unsigned value);
+    bit [LineW-1:0] data;
+    bit [LineBytes-1:0] mask;
+    longint unsigned line;
+    longint unsigned result;
+    longint unsigned tval;
+    longint unsigned physical;
+    int word;
+    line = pa >> LineOffW;
+    word = int'((pa >> WordOffW) & (Banks - 1));
+    data = '0;
+    data[64*word+:64] = value;
+    mask = '0;
+    mask[8*word+:8] = '1;
+    memory.write_line(line, data, mask);
+    blsu_ref_map(RemoteHart, pa, pa, int'(PageOk));
+    void'(blsu_ref_execute(RemoteHart, int'(OpStore), 0, pa & ~64'h7, int'(SizeDouble), 0, value, 0,
+                           0, 0, result, tval, physical));
+    blsu_ref_cache_write(RemoteHart, line, longint'(mask), data);
+    remote_writes++;
+    if (verbose > 0) note($sformatf("remote write PA %h data %h", pa, value));
   endfunction
 
   function void apply_fill(longint unsigned line, miss_kind_e kind);

@@ -48,6 +48,7 @@ package tb_pkg;
     HoldOlderIdle = 2   // every older op committed
   } hold_e;
 
+  localparam int RemoteHart = 6;  // the other core, which writes memory behind the block
   localparam int OperandWithDispatch = -1;
   localparam int OperandRandom = -2;
 

@@ -2349,6 +2349,7 @@ task automatic run_test();
       bit found;
       run_speculation_test(test_name, found);
       if (!found) run_sweep_test(test_name, found);
+      if (!found) run_snoop_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase

@@ -358,6 +358,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_tests_speculation.svh"
   `include "tb_tests_sweep.svh"
+  `include "tb_tests_snoop.svh"
 
   initial begin : control
     int seed;
