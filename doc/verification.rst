@@ -106,6 +106,15 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
 * Random evictions and L2 invalidations of present lines are presented on the
   invalidation port and held until taken. A fill for a line with a notice
   pending waits for the notice.
+* A test can place its own notices, each from a due cycle and ahead of the
+  random ones. A notice can carry an 8-byte store of another hart (hart 6 in
+  the reference model), which is written to memory in the cycle after the
+  notice is taken, as by a core that has just gained ownership. The model
+  records it as a store of that hart and one write at the coherence point, so
+  the sequential check and the RVWMO checker see a legal write. When the line
+  is absent at the due cycle the store lands at once, without a notice.
+* Pages can be mapped by both threads, so that one thread's line writes meet
+  the other thread's loads.
 * The miss handling of the cache model is reset with the block, so requests
   outstanding at a reset are dropped without a fill done. Line state, data and
   pending invalidations stay, and the TLB model is not reset at all, so walks
@@ -153,6 +162,59 @@ registers                      read data valid exactly in the cycle after a read
 replay, atomic busy            replay requests are acted on. ``atomic_busy_o`` stays low while
                                no atomic is dispatched
 =============================  ====================================================================
+
+Snoop monitor
+~~~~~~~~~~~~~
+
+The snoop tests run a monitor over every notice taken in cycle c and every
+line write answered done in cycle c. A notice concerns the loads of both
+threads, a write those of the other thread. For the loads of its line:
+
+* none is written back without an exception in c or c+1, because a load in
+  P2 or P3 in c must be cancelled
+* the loads written back before c and still neither committed nor killed in
+  c+1 are replayed. A replay request in c+1 must name the oldest of them or
+  an older op. The ROB head presented in c is exempt, and so is the oldest op
+  left after the commits of c, because the specification does not say on
+  which side of those commits the oldest uncommitted memory op is taken
+* a request with reason snoop in c+1 must name one of those loads that has
+  not committed in c+1 and is not the ROB head of c
+
+The exempt load may return the value from before the write, so its value is
+not compared with the sequential model, and neither is a load of a word that
+both threads store to. The RVWMO checker still judges both. At the end, the
+snoop replay counter (0x50) of each thread must equal the requests with reason
+snoop that the monitor saw, except in ``snoop_random``, where a flush can drop
+a pending request and the counter is only printed.
+
+Snoop replay is not built yet, so every snoop test fails at its first load
+that needs a replay or a cancelled writeback, and each run is listed in the
+known-issues file. On the present build the runs of the list report:
+
+======================  ==========================================================================
+Run                     First failure
+======================  ==========================================================================
+snoop_corr.1            younger load written back in cycle 10, not named after the L2
+                        invalidation of cycle 11
+snoop_evict.1           load written back in cycle 11, not named after the eviction of cycle 14
+snoop_csb_write.1       load written back in cycle 10, not named after thread 1's write answered
+                        done in cycle 21
+snoop_stages.1          load in P2 at the L2 invalidation of cycle 109 written back in cycle 110
+                        with the value read before it
+snoop_storm.1           load written back in cycle 10 with the value read before the L2
+                        invalidation of that cycle
+snoop_ownership_hold.1  load written back in cycle 13, not named after the notice taken in cycle
+                        29, after the ownership fill of cycle 27 and the retry in 28
+dr2_snoop_commit.1      load still uncommitted in cycle 114 not named after the L2 invalidation of
+                        cycle 113
+snoop_random.1, .2      load written back in cycle 3691 (765), not named after the notice of cycle
+                        3793 (866)
+======================  ==========================================================================
+
+With the replay checks of the monitor turned off in a local build, which is
+not part of the tree, ``snoop_corr`` and ``snoop_csb_write`` go on to read new
+then old and fail in the RVWMO checker, and ``snoop_random`` commits a load
+whose value predates another hart's write and fails the sequential check.
 
 At the end of every test the block must go quiet, with every status count
 zero, every committed store written to the cache, the memory equal to the
@@ -416,6 +478,42 @@ latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below
 strict_trace           Strict-mode isolation measurement, below
+snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
+                       the younger written back first. Another hart then writes the word and
+                       its L2 invalidation is taken in cycle c. The younger load must be named
+                       by a snoop replay request in c+1, and both loads return the new value,
+                       so the pair never reads new then old
+snoop_evict            Eviction notices for lines with four written-back loads held before
+                       commit, on both threads, with the ROB head on the line or on another
+                       line. One request in c+1 names the oldest load that is not the head
+snoop_csb_write        A page mapped by both threads. Thread 1 stores to a line whose loads
+                       thread 0 holds written back, and the request follows one cycle after
+                       the done answer. In every second round thread 0 loads the stored word
+                       twice, the younger first, and must not read new then old
+snoop_stages           A load whose base arrives in cycle t and another hart's write to its
+                       word taken in t to t+7, an older load at the ROB head. Classed by its
+                       cache read, the load is in P0 or P1 (no request, it misses and reads
+                       the new value), in P2 or P3 (not written back in c or c+1, read again)
+                       or written back (named in c+1), and each class must occur. Then loads
+                       committing in c or c+1 keep the old value and are not named, and a load
+                       at the head keeps its value while the younger load is named
+snoop_storm            40 loads of thread 0 on one line. A notice follows every writeback on
+                       the line, every second one with another hart's write, and the ROB
+                       commits the head three cycles after its writeback. Each commit must
+                       follow the previous one within 150 cycles, which only the exemption of
+                       the oldest op allows
+snoop_ownership_hold   A store to a readable line commits and three loads behind it are held
+                       written back. The notice of another hart's write is presented 0 to 3
+                       cycles after the ownership fill. It is not taken in the fill cycle or
+                       before the retry, is taken within 5 cycles of the fill, and the second
+                       load is named in the cycle after. Both threads
+dr2_snoop_commit       Six loads held before commit, four on the line of another hart's write
+                       taken in cycle c. Commit starts 3 cycles before c to 3 after, with one
+                       or two commits a cycle, on both threads. Loads committed in c or c+1
+                       keep the old value and are never named, and the others are replayed
+snoop_random           The random programs with evictions and L2 invalidations at 20 and 10
+                       per mille a cycle, and another hart writing words that the threads load
+                       and never store, at 20 per mille a cycle (``+remote_rate``)
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load value
@@ -518,10 +616,6 @@ These need parts that are not built yet, or are not written yet:
   order, including an older store of the same dispatch group, so that L waits
   on the store before it and never on the younger store that needs its value.
   The thread must not hang.
-* Snoop replay: an invalidation between two same-address loads that executed
-  out of order, and each row of the meeting table for an invalidation against
-  a load in P0 to P3, written back, committing in the notice cycle or the next,
-  and the oldest uncommitted memory op of a thread, which keeps its value.
 * Atomics: AMO and SC never forward, a load behind an AMO or SC waits for its
   completion, an SC after its reservation is invalidated, misaligned LR, SC
   and AMO. The read-write window starts in the cycle of the atomic's cache

@@ -1,5 +1,3 @@
-// Snoop replay: invalidations, evictions and the other thread's writes against executed loads.
-
 // SNOOP MONITOR
 // Loads of one thread on the line of a notice taken, or of a write of the
 // other thread answered done, in one cycle.
@@ -50,8 +48,8 @@ function automatic void snoop_writeback_check(snoop_mark mark);
     tb_flight flight;
     flight = env.core.threads[mark.thread].rob[position];
     if (flight_on_line(flight, mark.line) && flight.done_cycle == cycle) begin
-      fail($sformatf("%0s written back in cycle %0d, %0d cycles after the %0s of its %0s, which it had to cancel",
-                     flight.text(), cycle, cycle - mark.cycle, mark.what, snoop_line_text(mark.line)));
+      fail($sformatf("%0s written back in cycle %0d with a value read before the %0s of its %0s in cycle %0d",
+                     flight.text(), cycle, mark.what, snoop_line_text(mark.line), mark.cycle));
     end
   end
 endfunction
@@ -313,8 +311,8 @@ endfunction
 
 // TESTS
 // Two loads of one word, the younger executed first, with another hart's
-// write and its invalidation between them. The younger is replayed, so the
-// pair reads old-old, old-new or new-new, never new then old.
+// write and its invalidation between them. The younger is replayed, so both
+// return the new value and the pair never reads new then old.
 task automatic test_snoop_corr();
   snoop_setup();
   snoop_start();
@@ -831,7 +829,10 @@ task automatic test_dr2_snoop_commit();
     replayed += requests_in(thread, taken + 1);
   end
   note($sformatf("loads committed in the notice cycle %0d, in the next %0d; %0d replays", kept_now, kept_next, replayed));
-  if (kept_now == 0 || kept_next == 0 || replayed == 0) fail("the sweep missed a case");
+  if (kept_now == 0 || kept_next == 0 || replayed == 0) begin
+    fail($sformatf("the sweep needs loads committed in the notice cycle (%0d), in the next (%0d) and replayed (%0d)",
+                   kept_now, kept_next, replayed));
+  end
   knobs.commit_single = 0;
   snoop_finish(1);
 endtask
