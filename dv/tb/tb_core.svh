@@ -16,6 +16,7 @@ class tb_flight;
   longint kill_cycle = -1;
   longint resolve_cycle = -1;  // store S3 seen at the TLB port, -2 when two stores could own it
   bit killed;
+  bit snoop_kept;  // oldest op at a snoop of its line, so its value may predate the write
   xdata_t value;
   exc_cause_e cause;
   va_t tval;
@@ -127,6 +128,7 @@ class tb_core;
   tb_flight flights[$];
   bit mode_settled = 1;
   bit check_values = 1;  // cleared where harts share memory and a load has more than one legal value
+  bit unchecked_words[longint unsigned];  // PA words both threads write, left to the RVWMO checker
 
   // port values
   logic [NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
@@ -371,7 +373,7 @@ class tb_core;
                      flight.text(), cause, tval));
     end
     if (flight.op.op == OpLoad && check_values) begin
-      if (value != flight.value) begin
+      if (value != flight.value && !flight.snoop_kept && !unchecked_words.exists(pa >> WordOffW)) begin
         fail($sformatf("%0s returned %h, the model expects %h (written back in cycle %0d)",
                        flight.text(), flight.value, value, flight.done_cycle));
       end
