@@ -20,6 +20,7 @@ module blsu_csr
     input  logic    [  NumThreads-1:0][MshrCountW-1:0] mshr_count_i,
     output config_t                                    config_o,
     output thread_t                                    slot_thread_o,
+    output thread_t                                    slot_next_thread_o,
     output status_t [  NumThreads-1:0]                 status_o
 );
 
@@ -269,6 +270,10 @@ module blsu_csr
   assign csr_rdata_o   = rdata_q;
   assign slot_thread_o = slot_q;
 
+  // The pickers work one cycle ahead of the slot, so that P1 and S1 land in the owner's cycle.
+  // A switch only happens with both threads quiet, so no pick sees the restart.
+  assign slot_next_thread_o = ~slot_q;
+
   always_comb begin
     config_o.strict             = strict_q;
     config_o.mode_pending       = pending;
@@ -335,6 +340,7 @@ module blsu_csr
                (strict_q != strict_past_q) |-> (status_o[0].quiet && status_o[1].quiet))
   `BLSU_ASSERT(a_slot_restart, (strict_q != strict_past_q) |-> (slot_q == thread_t'(0)))
   `BLSU_ASSERT(a_slot_toggles, !switch_mode |-> (slot_d != slot_q))
+  `BLSU_ASSERT(a_slot_next, !switch_mode |-> (slot_next_thread_o == slot_d))
 
   // clamped fields
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_assert

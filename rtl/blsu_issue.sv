@@ -7,7 +7,7 @@ module blsu_issue
     /* verilator lint_off UNUSEDSIGNAL */  // mode and replay caps only
     input  config_t                                           config_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  thread_t                                           slot_thread_i,
+    input  thread_t                                           slot_thread_i,  // owner of the next cycle
     input  lane_alloc_t  [NumThreads-1:0][LanesPerThread-1:0] lane_alloc_i,
     input  lq_vec_t                                           lq_ready_i,
     input  lq_vec_t                                           lq_replay_i,
@@ -121,7 +121,7 @@ module blsu_issue
   localparam int unsigned PickCountW = $clog2(LoadPipes + 1);
   localparam int unsigned BoundSteps = 2 * LoadPipes + 2;  // -LoadPipes to LoadPipes+1
   localparam int unsigned StepW = $clog2(BoundSteps);
-  localparam int unsigned PickDepth = 3;  // pick to P3
+  localparam int unsigned PickDepth = 4;  // pick to P3 in strict mode, one less in shared
 
   logic [NumThreads-1:0][LqCountW-1:0] capped_count;
   logic [NumThreads-1:0][ReplayCapW-1:0] replay_cap;
@@ -311,11 +311,17 @@ module blsu_issue
   assign load_pick_o[1].index = pipe1_index;
 
   // PICK HISTORY
-  // The load pipes never stall, so the op in P3 is the pick of three cycles before.
+  // The load pipes never stall, so the op in P3 is the pick of three cycles before, or four
+  // in strict mode, where the cache read waits a cycle for the owner's slot.
   logic [PickDepth-1:0][LoadPipes-1:0] history_valid_q;
   logic [PickDepth-1:0][LoadPipes-1:0] history_thread_q;
   logic [LoadPipes-1:0] pick_thread_now;
   logic [LoadPipes-1:0] leaves_in_p3;
+  logic [LoadPipes-1:0] p3_valid;
+  logic [LoadPipes-1:0] p3_thread;
+
+  assign p3_valid  = config_i.strict ? history_valid_q[PickDepth-1] : history_valid_q[PickDepth-2];
+  assign p3_thread = config_i.strict ? history_thread_q[PickDepth-1] : history_thread_q[PickDepth-2];
 
   assign pick_thread_now[0] = |(pipe0_onehot & lq_thread_i);
   assign pick_thread_now[1] = |(pipe1_onehot & lq_thread_i);
@@ -333,7 +339,7 @@ module blsu_issue
   // Only a write-back is counted. An op killed in P3 also leaves, but one killed
   // earlier reaches P3 without a result after its entry has already left the count.
   for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_leave
-    assign leaves_in_p3[pipe] = history_valid_q[PickDepth-1][pipe]
+    assign leaves_in_p3[pipe] = p3_valid[pipe]
         && load_result_i[pipe].valid && (load_result_i[pipe].outcome == LoadDone);
   end
 
@@ -344,7 +350,7 @@ module blsu_issue
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       thread_leaves[thread] = '0;
       for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
-        if (history_thread_q[PickDepth-1][pipe] == 1'(thread) && leaves_in_p3[pipe]) begin
+        if (p3_thread[pipe] == 1'(thread) && leaves_in_p3[pipe]) begin
           thread_leaves[thread] = thread_leaves[thread] + 1'b1;
         end
       end
@@ -451,10 +457,9 @@ module blsu_issue
   end
 
   for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_assert_history
-    `BLSU_ASSERT(ResultHasPick, !load_result_i[pipe].valid || history_valid_q[PickDepth-1][pipe])
+    `BLSU_ASSERT(ResultHasPick, !load_result_i[pipe].valid || p3_valid[pipe])
     `BLSU_ASSERT(ResultThreadMatches,
-                 !load_result_i[pipe].valid
-                 || (history_thread_q[PickDepth-1][pipe] == lq_thread_i[load_result_i[pipe].index]))
+                 !load_result_i[pipe].valid || (p3_thread[pipe] == lq_thread_i[load_result_i[pipe].index]))
   end
 
   `BLSU_ASSERT(PipeOneNeedsPipeZero, !load_pick_o[1].valid || load_pick_o[0].valid)

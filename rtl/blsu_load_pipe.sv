@@ -10,6 +10,7 @@ module blsu_load_pipe
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            strict_i,
     input  lq_pick_t                        pick_i,
     input  lq_read_t                        read_i,
     input  logic           [NumThreads-1:0] flush_valid_i,
@@ -59,6 +60,17 @@ module blsu_load_pipe
   logic                        p3_wake_seen_q;  // walk-tag wake seen in P2
   pa_t                         p3_pa_q;
 
+  // Strict mode holds the TLB answer here for one cycle and reads the cache from it
+  logic                        hold_valid_q;
+  lq_idx_t                     hold_index_q;
+  lq_read_t                    hold_op_q;
+  exc_cause_e                  hold_cause_q;
+  logic                        hold_tlb_hit_q;
+  logic                        hold_tlb_miss_q;
+  walk_tag_t                   hold_walk_tag_q;
+  logic                        hold_wake_seen_q;  // walk-tag wake seen in P2
+  pa_t                         hold_pa_q;
+
   events_t    [NumThreads-1:0] events_d;
   events_t    [NumThreads-1:0] events_q;
 
@@ -66,6 +78,7 @@ module blsu_load_pipe
   logic                        p0_kill;
   logic                        p1_kill;
   logic                        p2_kill;
+  logic                        hold_kill;
   logic                        p3_kill;
 
   // A flush in the pick cycle is applied in P1 from registered copies, to keep the
@@ -81,6 +94,9 @@ module blsu_load_pipe
   );
   assign p2_kill = flush_valid_i[p2_op_q.thread] && rob_killed(
       p2_op_q.rob_id, flush_rob_id_i[p2_op_q.thread]
+  );
+  assign hold_kill = flush_valid_i[hold_op_q.thread] && rob_killed(
+      hold_op_q.rob_id, flush_rob_id_i[hold_op_q.thread]
   );
   assign p3_kill = flush_valid_i[p3_op_q.thread] && rob_killed(
       p3_op_q.rob_id, flush_rob_id_i[p3_op_q.thread]
@@ -109,7 +125,8 @@ module blsu_load_pipe
   logic       p2_tlb_miss;
   exc_cause_e p2_cause;
   logic       p2_wake_seen;
-  logic       p3_valid_d;
+  logic       p2_read;
+  logic       hold_valid_d;
 
   always_comb begin
     p2_tlb_hit  = 1'b0;
@@ -129,12 +146,28 @@ module blsu_load_pipe
 
   assign p2_wake_seen = tlb_wake_i[p2_op_q.thread][tlb_resp_i.walk_tag];
 
-  assign cache_rd_valid_o = p2_valid_q && !p2_kill && p2_tlb_hit;
-  assign cache_rd_o.thread = p2_op_q.thread;
-  assign cache_rd_o.pa = tlb_resp_i.pa;
-  assign cache_rd_o.need_writable = 1'b0;
+  assign p2_read = !strict_i && p2_valid_q && !p2_kill && p2_tlb_hit;
+  assign hold_valid_d = strict_i && p2_valid_q && !p2_kill;
 
-  assign p3_valid_d = p2_valid_q && !p2_kill;
+  // P2 HOLD, STRICT MODE
+  // A P2 op would read the cache in the other thread's slot, so it waits here one cycle.
+  // Wake-ups of its walk tag in this cycle travel with it to P3.
+  logic hold_read;
+  logic hold_wake_seen;
+  logic p3_valid_d;
+
+  assign hold_read = hold_valid_q && !hold_kill && hold_tlb_hit_q;
+  assign hold_wake_seen = hold_wake_seen_q || tlb_wake_i[hold_op_q.thread][hold_walk_tag_q];
+
+  assign p3_valid_d = strict_i ? hold_valid_q && !hold_kill : p2_valid_q && !p2_kill;
+
+  // CACHE READ
+  // The strict-mode select is a registered mode bit, so the TLB answer passes one AND-OR
+  // level on its way to the read address.
+  assign cache_rd_valid_o = p2_read || hold_read;
+  assign cache_rd_o.thread = strict_i ? hold_op_q.thread : p2_op_q.thread;
+  assign cache_rd_o.pa = strict_i ? hold_pa_q : tlb_resp_i.pa;
+  assign cache_rd_o.need_writable = 1'b0;
 
   // P3 SEARCH
   logic       p3_translated;
@@ -295,12 +328,14 @@ module blsu_load_pipe
       p1_valid_q <= 1'b0;
       flush_valid_q <= '0;
       p2_valid_q <= 1'b0;
+      hold_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       events_q <= '0;
     end else begin
       p1_valid_q <= p1_valid_d;
       flush_valid_q <= flush_valid_i;
       p2_valid_q <= p2_valid_d;
+      hold_valid_q <= hold_valid_d;
       p3_valid_q <= p3_valid_d;
       events_q <= events_d;
     end
@@ -319,14 +354,37 @@ module blsu_load_pipe
     p2_op_q.older_stores <= p1_op_q.older_stores & ~sq_release_i;
     p2_misaligned_q <= p1_misaligned;
 
-    p3_index_q <= p2_index_q;
-    p3_op_q <= p2_op_q;
-    p3_op_q.older_stores <= p2_op_q.older_stores & ~sq_release_i;
-    p3_cause_q <= p2_cause;
-    p3_tlb_miss_q <= p2_tlb_miss;
-    p3_walk_tag_q <= tlb_resp_i.walk_tag;
-    p3_wake_seen_q <= p2_wake_seen;
-    p3_pa_q <= tlb_resp_i.pa;
+    if (strict_i) begin
+      hold_index_q <= p2_index_q;
+      hold_op_q <= p2_op_q;
+      hold_op_q.older_stores <= p2_op_q.older_stores & ~sq_release_i;
+      hold_cause_q <= p2_cause;
+      hold_tlb_hit_q <= p2_tlb_hit;
+      hold_tlb_miss_q <= p2_tlb_miss;
+      hold_walk_tag_q <= tlb_resp_i.walk_tag;
+      hold_wake_seen_q <= p2_wake_seen;
+      hold_pa_q <= tlb_resp_i.pa;
+    end
+
+    if (strict_i) begin
+      p3_index_q <= hold_index_q;
+      p3_op_q <= hold_op_q;
+      p3_op_q.older_stores <= hold_op_q.older_stores & ~sq_release_i;
+      p3_cause_q <= hold_cause_q;
+      p3_tlb_miss_q <= hold_tlb_miss_q;
+      p3_walk_tag_q <= hold_walk_tag_q;
+      p3_wake_seen_q <= hold_wake_seen;
+      p3_pa_q <= hold_pa_q;
+    end else begin
+      p3_index_q <= p2_index_q;
+      p3_op_q <= p2_op_q;
+      p3_op_q.older_stores <= p2_op_q.older_stores & ~sq_release_i;
+      p3_cause_q <= p2_cause;
+      p3_tlb_miss_q <= p2_tlb_miss;
+      p3_walk_tag_q <= tlb_resp_i.walk_tag;
+      p3_wake_seen_q <= p2_wake_seen;
+      p3_pa_q <= tlb_resp_i.pa;
+    end
   end
 
   // ASSERTIONS
@@ -348,7 +406,8 @@ module blsu_load_pipe
   logic pick_in_flight;
 
   assign pick_in_flight = (p1_valid_q && p1_index_q == pick_i.index)
-      || (p2_valid_q && p2_index_q == pick_i.index) || (p3_valid_q && p3_index_q == pick_i.index);
+      || (p2_valid_q && p2_index_q == pick_i.index) || (hold_valid_q && hold_index_q == pick_i.index)
+      || (p3_valid_q && p3_index_q == pick_i.index);
 
   `BLSU_ASSERT(a_pick_not_in_flight, pick_i.valid |-> !pick_in_flight)
 
@@ -358,7 +417,17 @@ module blsu_load_pipe
   `BLSU_ASSERT(a_miss_wait_requested, p3_live && p3_miss |-> mshr_req_o.valid)
   `BLSU_ASSERT(a_no_output_when_killed, p3_kill |-> !load_wb_valid_o && !result_o.valid)
   `BLSU_ASSERT(a_no_tlb_req_when_killed, p1_kill |-> !tlb_req_valid_o)
-  `BLSU_ASSERT(a_no_cache_rd_when_killed, p2_kill |-> !cache_rd_valid_o)
+  `BLSU_ASSERT(a_no_cache_rd_when_killed,
+               (strict_i ? hold_kill : p2_kill) |-> !cache_rd_valid_o)
+
+  // The hold stage is used in strict mode only, and a flush of its thread ends its op
+  `BLSU_ASSERT(a_hold_strict_only, hold_valid_q |-> strict_i)
+  `BLSU_ASSERT(a_p2_kill_not_held, p2_valid_q && p2_kill |=> !hold_valid_q)
+  `BLSU_ASSERT(a_hold_kill_not_in_p3, hold_valid_q && hold_kill |=> !p3_valid_q)
+
+  // The mode changes with both threads quiet, so no op is in the pipe across the switch
+  `BLSU_ASSERT(a_mode_change_empty,
+               $changed(strict_i) |-> !(p1_valid_q || p2_valid_q || hold_valid_q || p3_valid_q))
 
   logic wb_cause_legal;
 
@@ -376,5 +445,8 @@ module blsu_load_pipe
   `BLSU_COVER(c_wait_no_mshr, result_o.valid && result_o.reason == WaitNoMshr)
   `BLSU_COVER(c_tlb_wake_seen, result_o.valid && result_o.reason == WaitTlb && result_o.wake_seen)
   `BLSU_COVER(c_kill_p3, p3_valid_q && p3_kill)
+  `BLSU_COVER(c_kill_hold, hold_valid_q && hold_kill)
+  `BLSU_COVER(c_tlb_wake_in_hold, hold_valid_q && hold_tlb_miss_q && !hold_wake_seen_q
+                                  && hold_wake_seen)
 
 endmodule

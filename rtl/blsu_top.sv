@@ -79,6 +79,8 @@ module blsu_top
   output slot_t                                                slot_o
 );
 
+  `include "blsu_assert.svh"
+
   localparam int unsigned MshrRequesters = LoadPipes + 1;
   localparam int unsigned MshrCsbPort = LoadPipes;
 
@@ -92,6 +94,7 @@ module blsu_top
   // CONFIGURATION
   config_t                                              config_q;
   thread_t                                              slot_thread;
+  thread_t                                              slot_next_thread;  // for the pickers
   events_t [EventSources-1:0][NumThreads-1:0]           events;
 
   // ALLOCATION
@@ -173,6 +176,7 @@ module blsu_top
     .mshr_count_i  (mshr_count),
     .config_o      (config_q),
     .slot_thread_o (slot_thread),
+    .slot_next_thread_o (slot_next_thread),
     .status_o
   );
 
@@ -200,7 +204,7 @@ module blsu_top
     .clk_i,
     .rst_ni,
     .config_i       (config_q),
-    .slot_thread_i  (slot_thread),
+    .slot_thread_i  (slot_next_thread),
     .lane_alloc_i   (lane_alloc),
     .lq_ready_i     (lq_ready),
     .lq_replay_i    (lq_replay),
@@ -312,6 +316,7 @@ module blsu_top
     ) u_load_pipe (
       .clk_i,
       .rst_ni,
+      .strict_i        (config_q.strict),
       .pick_i          (load_pick[pipe]),
       .read_i          (load_read[pipe]),
       .flush_valid_i,
@@ -412,5 +417,24 @@ module blsu_top
     .fill_mshr_i,
     .mshr_count_o  (mshr_count)
   );
+
+  // ASSERTIONS
+  // In strict mode every TLB request, cache access and miss request of a cycle is the owner's
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar port = 0; port < TlbPorts; port++) begin : g_assert_tlb
+    `BLSU_ASSERT(a_strict_tlb_owner,
+                 config_q.strict && tlb_req_valid_o[port] |-> tlb_req_o[port].thread == slot_thread)
+  end
+
+  for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_assert_read
+    `BLSU_ASSERT(a_strict_read_owner,
+                 config_q.strict && cache_rd_valid_o[pipe] |-> cache_rd_o[pipe].thread == slot_thread)
+  end
+
+  `BLSU_ASSERT(a_strict_write_owner,
+               config_q.strict && cache_wr_valid_o |-> cache_wr_o.thread == slot_thread)
+  `BLSU_ASSERT(a_strict_miss_owner,
+               config_q.strict && miss_valid_o |-> miss_o.thread == slot_thread)
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule
