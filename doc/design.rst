@@ -142,8 +142,9 @@ and registered for the next. An entry only becomes capped by a pick, so this
 bounds the next count from above and costs at most one cycle of first-time picks
 after loads leave. Loads of the thread written back in P3 in the same cycle are
 subtracted, which lets a single thread streaming hits keep both load pipes busy
-with six loads in flight under the default cap. A cycle in which the cap register
-changes counts as at the cap.
+with six loads in flight under the default cap. The thread of a P3 op comes from
+a pick history, which is three cycles deep in shared mode and four in strict
+mode. A cycle in which the cap register changes counts as at the cap.
 
 Fair share in shared mode: when both threads have eligible loads and only one
 of them is on misses (a load waiting on a miss, or a miss outcome in the last
@@ -152,8 +153,8 @@ waiting at the moment of a pick), that thread picks on pipe 0 only and
 gets no pick in the cycle after one. When both threads wait on misses, neither
 is limited, because neither is the one being crowded out.
 
-Strict mode: an even slot picks only thread 0 on all three pipes and an odd slot
-only thread 1. The slot counter restarts when a mode takes effect.
+Strict mode: all three pipes pick only the thread that owns the next cycle, so
+that the TLB request lands in that thread's slot (see Strict-mode slots).
 
 Load pipeline
 -------------
@@ -201,8 +202,8 @@ P3 decides the outcome:
 A flush that names the load's thread kills the load in whatever stage it is, so a
 killed load never writes back.
 
-Wake-ups are not lost in flight. A walk-tag wake-up seen in P2 or P3, a fill done
-for the joined MSHR in P3, store data arriving in P3 and a thread's cache write
+Wake-ups are not lost in flight. A walk-tag wake-up seen in P2, in the strict-mode
+hold stage or in P3, a fill done for the joined MSHR in P3, store data arriving in P3 and a thread's cache write
 done in P3 all make the wait end at once.
 
 Each LQ entry holds the set of SQ entries that were older than it at dispatch,
@@ -240,6 +241,65 @@ A load whose PC hits the SSIT is therefore picked one cycle later than a load
 that misses. The bit that ends the wait passes through the entry's ready flop,
 so it is never the SQ's address write of the same cycle. Each load that starts
 a wait is counted in the thread's store-set wait counter.
+
+Strict-mode slots
+-----------------
+
+In strict mode even slots belong to thread 0 and odd slots to thread 1.
+``blsu_csr`` holds the slot counter, which toggles every cycle and restarts at
+thread 0 in the first cycle of a new mode. A mode only takes effect with both
+threads quiet, so no op is in a pipe across the restart. Every TLB request and
+cache access of a cycle belongs to its owner:
+
+* The pickers of the two load pipes and the store-address pipe get the owner of
+  the next cycle on ``slot_thread_i``. P1 and S1, with their TLB requests, then
+  fall in the picked thread's slot.
+* A load holds its TLB answer for one cycle in a hold stage that is used in
+  strict mode only, and reads the cache from there, two cycles after its TLB
+  request and again in its own slot.
+* The CSB write port, the CSB's ownership requests and the miss table's
+  requests follow the owner of the present cycle, as the cache sees it on
+  ``slot_o``.
+
+=====  =======  ==================================================================
+Cycle  Stage    Work in strict mode
+=====  =======  ==================================================================
+t+1    P0       pick, in the cycle before a slot of the load's thread
+t+2    P1       TLB request in the thread's slot, word-crossing check
+t+3    P2       TLB answer and fault capture into the hold stage
+t+4    hold     cache read with the held physical address, in the thread's slot
+t+5    P3       as in shared mode
+=====  =======  ==================================================================
+
+The load-to-use is therefore five cycles in strict mode and stays four in
+shared mode. The hold stage carries the cause, the TLB outcome, the walk tag,
+the physical address and the older-store mask, whose released bits it clears
+like the other stages. A walk-tag wake-up in the hold cycle is merged with one
+seen in P2 and goes on to P3, so it is not lost. A fill done needs no capture
+there, because the hold cycle holds the load's cache read and the miss table is
+searched in P3 as in shared mode. A flush of the load's thread in the hold cycle
+kills the op and its cache read. The LQ sees the result one cycle later, which
+its in-flight state already allows, and the replay cap reads its pick history
+one cycle deeper.
+
+The read address is an input-to-output path from the TLB answer. We select it
+between the TLB answer and the held address with the registered mode bit, one
+AND-OR level, and the hold registers load only in strict mode. P3 takes its
+registers from the hold stage in strict mode and from P2 otherwise.
+
+The first plan gave the picks of a slot to its owner. A load's TLB request (P1)
+and its cache read (P2) are in adjacent cycles, so under that rule the TLB
+request fell in the other thread's slot, and no choice of pick slot could put
+both in the owner's. We pick one cycle ahead and add the hold stage so that the
+two are two cycles apart. Strict mode pays one cycle of load-to-use and shared
+mode pays nothing. The store-address pipe makes no cache access and needs no
+extra stage.
+
+Assertions at the top level check that every TLB request, cache read, cache
+write and miss request in strict mode carries the owner's thread. The load
+pipe checks that the hold stage is empty in shared mode, that no op of a P2
+or hold stage killed by a flush goes on, and that no op is in the pipe when
+the mode changes.
 
 Violation search
 ----------------
@@ -512,7 +572,8 @@ because the units above already leave room for them.
 
 * Snoop replay. An invalidation, an eviction or a write by the other thread on
   line X marks the executed uncommitted loads on X. Loads in P2 or P3 are
-  cancelled and picked again. Written-back loads are replayed through the ROB,
+  cancelled and picked again. In strict mode the loads in the hold stage and
+  P3 are cancelled, and a load in P2 reads the cache after the line is gone. Written-back loads are replayed through the ROB,
   except the oldest uncommitted memory op of the thread. A load committed in
   the notice cycle or the next keeps its value.
 * Atomics. AMO, LR and SC run at the ROB head once the thread's older stores
@@ -550,6 +611,8 @@ ps out. The paths we expect to be longest are:
 * S3: the violation search over 64 entries (word compare, byte overlap, two
   ROB-ID compares), the oldest select and the read of the named load's ROB ID
   and PC into the request flops.
+* P2 read address: the TLB answer through the strict-mode select to the cache
+  read port, an input-to-output path.
 * P3: SQ CAM on a registered address, youngest-older select, data select, merge
   with the cache data arriving after the input delay, align and sign-extend to
   the writeback port, within about 1500 ps between the input and output delays.

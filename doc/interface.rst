@@ -331,11 +331,16 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 ``status_o``           out    [thread] ``status_t``: LQ, SQ, CSB, MSHR and waiting-load
                               (replay) occupancy, quiet
+``slot_o``             out    ``slot_t``: strict, owner of the cycle
 =====================  =====  ===============================================================
 
 Occupancy counts the thread's held entries, including entries in the operand
 drain hold. Quiet is high when every count of the thread is zero. Status is
 registered.
+
+``slot_o`` is registered and valid in the cycle it names. ``strict`` is the
+active mode (MODE bit 0), and ``owner`` is the thread that owns the cycle while
+``strict`` is high. In shared mode ``owner`` has no meaning.
 
 Register map
 ------------
@@ -406,6 +411,8 @@ Load value on ``load_wb_o``, full forward         t+4
 Load value, PC hit in the SSIT, no store to wait  t+5
 TLB request of that load                          t+2
 Cache read of that load                           t+3
+Cache read of that load, strict mode              t+4
+Load value on ``load_wb_o``, cache hit, strict    t+5
 Store base presented                              cycle s
 Store TLB request                                 s+2
 Earliest store completion (data present)          no earlier than s+5
@@ -422,6 +429,12 @@ Unresolved older store addresses do not delay it. A load whose PC hits the SSIT
 takes one more cycle. When its set names an older store whose address is
 unresolved, its value is on the writeback port no earlier than four cycles
 after that store's S3 cycle.
+
+In strict mode the load-to-use is five cycles, because the load reads the cache
+two cycles after its TLB request (see Partition modes). It needs in addition
+that t+2 is a slot of the load's thread. Otherwise the load is picked one
+cycle later and every step after the pick moves with it. A store's TLB request
+is likewise in s+2 only when s+2 is its thread's slot.
 
 Load values and ordering
 ------------------------
@@ -581,15 +594,34 @@ queue is pooled, the MSHR quotas come from the register, and the pipes and the
 write port serve the oldest or the alternating thread.
 
 In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
-slots to thread 1, counted from the cycle after the mode took effect. Picks on
-all three pipes, the write port, miss requests and atomic accesses of a slot
-belong to its owner. A pick reads the cache three cycles later, so the cache
-reads of a cycle belong to the other thread than its write. The threads never
-share a port in one cycle, but a cache in which a write delays a read of the
-same cycle would couple them. The queues and the CSB split in fixed halves and
-each thread has 8 MSHRs. Thread 1's completion cycles then depend only on its
-own traffic, provided that the TLB, cache and L2 models do not couple the
-threads (a cache partitioned by thread and fixed latencies).
+slots to thread 1, counted from the cycle after the mode took effect. Every TLB
+request, cache read, cache write and miss request of a cycle belongs to that
+cycle's owner, and so will every atomic access. The pickers of all three pipes
+pick in the cycle before a slot of the picked thread, so that the TLB request
+(P1 of a load, S1 of a store) falls in that slot. A load holds its TLB answer for
+one cycle and reads the cache two cycles after its TLB request, again in its
+own slot. P3 follows in the next cycle. The threads never share a port in one
+cycle. The queues and the CSB split in fixed halves and each thread has 8 MSHRs.
+
+The rules above that name a load's pipe stage apply in strict mode with the
+cache read one cycle after P2. An invalidation accepted in cycle c makes a load
+that reads the cache after c miss, and cancels a load that read the cache in c
+or earlier and is not yet written back.
+
+Thread 1's completion cycles then depend only on its own traffic, provided that
+the TLB, the cache and the L2 do not couple the threads. In strict mode the
+cache learns the owner of each cycle from ``slot_o`` and must:
+
+* write a thread's fills into the array, and present their fill done, only in
+  cycles that the thread owns
+* be partitioned by thread (ways), so that one thread's fills never evict the
+  other thread's lines
+* answer reads and writes with fixed latencies, whatever the other thread does
+
+Because a read and a write of one cycle both belong to the owner, the cache may
+let them delay each other (a busy read answer, for example) without coupling
+the threads. The same holds for a fill and a read of one cycle. The TLB and the
+L2 must answer one thread independently of the other thread's traffic.
 
 Features not yet built
 ----------------------

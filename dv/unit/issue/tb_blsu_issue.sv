@@ -5,7 +5,7 @@ module tb_blsu_issue;
   localparam int unsigned Seed = 32'h5EED_0017;
   localparam int unsigned RandomCycles = 40000;
   localparam int unsigned ReportLimit = 20;
-  localparam int unsigned PickDepth = 3;  // pick to P3
+  localparam int unsigned PickDepth = 4;  // pick to P3 in strict mode, one less in shared
   localparam int unsigned StreamCycles = 200;
 
   // CLOCK AND RESET
@@ -445,8 +445,8 @@ module tb_blsu_issue;
             && !results[pipe].wake_seen;
       end
       if (kill_in_p3[pipe]) begin
-        lq_live[history_index[PickDepth-1][pipe]] = 1'b0;
-        lq_flight[history_index[PickDepth-1][pipe]] = 1'b0;
+        lq_live[history_index[p3_depth()][pipe]] = 1'b0;
+        lq_flight[history_index[p3_depth()][pipe]] = 1'b0;
       end
     end
     kill_in_p3 = '0;
@@ -844,17 +844,25 @@ module tb_blsu_issue;
     return -1;
   endfunction
 
-  // P3 results for the picks of three cycles before. An op whose entry was freed
-  // since its pick was killed on the way and has no result.
+  // History index of the op in P3. Strict mode holds the TLB answer a cycle before the
+  // cache read, so P3 is four cycles after the pick instead of three.
+  function automatic int unsigned p3_depth();
+    return config_i.strict ? PickDepth - 1 : PickDepth - 2;
+  endfunction
+
+  // P3 results for the picks of three (strict mode four) cycles before. An op whose entry
+  // was freed since its pick was killed on the way and has no result.
   function automatic void drive_results(input int unsigned wait_chance,
                                         input int unsigned kill_chance);
+    int unsigned depth;
+    depth = p3_depth();
     load_result_i = '0;
     kill_in_p3 = '0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       int entry;
-      if (!history_valid[PickDepth-1][pipe]) continue;
-      entry = int'(history_index[PickDepth-1][pipe]);
-      if (!lq_live[entry] || lq_sequence[entry] != history_sequence[PickDepth-1][pipe]) begin
+      if (!history_valid[depth][pipe]) continue;
+      entry = int'(history_index[depth][pipe]);
+      if (!lq_live[entry] || lq_sequence[entry] != history_sequence[depth][pipe]) begin
         seen_stale_p3++;
         continue;
       end
@@ -953,9 +961,23 @@ module tb_blsu_issue;
     slot_thread_i = ~slot_thread_i;
   endfunction
 
+  // The block changes mode only with both threads quiet, so the pipes are empty across a
+  // switch. Picks stop until every op in flight has had its P3 cycle.
+  task automatic drain_pipes();
+    int unsigned saved_ready;
+    saved_ready = ready_percent;
+    ready_percent = 0;
+    for (int unsigned cycle = 0; cycle < PickDepth; cycle++) begin
+      random_inputs();
+      step();
+    end
+    ready_percent = saved_ready;
+  endtask
+
   task automatic random_phase(input int unsigned cycles);
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       if (cycle % 500 == 0) begin
+        drain_pipes();
         set_mode($urandom_range(3) == 0, $urandom_range(1, 10), $urandom_range(1, 10));
         alloc_percent = $urandom_range(20, 90);
         free_per_mille = $urandom_range(5, 120);
