@@ -417,8 +417,7 @@ module blsu_load_pipe
   `BLSU_ASSERT(a_miss_wait_requested, p3_live && p3_miss |-> mshr_req_o.valid)
   `BLSU_ASSERT(a_no_output_when_killed, p3_kill |-> !load_wb_valid_o && !result_o.valid)
   `BLSU_ASSERT(a_no_tlb_req_when_killed, p1_kill |-> !tlb_req_valid_o)
-  `BLSU_ASSERT(a_no_cache_rd_when_killed,
-               (strict_i ? hold_kill : p2_kill) |-> !cache_rd_valid_o)
+  `BLSU_ASSERT(a_no_cache_rd_when_killed, (strict_i ? hold_kill : p2_kill) |-> !cache_rd_valid_o)
 
   // The hold stage is used in strict mode only, and a flush of its thread ends its op
   `BLSU_ASSERT(a_hold_strict_only, hold_valid_q |-> strict_i)
@@ -426,8 +425,11 @@ module blsu_load_pipe
   `BLSU_ASSERT(a_hold_kill_not_in_p3, hold_valid_q && hold_kill |=> !p3_valid_q)
 
   // The mode changes with both threads quiet, so no op is in the pipe across the switch
-  `BLSU_ASSERT(a_mode_change_empty,
-               $changed(strict_i) |-> !(p1_valid_q || p2_valid_q || hold_valid_q || p3_valid_q))
+  logic pipe_busy;
+
+  assign pipe_busy = p1_valid_q || p2_valid_q || hold_valid_q || p3_valid_q;
+
+  `BLSU_ASSERT(a_mode_change_empty, $changed(strict_i) |-> !pipe_busy)
 
   logic wb_cause_legal;
 
@@ -446,7 +448,7 @@ module blsu_load_pipe
   `BLSU_COVER(c_tlb_wake_seen, result_o.valid && result_o.reason == WaitTlb && result_o.wake_seen)
   `BLSU_COVER(c_kill_p3, p3_valid_q && p3_kill)
   `BLSU_COVER(c_kill_hold, hold_valid_q && hold_kill)
-  `BLSU_COVER(c_tlb_wake_in_hold, hold_valid_q && hold_tlb_miss_q && !hold_wake_seen_q
-                                  && hold_wake_seen)
+  `BLSU_COVER(c_tlb_wake_in_hold,
+              hold_valid_q && hold_tlb_miss_q && !hold_wake_seen_q && hold_wake_seen)
 
 endmodule

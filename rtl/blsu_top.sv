@@ -427,8 +427,9 @@ module blsu_top
   end
 
   for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_assert_read
-    `BLSU_ASSERT(a_strict_read_owner,
-                 config_q.strict && cache_rd_valid_o[pipe] |-> cache_rd_o[pipe].thread == slot_thread)
+    `BLSU_ASSERT(
+        a_strict_read_owner,
+        config_q.strict && cache_rd_valid_o[pipe] |-> cache_rd_o[pipe].thread == slot_thread)
   end
 
   `BLSU_ASSERT(a_strict_write_owner,
