@@ -44,7 +44,8 @@ independent of the other's.
 - Age-ordered picks over both threads on two load pipes (the second on another
   bank) and one store-address pipe, the per-thread replay cap with the oldest
   load exempt, the shared-mode fair share and the strict-mode slots.
-- Load pipes with a four-cycle load-to-use on a hit and on a full forward,
+- Load pipes with a four-cycle load-to-use on a hit and on a full forward
+  (five in strict mode, where the cache read waits for the thread's slot),
   byte-masked forwarding from the youngest older store of the same thread (SQ,
   then the thread's CSB), partial-overlap and missing-data waits, and precise
   page, access and word-crossing faults.
@@ -70,11 +71,6 @@ specification describes them, but the present build does not have them:
 - AMO, LR and SC. Dispatching one is a protocol error in this build.
 - Splitting of accesses that cross an 8-byte boundary. They raise
   address-misaligned instead.
-- In strict mode the cache reads of a cycle belong to the other thread than
-  the cycle's write and miss request, because a load reads the cache three
-  cycles after its pick. The plan has every cache access of a cycle belong to
-  one thread. The trace comparison holds with the cache model used, whose read
-  and write ports do not delay each other.
 - The RVWMO checker, the two-LSU litmus tests, the interrupt sweep over
   compiled programs (the present sweep runs over generated code), coverage,
   mutants, timing closure and layout.
