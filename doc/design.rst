@@ -305,27 +305,26 @@ We ran the following on this design. The top-level binary was built before
 the last change to the load pipe, which only moved an assertion's condition
 into a named signal.
 
-======================================================  ==================================
-Run                                                     Result
-======================================================  ==================================
-lint (Verilator ``-Wall``, slang ``-Wextra``), Yosys    clean
-elaboration
-issue unit testbench, strict segments with P3 four      670,932 checks passed
-cycles after the pick
-the same with the shared-mode P3 tap in strict mode     fails on ``ResultThreadMatches``
-LQ, SQ and predictor unit testbenches                   1,177,017, 5,497,691 and 362,942
-                                                        checks passed
-``random`` 1 to 4, 11 and 12, ``mode_switch``           passed
-``latency``, ``throughput``                             passed, 4 cycles, 2.00 loads and
-                                                        1.00 stores per cycle
-``strict_trace`` 1                                      447 differences, target 0
-======================================================  ==================================
+=================================================  =====================================
+Run                                                Result
+=================================================  =====================================
+``make lint elab``                                 clean
+issue unit testbench                               670,932 checks passed
+issue unit testbench, old P3 tap in strict mode    fails on ``ResultThreadMatches``
+LQ, SQ and predictor unit testbenches              1,177,017, 5,497,691 and 362,942
+                                                   checks passed
+``random`` 1 to 4, 11 and 12, ``mode_switch``      passed
+``latency``                                        passed, 4 cycles
+``throughput``                                     passed, 2.00 loads and 1.00 stores
+                                                   per cycle
+``strict_trace`` 1                                 447 differences, target 0
+=================================================  =====================================
 
 ``strict_trace`` misses its target on the design before this change as well
-(465 differences on the same run, and 0 on two of five seeds with either
-design), so the coupling lies outside the slot alignment and is not yet found.
-No strict-mode latency test exists yet, so the five-cycle load-to-use has not
-been measured.
+(465 differences on the same run). Over five seeds it met the target on two
+before the change and on one after it, so the coupling lies outside the slot
+alignment and is not yet found. No strict-mode latency test exists yet, so the
+five-cycle load-to-use has not been measured.
 
 Violation search
 ----------------
