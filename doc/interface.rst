@@ -603,11 +603,6 @@ one cycle and reads the cache two cycles after its TLB request, again in its
 own slot. P3 follows in the next cycle. The threads never share a port in one
 cycle. The queues and the CSB split in fixed halves and each thread has 8 MSHRs.
 
-The rules above that name a load's pipe stage apply in strict mode with the
-cache read one cycle after P2. An invalidation accepted in cycle c makes a load
-that reads the cache after c miss, and cancels a load that read the cache in c
-or earlier and is not yet written back.
-
 Thread 1's completion cycles then depend only on its own traffic, provided that
 the TLB, the cache and the L2 do not couple the threads. In strict mode the
 cache learns the owner of each cycle from ``slot_o`` and must:
@@ -622,6 +617,11 @@ Because a read and a write of one cycle both belong to the owner, the cache may
 let them delay each other (a busy read answer, for example) without coupling
 the threads. The same holds for a fill and a read of one cycle. The TLB and the
 L2 must answer one thread independently of the other thread's traffic.
+
+The rules above that name a load's pipe stage apply in strict mode with the
+cache read one cycle after P2. An invalidation accepted in cycle c makes a load
+that reads the cache after c miss, and cancels a load that read the cache in c
+or earlier and is not yet written back.
 
 Features not yet built
 ----------------------
