@@ -302,8 +302,8 @@ or hold stage killed by a flush goes on, and that no op is in the pipe when
 the mode changes.
 
 We ran the following on this design. The top-level binary was built before
-the last change to the load pipe, which only moved an assertion's condition
-into a named signal.
+the last change to the load pipe and the top, which only reformatted
+assertions and moved one assertion's condition into a named signal.
 
 =================================================  =====================================
 Run                                                Result
@@ -322,8 +322,8 @@ LQ, SQ and predictor unit testbenches              1,177,017, 5,497,691 and 362,
 
 ``strict_trace`` misses its target on the design before this change as well
 (465 differences on the same run). Over five seeds it met the target on two
-before the change and on one after it, so the coupling lies outside the slot
-alignment and is not yet found. No strict-mode latency test exists yet, so the
+before the change and on one after it. The differences therefore do not come
+from this change alone, and their cause is not yet found. No strict-mode latency test exists yet, so the
 five-cycle load-to-use has not been measured.
 
 Violation search
