@@ -20,6 +20,7 @@ module blsu_csb
     input  logic                                          inval_valid_i,
     output logic                                          inval_ready_o,
     output logic          [NumThreads-1:0]                write_done_o,
+    output line_addr_t                                    write_line_o,
     output logic          [NumThreads-1:0]                empty_o,
     output logic          [NumThreads-1:0][CsbCountW-1:0] csb_count_o
 );
@@ -176,6 +177,12 @@ module blsu_csb
   end
 
   assign write_done_o = write_done;
+
+  // The answered entry is still the head, since the head moves at the end of the done cycle.
+  thread_t answer_thread;
+
+  assign answer_thread = thread_t'(write_answer[1]);
+  assign write_line_o  = line_q[answer_thread][head_q[answer_thread]];
 
   // OWNERSHIP REQUEST PORT
   always_comb begin

@@ -15,6 +15,12 @@ module blsu_load_pipe
     input  logic           [NumThreads-1:0] flush_valid_i,
     input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
     input  sq_vec_t                         sq_release_i,
+    input  logic                            inval_valid_i,     // notice accepted this cycle
+    input  line_addr_t                      inval_line_i,
+    input  logic           [NumThreads-1:0] write_done_i,      // CSB write answered done
+    input  line_addr_t                      write_line_i,
+    input  logic           [NumThreads-1:0] rob_head_valid_i,
+    input  rob_id_t        [NumThreads-1:0] rob_head_i,
     output logic                            tlb_req_valid_o,
     output tlb_req_t                        tlb_req_o,
     input  tlb_resp_t                       tlb_resp_i,
@@ -58,6 +64,7 @@ module blsu_load_pipe
   walk_tag_t                   p3_walk_tag_q;
   logic                        p3_wake_seen_q;  // walk-tag wake seen in P2
   pa_t                         p3_pa_q;
+  logic                        p3_snoop_q;  // cancelled by a snoop in P2
 
   events_t    [NumThreads-1:0] events_d;
   events_t    [NumThreads-1:0] events_q;
@@ -85,6 +92,24 @@ module blsu_load_pipe
   assign p3_kill = flush_valid_i[p3_op_q.thread] && rob_killed(
       p3_op_q.rob_id, flush_rob_id_i[p3_op_q.thread]
   );
+
+  // SNOOP
+  // A load of the line named by an accepted notice or by the other thread's write is cancelled
+  // in P2 and P3, unless it is its thread's ROB head.
+  function automatic logic snoop_hit(thread_t thread, line_addr_t line);
+    logic hit;
+    hit = inval_valid_i && (inval_line_i == line);
+    for (int unsigned u = 0; u < NumThreads; u++) begin
+      if (write_done_i[u] && thread != thread_t'(u) && write_line_i == line) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic snoop_exempt(thread_t thread, rob_id_t rob_id);
+    return rob_head_valid_i[thread] && (rob_head_i[thread] == rob_id);
+  endfunction
 
   // P0
   logic p1_valid_d;
@@ -135,6 +160,15 @@ module blsu_load_pipe
   assign cache_rd_o.need_writable = 1'b0;
 
   assign p3_valid_d = p2_valid_q && !p2_kill;
+
+  // The read of this cycle returns the data from before the notice, so it is stale.
+  logic p2_snoop;
+
+  assign p2_snoop = p3_valid_d && p2_tlb_hit && snoop_hit(
+      p2_op_q.thread, tlb_resp_i.pa[PaW-1:LineOffW]
+  ) && !snoop_exempt(
+      p2_op_q.thread, p2_op_q.rob_id
+  );
 
   // P3 SEARCH
   logic       p3_translated;
@@ -252,8 +286,20 @@ module blsu_load_pipe
     endcase
   end
 
+  // SNOOP CANCEL
+  // Only a load that would write back is cancelled. A waiting load reads the cache again anyway.
+  logic p3_snoop_now;
+  logic p3_cancel;
+
+  assign p3_snoop_now = p3_translated && snoop_hit(
+      p3_op_q.thread, p3_pa_q[PaW-1:LineOffW]
+  ) && !snoop_exempt(
+      p3_op_q.thread, p3_op_q.rob_id
+  );
+  assign p3_cancel = p3_done && (p3_snoop_q || p3_snoop_now);
+
   // WRITEBACK AND RESULT
-  assign load_wb_valid_o = p3_live && p3_done;
+  assign load_wb_valid_o = p3_live && p3_done && !p3_cancel;
   assign load_wb_o.thread = p3_op_q.thread;
   assign load_wb_o.rob_id = p3_op_q.rob_id;
   assign load_wb_o.lq_index = p3_index_q;
@@ -263,8 +309,8 @@ module blsu_load_pipe
 
   assign result_o.valid = p3_live;
   assign result_o.index = p3_index_q;
-  assign result_o.outcome = p3_done ? LoadDone : LoadWait;
-  assign result_o.reason = p3_reason;
+  assign result_o.outcome = (p3_done && !p3_cancel) ? LoadDone : LoadWait;
+  assign result_o.reason = p3_cancel ? WaitSnoop : p3_reason;
   assign result_o.wake_tag = p3_wake_tag;
   assign result_o.wake_seen = p3_wake_seen;
   assign result_o.pa = p3_translated ? p3_pa_q : '0;
@@ -276,8 +322,8 @@ module blsu_load_pipe
   always_comb begin
     events_d = '0;
     if (p3_live) begin
-      events_d[p3_op_q.thread].loads = 2'(p3_done && !p3_fault);
-      events_d[p3_op_q.thread].forwards = 2'(p3_from_sq || p3_from_csb);
+      events_d[p3_op_q.thread].loads = 2'(p3_done && !p3_cancel && !p3_fault);
+      events_d[p3_op_q.thread].forwards = 2'((p3_from_sq || p3_from_csb) && !p3_cancel);
       events_d[p3_op_q.thread].replay_tlb = 2'(p3_reason == WaitTlb);
       events_d[p3_op_q.thread].replay_miss = 2'(p3_reason == WaitMiss);
       events_d[p3_op_q.thread].replay_no_mshr = 2'(p3_reason == WaitNoMshr);
@@ -296,12 +342,14 @@ module blsu_load_pipe
       flush_valid_q <= '0;
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
+      p3_snoop_q <= 1'b0;
       events_q <= '0;
     end else begin
       p1_valid_q <= p1_valid_d;
       flush_valid_q <= flush_valid_i;
       p2_valid_q <= p2_valid_d;
       p3_valid_q <= p3_valid_d;
+      p3_snoop_q <= p2_snoop;
       events_q <= events_d;
     end
   end
@@ -369,6 +417,17 @@ module blsu_load_pipe
   `BLSU_ASSERT(a_fault_no_access,
                p3_valid_q && p3_fault |-> !sq_search_o.valid && !mshr_req_o.valid)
 
+  `BLSU_ASSERT(a_snoop_p2_no_wb, p3_snoop_q |-> !load_wb_valid_o)
+  `BLSU_ASSERT(a_snoop_p3_no_wb, p3_translated && snoop_hit(p3_op_q.thread, p3_pa_q[PaW-1:LineOffW]
+                                 ) && !snoop_exempt(p3_op_q.thread, p3_op_q.rob_id
+                                 ) |-> !load_wb_valid_o)
+  `BLSU_ASSERT(a_snoop_translated, p3_snoop_q |-> p3_translated)
+
+  `BLSU_COVER(c_snoop_cancel_p2, p3_live && p3_done && p3_snoop_q)
+  `BLSU_COVER(c_snoop_cancel_p3, p3_live && p3_done && p3_snoop_now && !p3_snoop_q)
+  `BLSU_COVER(c_snoop_head_kept, p3_live && p3_done && p3_translated && snoop_hit(
+              p3_op_q.thread, p3_pa_q[PaW-1:LineOffW]) && snoop_exempt(p3_op_q.thread,
+                                                                       p3_op_q.rob_id))
   `BLSU_COVER(c_forward_sq, load_wb_valid_o && p3_from_sq)
   `BLSU_COVER(c_forward_csb, load_wb_valid_o && p3_from_csb)
   `BLSU_COVER(c_wait_fwd_data, result_o.valid && result_o.reason == WaitFwdData)

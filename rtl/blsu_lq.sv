@@ -44,6 +44,11 @@ module blsu_lq
     input  logic                                                  fill_valid_i,
     input  mshr_idx_t                                             fill_mshr_i,
     input  logic           [  NumThreads-1:0]                     csb_write_done_i,
+    input  line_addr_t                                            csb_write_line_i,
+    input  logic                                                  inval_valid_i,     // accepted
+    input  inval_t                                                inval_i,
+    input  logic           [  NumThreads-1:0]                     rob_head_valid_i,
+    input  rob_id_t        [  NumThreads-1:0]                     rob_head_i,
     output logic           [  NumThreads-1:0]                     replay_valid_o,
     output replay_req_t    [  NumThreads-1:0]                     replay_o,
     output ss_train_t                                             train_o,
@@ -203,6 +208,10 @@ module blsu_lq
     assign result_ready[p] = result_i[p].wake_seen || result_wake[p];
     assign result_clean[p] = load_wb_i[p].cause == ExcNone;
   end
+
+  // SNOOP VIEW
+  line_addr_t [LqEntries-1:0] entry_line;
+  lq_vec_t                    entry_clean;
 
   // ENTRIES
   for (genvar i = 0; i < LqEntries; i++) begin : g_entry
@@ -387,6 +396,8 @@ module blsu_lq
         .va_o              (entry_va[i]),
         .pc_o              (entry_pc[i]),
         .older_o           (entry_older[i]),
+        .line_o            (entry_line[i]),
+        .clean_o           (entry_clean[i]),
         .ready_o           (entry_ready[i]),
         .replay_o          (entry_replay[i]),
         .pending_o         (entry_pending[i]),
@@ -515,6 +526,65 @@ module blsu_lq
   assign found_killed = |(found_onehot & entry_kill);
   assign request_d = found && !found_killed;
 
+  // SNOOP MARK
+  // Executed loads of a line that an accepted notice names, or that the other thread's write
+  // changed, are marked in the notice cycle. The ROB head keeps its value.
+  lq_vec_t snoop_exempt;
+  lq_vec_t snoop_line;
+  lq_vec_t snoop_mark;
+  lq_vec_t snoop_q;
+
+  always_comb begin
+    for (int unsigned i = 0; i < LqEntries; i++) begin
+      snoop_exempt[i] = rob_head_valid_i[entry_thread[i]]
+          && rob_head_i[entry_thread[i]] == entry_rob_id[i];
+      snoop_line[i] = inval_valid_i && entry_line[i] == inval_i.line;
+      for (int unsigned u = 0; u < NumThreads; u++) begin
+        if (csb_write_done_i[u] && entry_thread[i] != thread_t'(u)
+            && entry_line[i] == csb_write_line_i) begin
+          snoop_line[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign snoop_mark = snoop_line & entry_done & entry_clean & ~entry_commit & ~entry_kill
+      & ~snoop_exempt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_q <= '0;
+    end else begin
+      snoop_q <= snoop_mark;
+    end
+  end
+
+  // SNOOP REQUEST
+  // The oldest marked load that is not committing now is named, so a commit in the request
+  // cycle never hides a younger marked load. A flush that kills it kills the younger ones too.
+  logic    [NumThreads-1:0] snoop_found;
+  lq_vec_t [NumThreads-1:0] snoop_onehot;
+  lq_idx_t [NumThreads-1:0] snoop_index;
+  logic    [NumThreads-1:0] snoop_request;
+  rob_id_t [NumThreads-1:0] snoop_rob_id;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_snoop
+    blsu_pick_oldest #(
+        .Entries(LqEntries)
+    ) u_oldest_snoop (
+        .clk_i,
+        .rst_ni,
+        .req_i   (snoop_q & of_thread[t] & ~entry_commit),
+        .older_i (lq_older_i),
+        .valid_o (snoop_found[t]),
+        .onehot_o(snoop_onehot[t]),
+        .index_o (snoop_index[t])
+    );
+
+    assign snoop_request[t] = snoop_found[t] && !(|(snoop_onehot[t] & entry_kill));
+    assign snoop_rob_id[t]  = entry_rob_id[snoop_index[t]];
+  end
+
   // REPLAY REQUEST AND TRAINING
   logic    request_q;
   thread_t request_thread_q;
@@ -546,15 +616,23 @@ module blsu_lq
       request_rob_id_q, flush_rob_id_i[request_thread_q]
   ));
 
+  // Of a violation and a snoop request of one thread, the older is sent. Its flush kills the
+  // other load as well.
+  logic [NumThreads-1:0] violation_request;
+  logic [NumThreads-1:0] snoop_first;
+
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      replay_valid_o[t]  = request_live && request_thread_q == thread_t'(t);
-      replay_o[t].rob_id = request_rob_id_q;
-      replay_o[t].reason = ReplayViolation;
+      violation_request[t] = request_live && request_thread_q == thread_t'(t);
+      snoop_first[t] = snoop_request[t] &&
+          !(violation_request[t] && !rob_older(snoop_rob_id[t], request_rob_id_q));
+      replay_valid_o[t] = violation_request[t] || snoop_request[t];
+      replay_o[t].rob_id = snoop_first[t] ? snoop_rob_id[t] : request_rob_id_q;
+      replay_o[t].reason = snoop_first[t] ? ReplaySnoop : ReplayViolation;
     end
   end
 
-  assign train_o.valid    = request_live;
+  assign train_o.valid    = request_live && !snoop_first[request_thread_q];
   assign train_o.thread   = request_thread_q;
   assign train_o.load_pc  = request_load_pc_q;
   assign train_o.store_pc = request_store_pc_q;
@@ -567,7 +645,8 @@ module blsu_lq
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       events_d[t] = '0;
-      events_d[t].violation = replay_valid_o[t];
+      events_d[t].violation = violation_request[t] && !snoop_first[t];
+      events_d[t].snoop_replay = snoop_first[t];
       for (int unsigned l = 0; l < LanesPerThread; l++) begin
         if (pred_i[t][l].valid && entry_storeset_wait[pred_i[t][l].lq_index]) begin
           events_d[t].storeset_wait = events_d[t].storeset_wait + 2'd1;
@@ -647,7 +726,7 @@ module blsu_lq
   end
 
   `BLSU_ASSERT(a_count_bound, lq_count_o[0] + lq_count_o[1] <= LqCountW'(LqEntries))
-  `BLSU_ASSERT_ONEHOT0(a_one_request, replay_valid_o)
+  `BLSU_ASSERT_ONEHOT0(a_one_violation, violation_request)
   `BLSU_ASSERT(a_found_thread, found |-> entry_thread[found_index] == resolve_i.thread && rob_older(
                                resolve_i.rob_id, entry_rob_id[found_index]))
   `BLSU_ASSERT(a_request_younger, request_q |-> rob_older(request_store_rob_id_q, request_rob_id_q))
@@ -657,6 +736,37 @@ module blsu_lq
   `BLSU_ASSERT(a_violation_uncommitted, (entry_violation & entry_commit) == '0)
   `BLSU_ASSERT(a_request_uncommitted, request_q |-> !entry_commit[request_index_q])
   `BLSU_ASSERT_KNOWN(a_replay_known, replay_valid_o)
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_snoop_assert
+    `BLSU_ASSERT(a_snoop_not_committed_before,
+                 snoop_found[t] |-> (snoop_onehot[t] & $past(entry_commit)) == '0)
+    `BLSU_ASSERT(a_snoop_not_committing, (snoop_onehot[t] & entry_commit) == '0)
+    `BLSU_ASSERT(a_snoop_not_head,
+                 replay_valid_o[t] && replay_o[t].reason == ReplaySnoop |-> !($past(
+                     rob_head_valid_i[t]
+                 ) && replay_o[t].rob_id == $past(
+                     rob_head_i[t]
+                 )))
+    `BLSU_ASSERT(a_snoop_entry,
+                 snoop_found[t] |-> entry_done[snoop_index[t]]
+                 && entry_thread[snoop_index[t]] == thread_t'(t))
+    `BLSU_ASSERT(a_oldest_sent,
+                 violation_request[t] && snoop_request[t] |-> !rob_older(
+                     request_rob_id_q, replay_o[t].rob_id
+                 ) && !rob_older(
+                     snoop_rob_id[t], replay_o[t].rob_id
+                 ))
+    `BLSU_COVER(c_snoop_request, snoop_first[t])
+    `BLSU_COVER(c_snoop_beats_violation, snoop_first[t] && violation_request[t])
+    `BLSU_COVER(c_violation_beats_snoop, snoop_request[t] && !snoop_first[t])
+    `BLSU_COVER(c_snoop_commit_skipped, |(snoop_q & of_thread[t] & entry_commit) && snoop_found[t])
+  end
+
+  `BLSU_ASSERT(a_snoop_mark_exempt, (snoop_mark & snoop_exempt) == '0)
+  `BLSU_COVER(c_snoop_head_kept, |(snoop_line & entry_done & snoop_exempt))
+  `BLSU_COVER(c_snoop_l2, inval_valid_i && inval_i.kind == InvalL2 && |snoop_mark)
+  `BLSU_COVER(c_snoop_eviction, inval_valid_i && inval_i.kind == InvalEvict && |snoop_mark)
+  `BLSU_COVER(c_snoop_write, |csb_write_done_i && |snoop_mark)
   `BLSU_COVER(c_violation, request_live)
   `BLSU_COVER(c_violation_dropped, request_q && !request_live)
   `BLSU_COVER(c_violation_several, found && !$onehot(entry_violation))

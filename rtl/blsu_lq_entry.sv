@@ -74,6 +74,10 @@ module blsu_lq_entry
     output va_t                  pc_o,
     output sq_vec_t              older_o,
 
+    // SNOOP VIEW
+    output line_addr_t line_o,
+    output logic       clean_o,
+
     // ISSUE VIEW
     output logic ready_o,
     output logic replay_o,
@@ -316,6 +320,8 @@ module blsu_lq_entry
   assign va_o = va_q;
   assign pc_o = pc_q;
   assign older_o = older_q;
+  assign line_o = pa_q[PaW-1:LineOffW];
+  assign clean_o = clean_q;
 
   assign ready_o = ready_q;
   assign replay_o = live && issued_q;

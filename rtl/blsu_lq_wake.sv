@@ -31,7 +31,7 @@ module blsu_lq_wake
       WaitFwdData: wake_o = sq_data_arrive || sq_release;
       WaitPartial: wake_o = csb_write_done_i[thread_i];
       WaitAtomic: wake_o = sq_release;
-      WaitBusy, WaitNone, WaitStoreAddr, WaitStoreSet: wake_o = 1'b1;
+      WaitBusy, WaitSnoop, WaitNone, WaitStoreAddr, WaitStoreSet: wake_o = 1'b1;
       default: wake_o = 1'b1;
     endcase
   end

@@ -134,7 +134,8 @@ package blsu_pkg;
     WaitAtomic    = 4'd6,  // older AMO or SC completes
     WaitBusy      = 4'd7,  // ready at once
     WaitStoreAddr = 4'd8,  // older store addresses
-    WaitStoreSet  = 4'd9   // predicted store
+    WaitStoreSet  = 4'd9,  // predicted store
+    WaitSnoop     = 4'd10  // cancelled by a snoop in P2 or P3, ready at once
   } wait_reason_e;
 
   typedef enum logic [0:0] {

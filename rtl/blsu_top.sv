@@ -62,9 +62,7 @@ module blsu_top
   // INVALIDATION
   input  logic                                                 inval_valid_i,
   output logic                                                 inval_ready_o,
-  /* verilator lint_off UNUSEDSIGNAL */  // line and kind feed snoop replay, not yet built
   input  inval_t                                               inval_i,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // REGISTERS
   input  logic                                                 csr_valid_i,
@@ -144,6 +142,7 @@ module blsu_top
   csb_xfer_t    [NumThreads-1:0]                        csb_xfer;
   logic         [NumThreads-1:0]                        csb_xfer_ready;
   logic         [NumThreads-1:0]                        csb_write_done;
+  line_addr_t                                           csb_write_line;
   logic         [NumThreads-1:0]                        csb_empty;
 
   // OCCUPANCY
@@ -152,6 +151,11 @@ module blsu_top
   logic [NumThreads-1:0][SqCountW-1:0]                  sq_count;
   logic [NumThreads-1:0][CsbCountW-1:0]                 csb_count;
   logic [NumThreads-1:0][MshrCountW-1:0]                mshr_count;
+
+  // SNOOP SOURCES
+  logic                                                 inval_take;
+
+  assign inval_take = inval_valid_i && inval_ready_o;
 
   // REGISTERS
   blsu_csr #(
@@ -256,6 +260,11 @@ module blsu_top
     .fill_valid_i,
     .fill_mshr_i,
     .csb_write_done_i (csb_write_done),
+    .csb_write_line_i (csb_write_line),
+    .inval_valid_i    (inval_take),
+    .inval_i,
+    .rob_head_valid_i,
+    .rob_head_i,
     .replay_valid_o,
     .replay_o,
     .train_o          (ss_train),
@@ -317,6 +326,12 @@ module blsu_top
       .flush_valid_i,
       .flush_rob_id_i,
       .sq_release_i    (sq_release),
+      .inval_valid_i   (inval_take),
+      .inval_line_i    (inval_i.line),
+      .write_done_i    (csb_write_done),
+      .write_line_i    (csb_write_line),
+      .rob_head_valid_i,
+      .rob_head_i,
       .tlb_req_valid_o (tlb_req_valid_o[pipe]),
       .tlb_req_o       (tlb_req_o[pipe]),
       .tlb_resp_i      (tlb_resp_i[pipe]),
@@ -391,6 +406,7 @@ module blsu_top
     .inval_valid_i,
     .inval_ready_o,
     .write_done_o     (csb_write_done),
+    .write_line_o     (csb_write_line),
     .empty_o          (csb_empty),
     .csb_count_o      (csb_count)
   );
