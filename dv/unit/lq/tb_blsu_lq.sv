@@ -45,6 +45,11 @@ module tb_blsu_lq;
   logic                                                  fill_valid;
   mshr_idx_t                                             fill_mshr;
   logic           [  NumThreads-1:0]                     csb_write_done;
+  line_addr_t                                            csb_write_line;
+  logic                                                  inval_valid;
+  inval_t                                                inval;
+  logic           [  NumThreads-1:0]                     rob_head_valid;
+  rob_id_t        [  NumThreads-1:0]                     rob_head;
   logic           [  NumThreads-1:0]                     replay_valid;
   replay_req_t    [  NumThreads-1:0]                     replay;
   lq_vec_t                                               lq_release;
@@ -89,6 +94,11 @@ module tb_blsu_lq;
       .fill_valid_i    (fill_valid),
       .fill_mshr_i     (fill_mshr),
       .csb_write_done_i(csb_write_done),
+      .csb_write_line_i(csb_write_line),
+      .inval_valid_i   (inval_valid),
+      .inval_i         (inval),
+      .rob_head_valid_i(rob_head_valid),
+      .rob_head_i      (rob_head),
       .replay_valid_o  (replay_valid),
       .replay_o        (replay),
       .train_o         (train),
@@ -175,6 +185,8 @@ module tb_blsu_lq;
   int                  m_drop                                  [NumThreads];
   int                  m_ss_count                              [NumThreads];
   bit                  m_viol_event                            [NumThreads];
+  bit                  m_snoop_event                           [NumThreads];
+  bit                  msnoop                                  [ LqEntries];  // marked last cycle
 
   // replay request expected in the next cycle, before that cycle's flush
   bit                  mreq_valid;
@@ -204,6 +216,16 @@ module tb_blsu_lq;
   int                  cov_viol_presented_kill;
   int                  cov_fwd_younger;
   int                  cov_fwd_older;
+  int                  cov_snoop_mark;
+  int                  cov_snoop_exempt;
+  int                  cov_snoop_commit_now;
+  int                  cov_snoop_commit_next;
+  int                  cov_snoop_killed;
+  int                  cov_snoop_request;
+  int                  cov_snoop_wins;
+  int                  cov_viol_wins;
+  int                  cov_snoop_write;
+  int                  cov_snoop_cancel;
 
   function automatic void model_reset();
     for (int i = 0; i < LqEntries; i++) begin
@@ -214,6 +236,8 @@ module tb_blsu_lq;
     m_drop = '{0, 0};
     m_ss_count = '{0, 0};
     m_viol_event = '{0, 0};
+    m_snoop_event = '{0, 0};
+    for (int i = 0; i < LqEntries; i++) msnoop[i] = 1'b0;
     mreq_valid = 1'b0;
     m_next_seq = 0;
   endfunction
@@ -285,6 +309,48 @@ module tb_blsu_lq;
     return found;
   endfunction
 
+  function automatic bit m_committed(int i);
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int c = 0; c < CommitLanes; c++) begin
+        if (commit_valid[t][c] && !commit_tag[t][c].sq && int'(commit_tag[t][c].index) == i) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A notice names the line for both threads, a cache write only for the other thread
+  function automatic bit m_snoop_line(int i, output bit by_write);
+    line_addr_t line;
+    line = mpa[i][PaW-1:LineOffW];
+    by_write = 1'b0;
+    for (int u = 0; u < NumThreads; u++) begin
+      if (csb_write_done[u] && u != mthread[i] && csb_write_line == line) by_write = 1'b1;
+    end
+    return (inval_valid && inval.line == line) || by_write;
+  endfunction
+
+  function automatic bit m_exempt(int i);
+    return rob_head_valid[mthread[i]] && rob_head[mthread[i]] == mrob[i];
+  endfunction
+
+  // Oldest load marked last cycle and not committing now, -1 for none
+  function automatic int m_snoop_pick(int t);
+    int found;
+    found = -1;
+    for (int e = 0; e < LqEntries; e++) begin
+      if (msnoop[e] && mthread[e] == t) begin
+        if (m_committed(e)) begin
+          cov_snoop_commit_next++;
+        end else if (found < 0 || mseq[e] < mseq[found]) begin
+          found = e;
+        end
+      end
+    end
+    return found;
+  endfunction
+
   function automatic bit m_wake(wait_reason_e reason, int tag, int thread);
     case (reason)
       WaitTlb:     return tlb_wake[thread][tag%WalkTags] == 1'b1;
@@ -293,6 +359,7 @@ module tb_blsu_lq;
       WaitFwdData: return tag < SqEntries && (sq_data_arrive[tag] || sq_release[tag]);
       WaitPartial: return csb_write_done[thread];
       WaitBusy:    return 1'b1;
+      WaitSnoop:   return 1'b1;
       default:     return 1'b0;
     endcase
   endfunction
@@ -344,6 +411,25 @@ module tb_blsu_lq;
           mreq_store_pc = resolve.pc;
         end
       end
+    end
+
+    // snoop marks against the state at the start of the cycle
+    for (int e = 0; e < LqEntries; e++) begin
+      bit by_write;
+      msnoop[e] = 1'b0;
+      if (ms[e] == MDone && mclean[e] && m_snoop_line(e, by_write)) begin
+        if (m_committed(e)) cov_snoop_commit_now++;
+        else if (m_kill(e)) cov_snoop_killed++;
+        else if (m_exempt(e)) cov_snoop_exempt++;
+        else begin
+          msnoop[e] = 1'b1;
+          cov_snoop_mark++;
+          if (by_write) cov_snoop_write++;
+        end
+      end
+    end
+    for (int p = 0; p < LoadPipes; p++) begin
+      if (result[p].valid && result[p].reason == WaitSnoop) cov_snoop_cancel++;
     end
 
     // store-set predictions and waits
@@ -555,41 +641,70 @@ module tb_blsu_lq;
       exp_events.dropped_operand = 2'(m_drop[t]);
       exp_events.storeset_wait = 2'(m_ss_count[t]);
       exp_events.violation = m_viol_event[t];
+      exp_events.snoop_replay = m_snoop_event[t];
       check(int'(lq_count[t]) == exp_count[t], $sformatf(
             "lq_count[%0d] %0d expected %0d", t, lq_count[t], exp_count[t]));
       check(int'(rq_count[t]) == exp_rq[t], $sformatf(
             "rq_count[%0d] %0d expected %0d", t, rq_count[t], exp_rq[t]));
       check(events[t] === exp_events, $sformatf(
-            "events[%0d] dropped %0d/%0d, store-set waits %0d/%0d, violation %0d/%0d",
+            "events[%0d] dropped %0d/%0d, store-set waits %0d/%0d, violation %0d/%0d, snoop %0d/%0d",
             t,
             events[t].dropped_operand,
             m_drop[t],
             events[t].storeset_wait,
             m_ss_count[t],
             events[t].violation,
-            m_viol_event[t]
+            m_viol_event[t],
+            events[t].snoop_replay,
+            m_snoop_event[t]
             ));
     end
     begin
       logic [NumThreads-1:0] exp_replay_valid;
+      logic [NumThreads-1:0] exp_violation;
+      logic [NumThreads-1:0] exp_snoop;
       for (int t = 0; t < NumThreads; t++) begin
-        exp_replay_valid[t] = mreq_valid && mreq_thread == t && !killed_now(t, mreq_rob);
+        int pick;
+        bit violation;
+        violation = mreq_valid && mreq_thread == t && !killed_now(t, mreq_rob);
         if (mreq_valid && mreq_thread == t && killed_now(t, mreq_rob)) cov_viol_presented_kill++;
-        if (exp_replay_valid[t]) begin
+        pick = m_snoop_pick(t);
+        if (pick >= 0 && killed_now(t, mrob[pick])) begin
+          cov_snoop_killed++;
+          pick = -1;
+        end
+        exp_snoop[t] = pick >= 0 && (!violation || m_older(mrob[pick], mreq_rob));
+        exp_violation[t] = violation && !exp_snoop[t];
+        exp_replay_valid[t] = violation || pick >= 0;
+        if (pick >= 0) cov_snoop_request++;
+        if (pick >= 0 && violation) begin
+          if (exp_snoop[t]) cov_snoop_wins++;
+          else cov_viol_wins++;
+        end
+        if (exp_violation[t]) begin
           check(replay[t].rob_id == mreq_rob && replay[t].reason == ReplayViolation, $sformatf(
-                "replay[%0d] ROB ID %0d expected %0d", t, replay[t].rob_id, mreq_rob));
+                "replay[%0d] ROB ID %0d reason %0d, expected %0d violation", t, replay[t].rob_id,
+                replay[t].reason, mreq_rob));
+        end
+        if (exp_snoop[t]) begin
+          check(replay[t].rob_id == mrob[pick] && replay[t].reason == ReplaySnoop, $sformatf(
+                "replay[%0d] ROB ID %0d reason %0d, expected %0d snoop", t, replay[t].rob_id,
+                replay[t].reason, mrob[pick]));
         end
       end
       check(replay_valid === exp_replay_valid, $sformatf(
             "replay_valid %b expected %b", replay_valid, exp_replay_valid));
-      check(train.valid === |exp_replay_valid, "train valid with the request");
-      if (|exp_replay_valid) begin
+      check(train.valid === |exp_violation, "train valid with the violation request");
+      if (|exp_violation) begin
         check(
             int'(train.thread) == mreq_thread && train.load_pc == mreq_load_pc
               && train.store_pc == mreq_store_pc,
             "train content");
       end
-      for (int t = 0; t < NumThreads; t++) m_viol_event[t] = exp_replay_valid[t];
+      for (int t = 0; t < NumThreads; t++) begin
+        m_viol_event[t]  = exp_violation[t];
+        m_snoop_event[t] = exp_snoop[t];
+      end
     end
     for (int p = 0; p < LoadPipes; p++) begin
       if (pick[p].valid) begin
@@ -654,6 +769,11 @@ module tb_blsu_lq;
     fill_valid = 1'b0;
     fill_mshr = '0;
     csb_write_done = '0;
+    csb_write_line = '0;
+    inval_valid = 1'b0;
+    inval = '0;
+    rob_head_valid = '0;
+    rob_head = '0;
   endtask
 
   // Inputs change just after the rising edge; the model and the checks run at the falling edge.
@@ -1443,6 +1563,278 @@ module tb_blsu_lq;
     check(lq_count[0] == 0 && lq_count[1] == 0, "queue empty after the store-set test");
   endtask
 
+  // DIRECTED: SNOOP REPLAY
+  task automatic put_inval(line_addr_t line, inval_kind_e kind = InvalL2);
+    inval_valid = 1'b1;
+    inval.line  = line;
+    inval.kind  = kind;
+  endtask
+
+  task automatic put_write(int t, line_addr_t line);
+    csb_write_done[t] = 1'b1;
+    csb_write_line    = line;
+  endtask
+
+  task automatic put_head(int t, rob_id_t rob);
+    rob_head_valid[t] = 1'b1;
+    rob_head[t] = rob;
+  endtask
+
+  // Checked in the request cycle with its own inputs already applied
+  task automatic expect_replay(int t, bit valid, rob_id_t rob, replay_reason_e reason,
+                               string what);
+    #1;
+    check(replay_valid[t] === valid, $sformatf("%s: thread %0d request %b expected %b", what, t,
+                                               replay_valid[t], valid));
+    if (valid && replay_valid[t]) begin
+      check(replay[t].rob_id == rob && replay[t].reason == reason, $sformatf(
+            "%s: names ROB ID %0d reason %0d, expected %0d reason %0d", what, replay[t].rob_id,
+            replay[t].reason, rob, reason));
+    end
+  endtask
+
+  // A load of thread t picked now and left waiting on MSHR tag with its address recorded
+  task automatic make_waiting(int t, int index, rob_id_t rob, pa_t pa, int tag);
+    clear_inputs();
+    put_load(t, 0, index, rob, 1'b1, 64'(pa), 12'h0);
+    tick();
+    clear_inputs();
+    put_pick(0, index);
+    tick();
+    idle(2);
+    clear_inputs();
+    put_result(0, index, LoadWait, WaitMiss, tag);
+    result[0].pa = pa;
+    tick();
+  endtask
+
+  task automatic test_snoop();
+    pa_t x;
+    pa_t y;
+    line_addr_t line_x;
+    int named_head;
+    $display("directed: snoop replay");
+    x = PaW'(64'h5000);
+    y = PaW'(64'h6000);
+    line_x = x[PaW-1:LineOffW];
+
+    // one load in each state on line X, only the written-back one is named
+    make_done(0, 20, 8'd110, SizeDouble, x + 8);
+    clear_inputs();
+    put_load(0, 0, 21, 8'd111, 1'b0, 64'(x), 12'h0);
+    tick();
+    clear_inputs();
+    put_load(0, 0, 22, 8'd112, 1'b1, 64'(x + 16), 12'h0);
+    tick();
+    make_waiting(0, 24, 8'd113, x + 32, 3);
+    clear_inputs();
+    put_load(0, 0, 23, 8'd114, 1'b1, 64'(x + 24), 12'h0);
+    tick();
+    clear_inputs();
+    put_pick(0, 23);
+    tick();
+    clear_inputs();
+    put_inval(line_x);
+    put_head(0, 8'd105);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd110, ReplaySnoop, "loads in every state, the done one named");
+    check(!replay_valid[1], "no request for the other thread");
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b0, '0, ReplaySnoop, "one request per notice");
+    tick();
+    // the in-flight load is cancelled by its pipe and is ready again at once
+    clear_inputs();
+    put_result(0, 23, LoadWait, WaitSnoop);
+    tick();
+    clear_inputs();
+    #1;
+    check(lq_ready[23] && !lq_ready[24], "cancelled load ready at once, the miss still waits");
+    clear_inputs();
+    put_flush(0, 8'd110);
+    tick();
+    idle(OperandDrainCycles + 2);
+    check(lq_count[0] == 0, "thread 0 flushed");
+
+    // commit in the notice cycle, exempt head, commit in the request cycle, both notice kinds
+    make_done(0, 30, 8'd120, SizeDouble, x);
+    make_done(0, 31, 8'd121, SizeWord, x + 60);
+    make_done(0, 32, 8'd122, SizeByte, x + 3);
+    clear_inputs();
+    put_inval(line_x, InvalL2);
+    put_head(0, 8'd119);
+    put_commit(0, 0, 30);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd121, ReplaySnoop, "load committed in the notice cycle not named");
+    tick();
+    clear_inputs();
+    put_inval(line_x, InvalEvict);
+    put_head(0, 8'd121);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd122, ReplaySnoop, "eviction, the ROB head keeps its value");
+    tick();
+    clear_inputs();
+    put_inval(line_x, InvalEvict);
+    put_head(0, 8'd121);
+    tick();
+    clear_inputs();
+    put_commit(0, 0, 31);
+    put_commit(0, 1, 32);
+    expect_replay(0, 1'b0, '0, ReplaySnoop, "loads committed in the request cycle not named");
+    tick();
+    idle(1);
+    check(lq_count[0] == 0, "commit window loads committed");
+
+    make_done(0, 33, 8'd130, SizeDouble, x + 8);
+    make_done(0, 34, 8'd131, SizeDouble, x + 16);
+    make_done(0, 35, 8'd132, SizeDouble, x + 24);
+    clear_inputs();
+    put_inval(line_x);
+    put_head(0, 8'd129);
+    tick();
+    clear_inputs();
+    put_commit(0, 0, 33);
+    expect_replay(0, 1'b1, 8'd131, ReplaySnoop,
+                  "oldest marked load commits in the request cycle, the next is named");
+    tick();
+    commit_all(0, '{34, 35});
+    check(lq_count[0] == 0, "second commit window loads committed");
+
+    // the other thread's cache write, own writes, another line, both threads at once
+    make_done(0, 40, 8'd140, SizeDouble, x + 40);
+    make_done(1, 41, 8'd60, SizeDouble, x + 48);
+    clear_inputs();
+    put_write(1, line_x);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd140, ReplaySnoop, "thread 1 write replays thread 0");
+    expect_replay(1, 1'b0, '0, ReplaySnoop, "own write replays nothing");
+    tick();
+    clear_inputs();
+    put_write(0, line_x);
+    tick();
+    clear_inputs();
+    expect_replay(1, 1'b1, 8'd60, ReplaySnoop, "thread 0 write replays thread 1");
+    expect_replay(0, 1'b0, '0, ReplaySnoop, "own write replays nothing");
+    tick();
+    clear_inputs();
+    put_write(0, line_x + 1);
+    tick();
+    clear_inputs();
+    expect_replay(1, 1'b0, '0, ReplaySnoop, "write to another line");
+    tick();
+    clear_inputs();
+    put_inval(line_x);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd140, ReplaySnoop, "notice names thread 0");
+    expect_replay(1, 1'b1, 8'd60, ReplaySnoop, "and thread 1 in the same cycle");
+    tick();
+    commit_all(0, '{40});
+    commit_all(1, '{41});
+
+    // snoop and violation requests of one thread in one cycle, the older is sent
+    make_done(0, 42, 8'd150, SizeDouble, x);
+    make_done(0, 43, 8'd155, SizeDouble, y);
+    clear_inputs();
+    put_inval(line_x);
+    put_head(0, 8'd149);
+    put_resolve(0, 3, 8'd152, y[PaW-1:3], SizeDouble, 0);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd150, ReplaySnoop, "older snoop load beats the violation");
+    check(!train.valid, "no training when the snoop request is sent");
+    tick();
+    commit_all(0, '{42, 43});
+    make_done(0, 44, 8'd158, SizeDouble, y);
+    make_done(0, 45, 8'd160, SizeDouble, x);
+    clear_inputs();
+    put_inval(line_x);
+    put_head(0, 8'd149);
+    put_resolve(0, 3, 8'd157, y[PaW-1:3], SizeDouble, 0);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd158, ReplayViolation, "older violation load beats the snoop");
+    check(train.valid, "training with the violation request");
+    tick();
+    commit_all(0, '{44, 45});
+    check(lq_count[0] == 0, "meeting loads committed");
+
+    // flushes in the notice cycle and in the request cycle
+    make_done(0, 46, 8'd170, SizeDouble, x);
+    make_done(0, 47, 8'd171, SizeDouble, x);
+    clear_inputs();
+    put_inval(line_x);
+    put_head(0, 8'd169);
+    put_flush(0, 8'd171);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd170, ReplaySnoop, "flush in the notice cycle kills the younger");
+    tick();
+    make_done(0, 47, 8'd171, SizeDouble, x);
+    clear_inputs();
+    put_inval(line_x);
+    put_head(0, 8'd169);
+    tick();
+    clear_inputs();
+    put_flush(0, 8'd170);
+    expect_replay(0, 1'b0, '0, ReplaySnoop, "flush in the request cycle drops it");
+    tick();
+    idle(1);
+    check(lq_count[0] == 0, "flushed loads released");
+
+    // same address: the younger load read first, the older one still misses
+    make_waiting(0, 50, 8'd180, x + 8, 5);
+    make_done(0, 51, 8'd181, SizeDouble, x + 8);
+    clear_inputs();
+    put_inval(line_x);
+    put_head(0, 8'd180);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd181, ReplaySnoop, "younger same-address load replayed");
+    tick();
+    clear_inputs();
+    fill_valid = 1'b1;
+    fill_mshr  = mshr_idx_t'(5);
+    tick();
+    clear_inputs();
+    #1;
+    check(lq_ready[50], "older load woken by its fill reads again");
+    put_flush(0, 8'd181);
+    tick();
+    run_to_commit(50, 0);
+    check(lq_count[0] == 0, "same-address loads done");
+
+    // a storm of notices against the oldest op, which still commits
+    make_done(0, 52, 8'd190, SizeDouble, x);
+    make_done(0, 53, 8'd191, SizeDouble, x + 8);
+    named_head = 0;
+    for (int n = 0; n < 24; n++) begin
+      clear_inputs();
+      put_inval(line_x, n % 2 == 0 ? InvalL2 : InvalEvict);
+      put_head(0, n > 20 ? 8'd191 : 8'd190);
+      if (n == 20) put_commit(0, 0, 52);
+      #1;
+      if (replay_valid[0] && replay[0].rob_id == 8'd190) named_head++;
+      if (n > 0 && n <= 21) begin
+        check(replay_valid[0] && replay[0].rob_id == 8'd191,
+              $sformatf("storm cycle %0d: the younger load is named", n));
+      end
+      tick();
+    end
+    clear_inputs();
+    #1;
+    check(named_head == 0, $sformatf("ROB head named %0d times in the storm", named_head));
+    check(lq_count[0] == 1, "the oldest load committed during the storm");
+    put_commit(0, 0, 53);
+    tick();
+    idle(1);
+    check(lq_count[0] == 0, "storm loads committed");
+  endtask
+
   // RANDOM ENVIRONMENT
   typedef struct {
     bit      is_load;
@@ -1498,6 +1890,8 @@ module tb_blsu_lq;
     return PaW'(64'h2000 + 64'(below(3) * 8) + 64'(offset));
   endfunction
   int flush_percent = 2;
+  int snoop_percent = 10;
+  line_addr_t snoop_line = line_addr_t'(64'h2000 >> LineOffW);
   bit dispatch_on = 1'b1;
   bit flush_all = 1'b0;
 
@@ -1671,7 +2065,7 @@ module tb_blsu_lq;
           int th;
           th = stage[p][3].thread;
           case (below(
-              6
+              7
           ))
             0: begin
               reason = WaitTlb;
@@ -1691,6 +2085,10 @@ module tb_blsu_lq;
             end
             4: begin
               reason = WaitPartial;
+              tag = int'(below(64));
+            end
+            5: begin
+              reason = WaitSnoop;
               tag = int'(below(64));
             end
             default: begin
@@ -1746,6 +2144,23 @@ module tb_blsu_lq;
     for (int t = 0; t < NumThreads; t++) begin
       if (chance(8)) tlb_wake[t] = tlb_wake[t] | walk_mask_t'(rnd());
       if (chance(8)) csb_write_done[t] = 1'b1;
+    end
+
+    // snoops, mostly on the line of the random addresses, and the ROB head before the commits
+    csb_write_line = chance(70) ? snoop_line : line_addr_t'(rnd64());
+    if (chance(snoop_percent)) begin
+      inval_valid = 1'b1;
+      inval.line = chance(80) ? snoop_line : line_addr_t'(rnd64());
+      inval.kind = chance(50) ? InvalL2 : InvalEvict;
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (rob_list[t].size() > 0) begin
+        rob_head_valid[t] = 1'b1;
+        rob_head[t] = chance(75) ? rob_list[t][0].rob : rob_list[t][0].rob - rob_id_t'(1);
+      end else if (chance(50)) begin
+        rob_head_valid[t] = 1'b1;
+        rob_head[t] = next_rob[t] - rob_id_t'(1);
+      end
     end
     if (!fill_valid && chance(15)) begin
       fill_valid = 1'b1;
@@ -1933,6 +2348,7 @@ module tb_blsu_lq;
     test_search_pairs();
     test_search_rules();
     test_storeset();
+    test_snoop();
     $display("directed: %0d passed, %0d failed", passed, failed);
 
     $display("random: %0d cycles", random_cycles);
@@ -1976,6 +2392,16 @@ module tb_blsu_lq;
         cov_viol > 0 && cov_viol_several > 0 && cov_viol_dropped > 0 && cov_viol_presented_kill > 0,
         "coverage: violation requests");
     check(cov_fwd_younger > 0 && cov_fwd_older > 0, "coverage: forwarding sources");
+    $display(
+        "snoop marks %0d (by a write %0d), exempt %0d, committed in the notice cycle %0d, killed %0d",
+        cov_snoop_mark, cov_snoop_write, cov_snoop_exempt, cov_snoop_commit_now, cov_snoop_killed);
+    $display("snoop requests %0d, skipped commits %0d, beat a violation %0d, lost to one %0d",
+             cov_snoop_request, cov_snoop_commit_next, cov_snoop_wins, cov_viol_wins);
+    $display("snoop cancels %0d", cov_snoop_cancel);
+    check(cov_snoop_mark > 0 && cov_snoop_write > 0 && cov_snoop_exempt > 0
+          && cov_snoop_commit_now > 0 && cov_snoop_killed > 0, "coverage: snoop marks");
+    check(cov_snoop_request > 0 && cov_snoop_commit_next > 0 && cov_snoop_wins > 0
+          && cov_viol_wins > 0 && cov_snoop_cancel > 0, "coverage: snoop requests");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_blsu_lq failed");
