@@ -44,7 +44,8 @@ Module              Job
 ``blsu_issue``      LQ and SQ age matrices, load pickers for both pipes, store-address
                     picker, replay cap, fair share, strict-mode slots
 ``blsu_lq``         load entries, operand capture, wait states and wake-ups, store-set
-                    wait, flush, commit and free, violation search, replay requests
+                    wait, flush, commit and free, violation search, snoop marks,
+                    replay requests
 ``blsu_sq``         store entries and data, forwarding search, completion, fences,
                     in-order transfer of committed stores to the CSB
 ``blsu_load_pipe``  P0 to P3 of one load pipe (two instances)
@@ -268,6 +269,122 @@ count of the thread's violations. One store resolves per cycle, so each
 resolving store gets its own request and none is lost. A flush that kills the
 named load in s or s+1 drops the request. The store completes in s+1 at the
 earliest, so the ROB cannot commit the load before the request.
+
+Snoop replay
+------------
+
+A load that has executed keeps its value only as long as no other hart can
+have changed its line. Three events name a line X in cycle c:
+
+* an invalidation or eviction notice accepted in c, for the loads of both
+  threads,
+* a CSB write of one thread answered done in c, for the loads of the other
+  thread.
+
+Both kinds of notice are handled alike, because in both the line is gone from
+the cache from c+1.
+
+For the other thread's write we take c as the cycle of the done answer, one
+cycle after the write. A read in the write cycle returns the data from before
+the write, so a load that reads in the write cycle is in P3 in the done cycle
+and is cancelled there. A load that reads in the done cycle already sees the
+new data and is cancelled without need, which costs one re-issue. Taking the
+write cycle instead would also act on writes that are then refused. The CSB
+gives the line of the answered write (``write_line_o``) from its head entry,
+which moves only at the end of the done cycle.
+
+The ROB head of each thread keeps its value wherever it is, so a thread always
+makes progress, however many notices arrive. The specification names the
+oldest uncommitted memory op of the thread. We use the ROB head, which is that
+op whenever no older op of another kind is uncommitted. Those older ops commit
+without the block, so the oldest memory op becomes the head and is exempt from
+then on. The exact rule needs the commit state of the SQ ops and an age search
+over both queues in the notice cycle, and the pipes could not apply it from
+their own ROB IDs.
+
+Load pipes
+~~~~~~~~~~
+
+Each pipe compares the line of its P2 and P3 loads with the sources of c:
+
+* P2 compares the line of the TLB answer and registers a cancel bit, because
+  its cache read in c returns the data from before the notice.
+* P3 compares its registered physical address.
+
+A load in P3 that would write back and carries a cancel is turned into a wait
+with reason snoop (``WaitSnoop``). It is not written back, and the LQ makes it
+ready at once, as for a busy bank. A load that waits anyway is left alone,
+since it reads the cache again. Loads in P0 and P1 read in c+1 or later and
+need nothing. A load whose ROB ID equals its thread's ``rob_head_i`` is not
+cancelled. The compare uses the registered address and the port inputs, so it
+runs beside the SQ search and adds one AND term at the writeback valid and the
+result outcome.
+
+Marks and requests
+~~~~~~~~~~~~~~~~~~
+
+Each LQ entry shows its line and whether its writeback was clean. In c the LQ
+marks every entry that is done without an exception, is on X, is not committed
+or killed in c and is not its thread's ROB head. The marks are registered.
+
+In c+1 one age-matrix pick per thread finds the oldest mark that is not
+committed in c+1, and its ROB ID is presented on the replay port with reason
+snoop. The commits of c+1 are taken out before the pick because the ROB ignores
+a request for an op it commits in the request cycle. Naming a load that
+commits in c+1 would let the younger marks of the thread escape. A flush in
+c+1 that kills the picked load drops the request. It kills every younger mark
+of the thread as well, so the kill is applied after the pick, as in the
+violation search.
+
+The violation request and the snoop request of a thread share its replay port.
+When both are present the one naming the older load is sent, and the other is
+dropped, because the flush that answers the sent request kills its load too.
+This is safe only because the ROB never ignores the sent request. A violation
+load cannot commit before its store completes, and a snoop request never names
+a load committing in the request cycle. Store-set training and the violation
+count go with a violation request only when it is sent. The snoop replay
+counter (offset 0x50) counts the snoop requests sent.
+
+The path from the commit inputs through the pick, the ROB-ID read and the age
+compare of the two requests ends at ``replay_o``, so it runs from input to
+output. It holds about the same logic depth as the violation search of S3.
+
+Same-address loads
+~~~~~~~~~~~~~~~~~~
+
+Load-load order within a thread for one address needs no extra logic. Take
+two loads of one thread to one address, A older than B, where B reads first
+and a notice for the line arrives in c between the two reads. B is executed
+and not committed in c, because it cannot commit before A. B is not the ROB
+head either, because A is older and uncommitted. B is therefore cancelled in
+P2 or P3, or named by a request in c+1, and the ROB commits nothing it names
+from c+2 on. A reads in c+1 or later and sees the new value, or misses. If A
+is the head and reads in c, it keeps the value from before the notice, like B,
+and the pair is consistent. The pair therefore never reads new, then old.
+
+Verification
+~~~~~~~~~~~~
+
+The LQ unit testbench models the marks and requests and checks the replay
+port, the training output and the event counts in every cycle. Directed cases
+cover:
+
+* a notice against loads in every state (operand, ready, in flight, waiting,
+  written back), with the in-flight load cancelled by its pipe,
+* commits in the notice cycle and in the request cycle, with the oldest mark
+  committing in the request cycle,
+* the ROB head kept, both notice kinds, the other thread's write, an own
+  write and a write to another line, and requests of both threads in one
+  cycle,
+* a snoop and a violation request meeting, each way,
+* flushes in the notice cycle and in the request cycle,
+* two same-address loads executed out of order across a notice,
+* a storm of notices in every cycle against the ROB head, which still commits.
+
+The random phase adds notices on the line of its addresses in 10 % of the
+cycles, the other thread's writes, ROB heads and snoop cancels from the pipes.
+The load-pipe cancel and the CSB line output have no unit testbench and are
+covered by assertions and the top-level tests.
 
 Store-address pipeline
 ----------------------
@@ -507,14 +624,9 @@ The predictor has not yet run in the top-level testbench.
 Rules for the units still to come
 ---------------------------------
 
-Snoop replay and the atomics unit are not built yet. These rules are fixed now
-because the units above already leave room for them.
+The atomics unit is not built yet. Its rules are fixed now because the units
+above already leave room for it.
 
-* Snoop replay. An invalidation, an eviction or a write by the other thread on
-  line X marks the executed uncommitted loads on X. Loads in P2 or P3 are
-  cancelled and picked again. Written-back loads are replayed through the ROB,
-  except the oldest uncommitted memory op of the thread. A load committed in
-  the notice cycle or the next keeps its value.
 * Atomics. AMO, LR and SC run at the ROB head once the thread's older stores
   have drained. The hold window starts in the cycle of the atomic's cache read
   and lasts through its write, so the other thread's writes to the line and

@@ -170,8 +170,20 @@ data from an SQ store younger than the resolving store. It is presented in s+1,
 the earliest cycle of the store's completion, so the ROB never commits that
 load first. Each resolving store gets its own request, so stores resolving in
 consecutive cycles give requests in consecutive cycles. The block drops a
-request whose load a flush of the thread kills in s or s+1. With each request
-the block trains its store-set predictor and counts a store-load violation.
+request whose load a flush of the thread kills in s or s+1. With each
+violation request it presents, the block trains its store-set predictor and
+counts a store-load violation.
+
+A snoop request names a load that was written back and not committed when its
+line was invalidated, evicted or written by the other thread (see
+Invalidation). It is presented in the cycle after the notice and counted as a
+snoop replay.
+
+When a violation request and a snoop request of one thread fall in the same
+cycle, the one naming the older load is sent and the other is dropped. The
+flush that answers the sent request kills the other load too. Neither request
+can name a load that commits in the request cycle, so the ROB never ignores
+the sent request for that reason.
 
 Commit, ROB head and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -309,6 +321,28 @@ for an MSHR that a CSB head (or atomic) waits on until that head has presented
 its retried write, for at most 4 cycles after the fill. The CSB cannot tell a
 read fill from an ownership fill, so the hold follows every fill it waits on.
 
+A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
+acts on the loads of its line in both threads. The two kinds act alike. A CSB
+write of one thread acts in the same way on the other thread's loads of the
+written line, in cycle c of its done answer. A write answered not writable has
+no effect. What happens to a load of the line depends on where it is in c:
+
+==================================  ==============================================
+Load in cycle c                     Effect
+==================================  ==============================================
+not picked, P0 or P1                none (its cache read comes after the change)
+P2 or P3                            cancelled, not written back, picked again
+written back, not committed         named by a replay request in c+1
+committed in c or c+1               keeps its value and is not named
+ROB head of its thread in c         keeps its value in P2, P3 and after writeback
+==================================  ==============================================
+
+The request of a thread names the oldest load marked in c that is not
+committed in c+1, so a commit in c+1 does not hide a younger marked load. A
+flush in c+1 that kills the named load drops the request. Notices in
+consecutive cycles give requests in consecutive cycles, each for its own
+notice.
+
 Registers
 ~~~~~~~~~
 
@@ -410,6 +444,7 @@ Store base presented                              cycle s
 Store TLB request                                 s+2
 Earliest store completion (data present)          no earlier than s+5
 Replay request caused by that store               no earlier than s+5
+Snoop replay request, notice accepted in cycle c  c+1
 Credit after the free that enabled it             within 2 cycles
 Register read data                                cycle after the read
 ================================================  =========================================
@@ -441,8 +476,18 @@ ready write is granted within two cycles in shared mode.
 
 Loads of one thread keep load-load order towards other harts: a load that has
 executed and is not committed when its line is invalidated, evicted or written
-by the other thread is replayed, except the oldest uncommitted memory op of its
-thread, which keeps its value. FENCE with W before and R after orders the
+by the other thread is replayed, except the thread's ROB head (``rob_head_i``
+in the notice cycle, before that cycle's commits), which keeps its value.
+
+The ROB head stands in for the oldest uncommitted memory op of the thread. It
+is exempt only while no older op of another kind is uncommitted. That is
+enough for progress, because the ops older than the oldest memory op commit
+without the block, so that op becomes the head and from then on keeps its
+value against any stream of notices. The exact oldest memory op would need the
+commit state of every SQ op and an age search over both queues in the notice
+cycle, and the pipes could not tell it from their own ROB IDs.
+
+FENCE with W before and R after orders the
 thread's stores before its later loads. Other fences and FENCE.TSO need no
 action, because stores drain in order and loads behave as if performed at
 commit.
@@ -499,12 +544,24 @@ outcome.
    * - Invalidation accepted in cycle c, load on that line in P0 or P1
      - The load reads the cache after the line is gone and misses. No replay.
    * - Invalidation accepted in cycle c, load on that line in P2 or P3
-     - The load is cancelled before writeback and picked again.
+     - The load is cancelled before writeback and picked again, unless it is
+       the ROB head of its thread.
    * - Invalidation accepted in cycle c, load written back and not committed
-     - A replay request naming the load is presented in c+1, unless the load
-       is the oldest uncommitted memory op of its thread.
+     - A replay request naming the oldest such load of the thread is presented
+       in c+1, unless the load is the ROB head of its thread in c.
    * - Invalidation accepted in cycle c, load committing in c or c+1
-     - The load keeps its value and is not named.
+     - The load keeps its value and is not named. If an older marked load
+       commits in c+1, the request names the oldest marked load that does not.
+   * - CSB write of one thread answered done in cycle c, load of the other
+       thread on that line
+     - As for an invalidation accepted in c. The writing thread's own loads
+       are not affected.
+   * - Invalidation accepted in cycle c and a flush in c or c+1 that kills the
+       load to be named
+     - No request is presented for that load.
+   * - Snoop request and violation request of one thread in one cycle
+     - The request naming the older load is sent. The other is dropped,
+       because the answering flush kills its load as well.
    * - Store address resolving (S3 in cycle s), younger same-thread overlapping
        load in P0, P1, P2 or P3
      - The load's P3 search is in s or later and sees the store's address. It
@@ -598,7 +655,6 @@ The ports of every feature are present. In the present build the following
 behave differently from the text above, and the README lists them as known
 issues:
 
-* Invalidations are accepted and have no effect on loads (no snoop replay).
 * AMO, LR and SC are not built. Dispatching one is a protocol error in this
   build. ``atomic_busy_o`` stays low.
 * An access that crosses an 8-byte boundary is not split. It raises
