@@ -386,6 +386,24 @@ cycles, the other thread's writes, ROB heads and snoop cancels from the pipes.
 The load-pipe cancel and the CSB line output have no unit testbench and are
 covered by assertions and the top-level tests.
 
+==============================================  ==================================
+Run                                             Result
+==============================================  ==================================
+LQ unit testbench, seeds 1 to 4, 60,000 random  about 1,196,000 checks each, all
+cycles each                                     passed
+LQ unit testbench against 3 faults put into a   each fails, twice through its own
+copy of the RTL (commit mask of the request     checks and once (the exemption)
+cycle, ROB-head exemption, oldest-first         through the design's assertion
+merge)
+top-level ``random`` 1 to 12, ``latency``,      all passed, with snoop requests in
+``throughput``, ``fwd_partial``,                the random runs (3 in ``random`` 2)
+``write_miss``, ``r5_ownership_hold``
+``make lint elab``                              clean
+==============================================  ==================================
+
+The full-size synthesis was started but had not finished when these notes
+were written, so the slack of the new paths is not yet known.
+
 Store-address pipeline
 ----------------------
 
