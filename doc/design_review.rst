@@ -11,7 +11,8 @@ A second reading of the plan later found the cases R-1 to R-6. Later changes
 of the architecture (loads passing stores with the registered pick, and the new
 fair share) were read the same way by a reviewer who had no part in them, who
 worked concrete cases through the changed specification. Those findings are
-A-1 to A-8.
+A-1 to A-8. A second such reading covered the strict-mode slot alignment and
+snoop replay, with the findings A-9 to A-16.
 
 .. list-table::
    :header-rows: 1
@@ -40,10 +41,11 @@ A-1 to A-8.
        acts on requests from the next cycle and ignores requests for committed
        ops. A load committed in the notice cycle or the next keeps its value.
      - Model run ``make model`` (pipeline model, store completion and the
-       commit window). RTL: every top-level test checks that a store
-       completes no earlier than five cycles after its base operand, the
-       bound of the S3 rule seen at the ports. Snoop
-       part: not yet written (snoop replay not built).
+       commit window). RTL: ``dr2_store_commit`` (a store and a younger stale
+       load committed at the earliest cycles, the store's completion checked
+       against its S3 at the ports, as in every test of loads passing
+       stores), ``dr2_snoop_commit`` (a load committed in the notice cycle or
+       the next is never named).
    * - DR-3
      - With a 16-entry replay queue, caps of 8 and the cap checked at P0 but
        entries taken at P3, a thread picks loads unseen by the cap and the queue
@@ -109,8 +111,10 @@ A-1 to A-8.
      - high
      - In strict mode the SSIT is split by thread, set IDs are per thread, and
        the clear interval restarts with the mode.
-     - Not yet written (predictor not built). ``strict_trace`` runs without
-       the predictor.
+     - ``dr9_strict_alias`` (thread 0 trains PCs that alias thread 1's while
+       thread 1's strict-mode trace is compared), ``strict_trace`` (every run
+       starts from a cleared predictor, thread 0 trains beside thread 1),
+       store-set unit testbench (strict halves and per-thread IDs).
    * - DR-10
      - In strict mode three thread 0 TLB misses finish together and a shared
        wake-up port spreads them into thread 1's slot.
@@ -124,9 +128,9 @@ A-1 to A-8.
      - medium
      - The SSIT result is registered at dispatch. The store-set check moves to
        dispatch (see R-1), so P0 reads one stored tag.
-     - Not yet run for the predictor (not built). Two full-size syntheses of
-       the present build (``make synth``) are recorded in the README. Timing
-       is not yet met.
+     - ``latency`` (four cycles for loads that miss the SSIT). The full-size
+       synthesis of the build with the predictor is recorded in the README
+       under Timing, with what was and was not measured.
    * - R-1
      - Loop ``L: p = p->next; S: store to [p]`` with L and S in one store set.
        The LFST is read in P0 and names S(i+1), which is younger than L(i+1)
@@ -135,8 +139,10 @@ A-1 to A-8.
      - The LFST is read at dispatch in program order, including older stores
        of the same dispatch group, and the store's tag is kept in the load's
        entry. P0 checks only whether that store has resolved.
-     - Model run ``make model`` (pipeline model, pointer chase). RTL test not
-       yet written (predictor not built).
+     - Model run ``make model`` (pipeline model, pointer chase),
+       ``r1_pointer_chase`` (the thread progresses and its violations fall
+       after training, with the predictor on and off), store-set unit
+       testbench (in-group ordering).
    * - R-2
      - An AMO completes in cycle n and atomic-busy ends. An interrupt in n+1
        flushes the uncommitted AMO after its write, and the AMO runs twice. An
@@ -252,3 +258,72 @@ A-1 to A-8.
      - Not fixed. The all-hit figure of the requirement is not affected. A
        rate-based test of "on misses" would close it.
      - Known issue ``fair-share-rare-misses``.
+   * - A-9
+     - Strict mode. Thread 1 has its 8 MSHRs in use and a load waits for one
+       within quota. A fill done of thread 0 wakes it, it takes pipe 0 ahead
+       of a younger hit on the same bank, and thread 1's trace moves with
+       thread 0's fills.
+     - high
+     - Not fixed. In strict mode the wait must end only on a fill done of an
+       MSHR of the load's own thread.
+     - Known issue ``strict-no-mshr-wake``. No test isolates it yet.
+   * - A-10
+     - Strict mode. Thread 0's CSB ownership hold or an eviction notice of
+       thread 0's ways delays an L2 invalidation of thread 1's line on the
+       shared invalidation port, so a load of thread 1 commits instead of
+       being replayed.
+     - medium
+     - Not fixed. Hold the ready only for the held line, and keep each
+       partition's eviction notices from delaying an L2 invalidation.
+     - Known issue ``strict-invalidation-port``.
+   * - A-11
+     - Strict mode. A line filled into thread 0's ways is hit by thread 1,
+       and lines warmed in shared mode are evicted by the other thread's
+       fills after the switch, so hits and misses depend on the other thread.
+     - medium
+     - Not fixed in the specification of the cache. A thread's accesses in
+       strict mode must look up only its own ways, and lines outside their
+       thread's ways must be dropped when strict mode takes effect.
+     - Known issue ``strict-cache-partition``. The testbench's cache splits
+       its ways by page owner.
+   * - A-12
+     - Strict mode. A miss request of thread 0 refused by the L2 keeps being
+       chosen oldest first, so a younger pending entry of thread 1 waits on
+       thread 0's backpressure. A cache that answers ready one cycle after
+       valid never accepts a request withdrawn at the end of its slot.
+     - medium
+     - Not fixed. Choose the oldest pending entry of the cycle's owner, and
+       state that ``miss_ready_i`` refers to the cycle's owner.
+     - Known issue ``strict-miss-request``.
+   * - A-13
+     - Strict mode, once atomics exist: the rule that one thread's atomic does
+       not start inside the other's read-write window, and the window's hold
+       of the invalidation ready for every line, couple the threads.
+     - medium
+     - Atomics are not built. Their strict-mode rules must serialize only
+       atomics to one line and hold ready only for that line.
+     - Not yet written (atomics not built).
+   * - A-14
+     - A load committed in c-1 and still held in c, when a notice arrives in
+       c, is marked and named in c+1 instead of a younger marked load, which
+       the ROB ignores, so the younger load keeps a stale value (CoRR).
+     - high
+     - No change. A committed entry is no longer valid in the cycle after its
+       commit, only its release is registered, so it is never marked. The
+       rule is stated in the snoop-replay notes.
+     - Not yet covered by a directed test of a commit in c-1.
+   * - A-15
+     - An ALU op is the ROB head in c and commits in c, a load right behind it
+       reads a noticed line in c. The interface exempts only the head of c,
+       the pipes compare with the head of the cycle of the compare, and a
+       test written from one fails against the other.
+     - low
+     - Not fixed. One rule must be stated for both.
+     - Known issue ``snoop-head-cycle``.
+   * - A-16
+     - The head load misses, and a stream of notices for its line lands
+       between each fill done and its read again, so it never reads.
+     - low
+     - Not fixed. The hold after a fill that the CSB head waits on would also
+       have to cover the head load, or the L2 must not repeat the pattern.
+     - Known issue ``snoop-head-progress``.
