@@ -440,7 +440,10 @@ Marks and requests
 
 Each LQ entry shows its line and whether its writeback was clean. In c the LQ
 marks every entry that is done without an exception, is on X, is not committed
-or killed in c and is not its thread's ROB head. The marks are registered.
+or killed in c and is not its thread's ROB head. The marks are registered. A
+load committed in c-1 is no longer valid in c, because only its release to the
+allocation unit is registered, so it is never marked in place of a younger
+load.
 
 In c+1 one age-matrix pick per thread finds the oldest mark that is not
 committed in c+1, and its ROB ID is presented on the replay port with reason
