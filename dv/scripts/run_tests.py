@@ -139,7 +139,8 @@ def main():
     parser.add_argument("--known", help="known issues list")
     parser.add_argument("--logs", default="build/tb/logs", help="folder for run logs")
     parser.add_argument("--only", help="run only the ids matching this regular expression")
-    args = parser.parse_args()
+    # the two-LSU binary and its list follow the other lists
+    args = parser.parse_intermixed_args()
 
     for path in (args.binary, args.mp_binary):
         if path and not os.access(path, os.X_OK):
