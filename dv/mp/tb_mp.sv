@@ -59,6 +59,7 @@ module tb_mp;
   logic                                              csr_rvalid_o     [Lsus];
   xdata_t                                            csr_rdata_o      [Lsus];
   status_t      [NumThreads-1:0]                     status_o         [Lsus];
+  slot_t                                             slot_o           [Lsus];
 
   for (genvar lsu = 0; lsu < Lsus; lsu++) begin : g_lsu
     blsu_top u_dut (
@@ -107,7 +108,8 @@ module tb_mp;
       .csr_wdata_i     (csr_wdata_i[lsu]),
       .csr_rvalid_o    (csr_rvalid_o[lsu]),
       .csr_rdata_o     (csr_rdata_o[lsu]),
-      .status_o        (status_o[lsu])
+      .status_o        (status_o[lsu]),
+      .slot_o          (slot_o[lsu])
     );
   end
 
@@ -194,6 +196,7 @@ module tb_mp;
       foreach (env[lsu]) begin
         credit_seen[lsu] = credit_o[lsu];
         status_seen[lsu] = status_o[lsu];
+        env[lsu].l1.slot = in_reset ? slot_t'(0) : slot_o[lsu];
         env[lsu].csr.drive(in_reset);
         env[lsu].core.drive(in_reset, credit_seen[lsu]);
         env[lsu].tlb.drive();

@@ -457,8 +457,9 @@ task automatic test_iss_sweep();
     bit lacking;
     where = $sformatf("interrupt %0d cycles after the reset", offset);
     th = env.core.threads[swept];
-    flushes = th.flushes;
-    other_flushes = env.core.threads[other].flushes;
+    // replay requests flush too, so only the other flushes are counted
+    flushes = th.flushes - th.replays;
+    other_flushes = env.core.threads[other].flushes - env.core.threads[other].replays;
     sweep_restart(seed, swept, offset);
     measured = 0;
     while (!(env.core.finished() && measured)) begin
@@ -479,11 +480,11 @@ task automatic test_iss_sweep();
       if (env.core.finished() && th.interrupt_taken < 0) break;
       @(cycle_done);
     end
-    if (th.interrupt_taken != sweep_release + offset || th.flushes != flushes + 1) begin
+    if (th.interrupt_taken != sweep_release + offset || th.flushes - th.replays != flushes + 1) begin
       fail($sformatf("%0s: the interrupt landed in cycle %0d with %0d flushes, planned once in %0d",
-                     where, th.interrupt_taken - sweep_release, th.flushes - flushes, offset));
+                     where, th.interrupt_taken - sweep_release, th.flushes - th.replays - flushes, offset));
     end
-    if (env.core.threads[other].flushes != other_flushes) begin
+    if (env.core.threads[other].flushes - env.core.threads[other].replays != other_flushes) begin
       fail($sformatf("%0s: thread %0d flushed", where, other));
     end
     sweep_settle(where);
