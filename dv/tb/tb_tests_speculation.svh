@@ -171,7 +171,7 @@ function automatic void note_resolve(tlb_req_t request, longint s3);
   if (candidates.size() == 0) return;
   resolved_at[s3] = candidates[0];
   resolved_ambiguous[s3] = candidates.size() > 1 || crossing;
-  if (resolved_ambiguous[s3]) candidates[0].resolve_cycle = -2;
+  if (resolved_ambiguous[s3]) foreach (candidates[position]) candidates[position].resolve_cycle = -2;
   else candidates[0].resolve_cycle = s3;
   if (verbose > 0) note($sformatf("S3 of %0s%0s", candidates[0].text(), resolved_ambiguous[s3] ? " (ambiguous)" : ""));
 endfunction
