@@ -245,12 +245,14 @@ class tb_core;
   function void thread_step(tb_thread thread, credit_t credit);
     int flush_from;
     int restart;
+    int replay_from;
     int count;
     int limit;
     bit flushed;
 
     flush_from = -1;
     restart = -1;
+    replay_from = -1;
     flushed = 0;
 
     // ROB head, as it stands before this cycle's commits
@@ -269,7 +271,7 @@ class tb_core;
             thread.rob[position].dispatch_cycle < thread.replay_cycle) begin
           flush_from = position;
           restart = thread.rob[position].index;
-          thread.replays++;
+          replay_from = position;
         end
       end
     end
@@ -312,6 +314,9 @@ class tb_core;
       else if (rng.chance(knobs.flush_mispredict)) flush_from = rng.range(0, thread.rob.size() - 1);
       if (flush_from >= 0) restart = thread.rob[flush_from].index;
     end
+
+    // a replay counts only when its own flush is the one applied
+    if (replay_from >= 0 && flush_from == replay_from) thread.replays++;
 
     // in-order commit of ops done in an earlier cycle
     count = 0;
