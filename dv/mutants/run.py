@@ -204,7 +204,8 @@ def main():
         kind, name, seed, plusargs = test
         binary = str(build / "unit" / name / "sim") if kind == "unit" else None
         test_name = "unit_" + name if kind == "unit" else name
-        return (run_id, test_name, seed, plusargs + [f"+mutant={selector}"], binary)
+        return (run_id, test_name, seed, plusargs + [f"+mutant={selector}"], binary,
+                "unit" if kind == "unit" else "tb")
 
     logs = build / "logs"
     logs.mkdir(exist_ok=True)

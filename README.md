@@ -101,42 +101,57 @@ Measured by `make test`, targets from the requirements:
 | --- | --- | --- | --- |
 | Load-to-use, cache hit | `latency` | 4 cycles | 4 cycles |
 | Load-to-use, full forward | `latency` | 4 cycles | 4 cycles |
+| Load-to-use in strict mode, both threads | `strict_load_to_use` | 5 cycles | none stated |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
-| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles | `fairness` | 0.998 to 1.007 | at least 0.9 |
-| The same with the measured thread on loads only (2.0 loads per cycle alone) | `fairness` | 0.936 to 0.945 | at least 0.9 |
-| Load-pipe picks of the thread on misses per cycle with an eligible load, loads-only stream | `fairness` | 0.126 to 0.138 | at least 0.125 |
-| Thread 1's completion trace in strict mode, differences with and without thread 0 | `strict_trace` | 0 | 0 |
+| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles | `fairness` | 0.997 to 1.007 | at least 0.9 |
+| The same with the measured thread on loads only (2.0 loads per cycle alone) | `fairness` | 0.936 to 0.946 | at least 0.9 |
+| Load-pipe picks of the thread on misses per cycle with an eligible load, loads-only stream | `fairness` | 0.126 to 0.141 | at least 0.125 (the specification's minimum) |
+| Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds, with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 
-In shared mode a thread on misses goes behind the other thread's loads and is
-owed one load-pipe pick after 7 cycles without one, so beside a thread that
-fills both pipes it gets one pick in 8 cycles.
+The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
+for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
+`fairness_solo_rate`). The review findings A-2 to A-4 in
+`doc/design_review.rst` describe streams that these runs do not cover and for
+which the bound is not met.
+
+The litmus suite (`make test`, two-LSU runs `mp_litmus`) runs 28 tests, plain,
+fenced and with FENCE.TSO, 200 iterations each, across both LSUs and within
+one. No forbidden outcome was seen in the last run, and each run prints the
+allowed outcomes it saw.
+
+The mutant campaign (`make mutants`) applies 30 deliberate one-line faults of
+`dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
+its named test. MUTANT_RESULT
 
 `make model` runs both Murphi models to completion with no error (protocol
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
 allocation exclusivity and the reserve guarantee (allocation queue at 8
 entries) and per-thread drain order and the write-port wait (CSB at full size)
-by k-induction. Neither target is part of CI.
+by k-induction. Neither target is part of CI, and neither was rerun on the
+present RTL.
 
 ## Timing
 
-The full-size block was synthesized twice with `make synth` (OpenROAD flow
-scripts, ASAP7, slow corner, ideal clocks, before placement), outside CI, and
-timed with OpenSTA on the synthesized netlist. Timing is not met.
+The full-size block is synthesized with `make synth` (OpenROAD flow scripts,
+ASAP7, slow corner, ideal clocks, before placement), outside CI, and `make
+timing` reports its setup timing with OpenSTA on the synthesized netlist.
+Timing is not met.
 
 | Run | Cell area | Worst slack at 2,500 ps | Total negative slack |
 | --- | --- | --- | --- |
 | First RTL | 69,573 um2 | -818 ps | -353,886 ps |
-| Present RTL | 69,870 um2 | -431 ps | -148,164 ps |
+| RTL before loads passed stores | 69,870 um2 | -431 ps | -148,164 ps |
 
-The first run showed four paths, which were moved in the RTL: the replay-cap
-count in front of the load picker, the flush compare behind the LQ read, the
-forwarding result in front of the miss table, and the flush input in front of
-the store-completion pick. The worst path of the present RTL runs from the SQ's
-address-resolved vector through the LQ's older-store check, both load picks and
-the LQ's in-flight marking. Registering the older-store check, so that a load
-sees a resolved store address one cycle later, is the next step. No placement
-or routing has been run.
+The worst path of the second run ran from the SQ's address-resolved vector
+through the LQ's older-store check, both load picks and the LQ's in-flight
+marking. That path is gone from the present RTL: the ready bits that the
+pickers read come from flops, a pick sets a registered mark, and the store-set
+check reads a registered SQ vector. The present RTL, which adds the store-set
+predictor, the violation search, snoop replay, the new fair share and the
+strict-mode hold stage, has not yet been timed: its `make synth` run had not
+finished when this was written, so its slack is unknown. No placement or
+routing has been run.
 
 ## Documents
 
