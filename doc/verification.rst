@@ -201,29 +201,11 @@ snoop replay counter (0x50) of each thread must equal the requests with reason
 snoop that the monitor saw, except in ``snoop_random``, where a flush can drop
 a pending request and the counter is only printed.
 
-Snoop replay is not built yet, so every snoop test fails at its first load
-that needs a replay or a cancelled writeback, and each run is listed in the
-known-issues file. On the present build the runs of the list report:
-
-======================  ==========================================================================
-Run                     First failure
-======================  ==========================================================================
-snoop_corr.1            younger load written back in cycle 10, not named after the L2
-                        invalidation of cycle 11
-snoop_evict.1           load written back in cycle 11, not named after the eviction of cycle 14
-snoop_csb_write.1       load written back in cycle 10, not named after thread 1's write answered
-                        done in cycle 21
-snoop_stages.1          load in P2 at the L2 invalidation of cycle 109 written back in cycle 110
-                        with the value read before it
-snoop_storm.1           load written back in cycle 10 with the value read before the L2
-                        invalidation of that cycle
-snoop_ownership_hold.1  load written back in cycle 13, not named after the notice taken in cycle
-                        29, after the ownership fill of cycle 27 and the retry in 28
-dr2_snoop_commit.1      load still uncommitted in cycle 114 not named after the L2 invalidation of
-                        cycle 113
-snoop_random.1, .2      load written back in cycle 3691 (765), not named after the notice of cycle
-                        3793 (866)
-======================  ==========================================================================
+With snoop replay built, every snoop run of the list passes except two, which
+are listed as known issues. ``snoop_stages`` stops because thread 0's round 5
+is not done within 300 cycles, which is under diagnosis. ``snoop_random`` with
+seed 2 stops because its monitor exempts the oldest uncommitted memory op of a
+thread, while the specification now exempts the thread's ROB head.
 
 With the replay checks of the monitor turned off in a local build, which is
 not part of the tree, ``snoop_corr`` and ``snoop_csb_write`` go on to read new
@@ -748,12 +730,9 @@ make 150 miss requests and the ``flushes`` run must take 20 flushes and
 exceptions. Thread 0 must still have work when thread 1 finishes. The slot
 checks at the ports must find no mismatch.
 
-On the present build ``strict_random``, ``strict_load_to_use`` and
-``mode_switch`` fail and are listed as known issues. The TLB requests of a
-strict cycle carry the other thread than ``slot_o`` names, while cache reads,
-writes and miss requests match it. A lone hit of thread 0 takes 4 cycles when
-its base comes in a cycle of thread 1 and 5 cycles otherwise. ``strict_trace``
-is listed as well, because it checks the same ports.
+With the slot alignment built, every strict-mode test of the list passes.
+``strict_load_to_use`` measures five cycles on both threads, and
+``strict_trace`` finds no difference in thread 1's trace.
 
 Interrupt sweep
 ---------------
@@ -1157,36 +1136,14 @@ tests forbid their outcomes with and without fences.
 Litmus results
 ~~~~~~~~~~~~~~
 
-We ran every line of ``dv/tests/mp_tests.txt`` once, 200 iterations each, with
-the present build, which has no snoop replay. The forbidden outcome appears in
-these runs, all listed in the known-issues file:
-
-==========================  =====================  ================================
-Run                         Forbidden outcomes     Cause
-==========================  =====================  ================================
-mp_fence                    3 of 200               load-load order not kept
-mp_tso                      3 of 200               load-load order not kept
-sb_fence                    43 of 200              load after FENCE W,R not replayed
-r_fence                     2 of 200               load after FENCE W,R not replayed
-wrc_fence                   2 of 200               load-load order not kept
-iriw_fence                  1 of 200               load-load order not kept
-iriw_tso                    3 of 200               load-load order not kept
-corr                        3 of 200               load-load order not kept
-corr_fence                  3 of 200               load-load order not kept
-mp_fence, harts 0 and 1     1 of 200               load-load order not kept
-sb_fence, harts 0 and 1     32 of 200              load after FENCE W,R not replayed
-corr, harts 0 and 1         5 of 200               load-load order not kept
-==========================  =====================  ================================
-
-Every one of these needs a load that executed early to be replayed when its
-line is invalidated or written by another hart before the load commits.
-wrc_tso passed with its seed, although it depends on the same mechanism. The
-LB, S, 2+2W, CoWR and CoRW runs saw no forbidden outcome. The relaxed outcome
-never appears in the plain LB, S and 2+2W runs, because stores reach the cache
-only after commit and in order, and it did not appear in the plain WRC run
-with its seed. The plain MP, SB, R and IRIW runs saw their relaxed outcome 5,
-43, 3 and 3 times. One run takes 20 to
-40 s of a heavily shared machine.
+We ran every line of ``dv/tests/mp_tests.txt`` once, 200 iterations each, in
+``make test`` on the build with snoop replay, and no run showed a forbidden
+outcome. Before snoop replay was built the same list showed forbidden outcomes
+in 12 runs (MP, SB, R, WRC and IRIW with fences, MP and IRIW with FENCE.TSO,
+CoRR plain and fenced, and MP, SB and CoRR within one LSU), which shows that the
+suite sees the failures it is meant to see. The relaxed outcome never appears
+in the plain LB, S and 2+2W runs, because stores reach the cache only after
+commit and in order. Each run prints the outcomes it saw and how often.
 
 Planned cases
 -------------
