@@ -60,7 +60,7 @@ formal:
 SYNTH_WORK ?= /tmp/blsu-synth
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK)
-SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/blsu/base/1_synth.v
+SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/blsu/base/1_2_yosys.v
 
 synth:
 	mkdir -p $(SYNTH_WORK)

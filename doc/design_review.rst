@@ -128,9 +128,10 @@ snoop replay, with the findings A-9 to A-16.
      - medium
      - The SSIT result is registered at dispatch. The store-set check moves to
        dispatch (see R-1), so P0 reads one stored tag.
-     - ``latency`` (four cycles for loads that miss the SSIT). The full-size
-       synthesis of the build with the predictor is recorded in the README
-       under Timing, with what was and was not measured.
+     - ``latency`` (four cycles for loads that miss the SSIT). ``make synth``
+       and ``make timing`` on the build with the predictor: the prediction of
+       the cycle after dispatch, from the SQ's release vector through the
+       LFST into the LQ entry, misses by 591 to 603 ps (README, Timing).
    * - R-1
      - Loop ``L: p = p->next; S: store to [p]`` with L and S in one store set.
        The LFST is read in P0 and names S(i+1), which is younger than L(i+1)

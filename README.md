@@ -142,16 +142,20 @@ Timing is not met.
 | --- | --- | --- | --- |
 | First RTL | 69,573 um2 | -818 ps | -353,886 ps |
 | RTL before loads passed stores | 69,870 um2 | -431 ps | -148,164 ps |
+| RTL with loads passing stores and the store-set predictor | 86,972 um2 | -947 ps | -343,828 ps |
 
-The worst path of the second run ran from the SQ's address-resolved vector
-through the LQ's older-store check, both load picks and the LQ's in-flight
-marking. That path is gone from the present RTL: the ready bits that the
-pickers read come from flops, a pick sets a registered mark, and the store-set
-check reads a registered SQ vector. The present RTL, which adds the store-set
-predictor, the violation search, snoop replay, the new fair share and the
-strict-mode hold stage, has not yet been timed: its `make synth` run had not
-finished when this was written, so its slack is unknown. No placement or
-routing has been run.
+The worst path of the second run, from the SQ's address-resolved vector
+through the LQ's older-store check and both load picks into the LQ's in-flight
+marking, is gone: the ready bits that the pickers read come from flops, a pick
+sets a registered mark, and the store-set check reads a registered SQ vector.
+The third run shows the new worst paths. They start at the SQ's registered
+release vector, pass the LFST's release check and the prediction of the cycle
+after dispatch, and end in the LQ entry's store-set wait (-603 ps at the ready
+flop, -591 ps at the named SQ index) and in the LQ's registered event counts
+(-947 ps). Registering the prediction before the LQ takes it, and counting the
+waits from that register, is the next step. The third run was made before the
+new fair share, snoop replay and the strict-mode hold stage were added, so the
+present RTL has not been timed. No placement or routing has been run.
 
 ## Documents
 
@@ -185,6 +189,8 @@ make lint elab test mutants
 | `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
+| `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
+| `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
 
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
