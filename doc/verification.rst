@@ -808,6 +808,12 @@ Run                    Swept thread    Window        Runs    Flush-to-quiet     
                                                                                 median 3
 =====================  ==============  ============  ======  =================  ====================
 
+These figures were taken before loads passed stores. On the present build
+``iss_sweep.1`` gives the same maximum and median for thread 0, and
+``iss_sweep.2`` stops at the interrupt 217 cycles after the reset, because
+thread 0's writebacks before it differ from the reference run. That run is
+listed as a known issue.
+
 Every interrupt killed ops, 36 on average in the first run and 41 in the
 second. Most of them killed an op still waiting for a late operand, so the
 median is the 32-cycle operand drain hold and two cycles more. The test prints

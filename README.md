@@ -107,6 +107,7 @@ Measured by `make test`, targets from the requirements:
 | One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles | `fairness` | 0.997 to 1.007 | at least 0.9 |
 | The same with the measured thread on loads only (2.0 loads per cycle alone) | `fairness` | 0.936 to 0.946 | at least 0.9 |
 | Load-pipe picks of the thread on misses per cycle with an eligible load, loads-only stream | `fairness` | 0.126 to 0.141 | at least 0.125 (the specification's minimum) |
+| Flush-to-quiet after an interrupt, thread 0, over every cycle of a window of a compiled program | `iss_sweep` | max 39, median 34 cycles | none stated |
 | Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds, with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 
 The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
