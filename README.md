@@ -123,7 +123,9 @@ allowed outcomes it saw.
 
 The mutant campaign (`make mutants`) applies 30 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
-its named test. MUTANT_RESULT
+its named test. In the last run all 30 were killed and none is waived. One
+row of the first draw left the table because the fair-share rewrite removed
+its line, and a later draw added one for the same unit.
 
 `make model` runs both Murphi models to completion with no error (protocol
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
