@@ -17,6 +17,7 @@ rtl/blsu_storeset.sv
 rtl/blsu_load_pipe.sv
 rtl/blsu_sta_pipe.sv
 rtl/blsu_csb.sv
+rtl/blsu_atomic.sv
 rtl/blsu_miss.sv
 rtl/blsu_csr.sv
 rtl/blsu_top.sv

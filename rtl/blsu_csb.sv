@@ -19,6 +19,9 @@ module blsu_csb
     input  mshr_idx_t                                     fill_mshr_i,
     input  logic                                          inval_valid_i,
     output logic                                          inval_ready_o,
+    input  atomic_write_t                                 atomic_write_i,
+    output logic                                          atomic_grant_o,
+    input  atomic_window_t                                atomic_window_i,
     output logic          [NumThreads-1:0]                write_done_o,
     output line_addr_t                                    write_line_o,
     output logic          [NumThreads-1:0]                empty_o,
@@ -72,6 +75,14 @@ module blsu_csb
   logic        [NumThreads-1:0]                 nonempty;
   logic        [NumThreads-1:0]                 full;
   logic        [NumThreads-1:0]                 write_req;
+  logic        [NumThreads-1:0]                 window_held;  // head line in an atomic window
+  logic        [NumThreads-1:0]                 atomic_req;
+  logic        [NumThreads-1:0]                 port_grant;
+  logic        [NumThreads-1:0]                 atomic_grant;
+  logic                                         atomic_answer_q;
+  thread_t                                      atomic_thread_q;
+  line_addr_t                                   atomic_line_q;
+  logic        [NumThreads-1:0]                 atomic_done;
   logic        [NumThreads-1:0]                 write_grant;
   thread_t                                      write_thread;
   logic        [NumThreads-1:0]                 write_answer;
@@ -134,7 +145,10 @@ module blsu_csb
       youngest[t]  = tail_q[t] - csb_idx_t'(1);
       nonempty[t]  = |valid_q[t];
       full[t]      = &valid_q[t];
-      write_req[t] = nonempty[t] && (state_q[t] == HeadReady);
+      window_held[t] = atomic_window_i.valid && (atomic_window_i.thread != thread_t'(t))
+          && (atomic_window_i.line == line_q[t][head_q[t]]);
+      write_req[t] = nonempty[t] && (state_q[t] == HeadReady) && !window_held[t];
+      atomic_req[t] = atomic_write_i.valid && (atomic_write_i.thread == thread_t'(t));
       own_req[t]   = state_q[t] == HeadNeedOwn;
     end
   end
@@ -156,16 +170,34 @@ module blsu_csb
     return grant;
   endfunction
 
+  // An atomic runs with its thread's ring empty, so it asks for the port in the ring's place.
   always_comb begin
-    write_grant  = thread_grant(config_i.strict, slot_thread_i, write_req, last_write_q);
-    write_thread = thread_t'(write_grant[1]);
+    port_grant   = thread_grant(config_i.strict, slot_thread_i, write_req | atomic_req,
+                                last_write_q);
+    write_grant  = port_grant & write_req;
+    atomic_grant = port_grant & atomic_req;
+    write_thread = thread_t'(port_grant[1]);
   end
 
-  assign cache_wr_valid_o  = |write_grant;
+  assign atomic_grant_o = |atomic_grant;
+
+  // ATOMIC WRITE DATA
+  line_data_t atomic_data;
+  line_mask_t atomic_mask;
+
+  always_comb begin
+    atomic_data = '0;
+    atomic_mask = '0;
+    atomic_data[atomic_write_i.word[BankW-1:0]] = atomic_write_i.data;
+    atomic_mask[atomic_write_i.word[BankW-1:0]] = atomic_write_i.mask;
+  end
+
+  assign cache_wr_valid_o  = |port_grant;
   assign cache_wr_o.thread = write_thread;
-  assign cache_wr_o.line   = line_q[write_thread][head_q[write_thread]];
-  assign cache_wr_o.data   = data_q[write_thread][head_q[write_thread]];
-  assign cache_wr_o.mask   = mask_q[write_thread][head_q[write_thread]];
+  assign cache_wr_o.line   = atomic_grant_o ? atomic_write_i.word[WordAddrW-1:BankW] :
+      line_q[write_thread][head_q[write_thread]];
+  assign cache_wr_o.data   = atomic_grant_o ? atomic_data : data_q[write_thread][head_q[write_thread]];
+  assign cache_wr_o.mask   = atomic_grant_o ? atomic_mask : mask_q[write_thread][head_q[write_thread]];
 
   // WRITE ANSWER
   always_comb begin
@@ -176,13 +208,22 @@ module blsu_csb
     end
   end
 
-  assign write_done_o = write_done;
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      atomic_done[t] = atomic_answer_q && (atomic_thread_q == thread_t'(t))
+          && (cache_wr_resp_i == WriteDone);
+    end
+  end
+
+  // An atomic write acts on the other thread's loads and reservation like a ring write
+  assign write_done_o = write_done | atomic_done;
 
   // The answered entry is still the head, since the head moves at the end of the done cycle.
   thread_t answer_thread;
 
   assign answer_thread = thread_t'(write_answer[1]);
-  assign write_line_o  = line_q[answer_thread][head_q[answer_thread]];
+  assign write_line_o  = atomic_answer_q ? atomic_line_q :
+      line_q[answer_thread][head_q[answer_thread]];
 
   // OWNERSHIP REQUEST PORT
   always_comb begin
@@ -247,6 +288,11 @@ module blsu_csb
       hold_d[t]     = hold_q[t];
       hold_age_d[t] = hold_age_q[t];
       if (hold_start[t]) begin
+        hold_d[t]     = 1'b1;
+        hold_age_d[t] = HoldW'(1);
+      end else if (hold_q[t] && window_held[t]) begin
+        // An atomic window on the line holds the retry and the invalidation port alike, so
+        // the hold starts again behind it.
         hold_d[t]     = 1'b1;
         hold_age_d[t] = HoldW'(1);
       end else if (hold_q[t]) begin
@@ -320,7 +366,13 @@ module blsu_csb
       last_own_q   <= '0;
       hold_q       <= '0;
       hold_age_q   <= '0;
+      atomic_answer_q <= 1'b0;
+      atomic_thread_q <= '0;
     end else begin
+      atomic_answer_q <= atomic_grant_o;
+      if (atomic_grant_o) begin
+        atomic_thread_q <= atomic_write_i.thread;
+      end
       valid_q      <= valid_d;
       sealed_q     <= sealed_d;
       head_q       <= head_d;
@@ -336,6 +388,9 @@ module blsu_csb
 
   // LINE DATA
   always_ff @(posedge clk_i) begin
+    if (atomic_grant_o) begin
+      atomic_line_q <= atomic_write_i.word[WordAddrW-1:BankW];
+    end
     for (int t = 0; t < NumThreads; t++) begin
       if (accept[t]) begin
         line_q[t][target[t]] <= xfer_i[t].line;
@@ -494,7 +549,14 @@ module blsu_csb
     // the retried write goes out inside the ownership hold
     `BLSU_ASSERT(a_hold_bound, hold_q[t] |-> (hold_age_q[t] <= HoldW'(OwnershipHoldCycles)))
     `BLSU_ASSERT(a_hold_retry_in_time,
-                 (hold_q[t] && (hold_age_q[t] == HoldW'(OwnershipHoldCycles))) |-> write_grant[t])
+                 (hold_q[t] && !window_held[t] && (hold_age_q[t] == HoldW'(OwnershipHoldCycles)))
+                 |-> write_grant[t])
+
+    // an atomic writes with its own ring empty, and the other ring keeps off its line
+    `BLSU_ASSERT(a_atomic_ring_empty, atomic_req[t] |-> !nonempty[t])
+    `BLSU_ASSERT(a_window_line_held,
+                 (write_grant[t] && atomic_window_i.valid && (atomic_window_i.thread != thread_t'(t)))
+                 |-> (line_q[t][head_q[t]] != atomic_window_i.line))
 
     `BLSU_ASSERT(a_xfer_line_word,
                  xfer_i[t].valid |-> (xfer_i[t].word[WordAddrW-1:BankW] == xfer_i[t].line))
@@ -502,7 +564,8 @@ module blsu_csb
     `BLSU_ASSERT_KNOWN(a_xfer_known, {xfer_i[t].valid, xfer_ready_o[t]})
   end
 
-  `BLSU_ASSERT_ONEHOT0(a_one_write_outstanding, write_answer)
+  `BLSU_ASSERT_ONEHOT0(a_one_write_outstanding, {write_answer, atomic_answer_q})
+  `BLSU_ASSERT(a_atomic_no_answer_overlap, atomic_write_i.valid |-> !atomic_answer_q)
   `BLSU_ASSERT_ONEHOT0(a_one_grant, write_grant)
   `BLSU_ASSERT_KNOWN(a_write_known, cache_wr_valid_o)
   `BLSU_ASSERT_KNOWN(a_own_known, mshr_req_o.valid)

@@ -21,6 +21,7 @@ module blsu_miss
   `include "blsu_assert.svh"
 
   localparam int unsigned RankW = $clog2(Requesters + 1);
+  localparam int unsigned RequesterW = $clog2(Requesters);
 
   // TABLE
   mshr_vec_t                                     valid_q;
@@ -149,7 +150,7 @@ module blsu_miss
         end
       end
       if (req_i[r].valid && (req_i[r].kind == MissOwn)) begin
-        group_own[leader[r]] = 1'b1;
+        group_own[RequesterW'(leader[r])] = 1'b1;
       end
     end
   end
@@ -171,11 +172,11 @@ module blsu_miss
         end else if (table_join[r]) begin
           resp_o[r].granted = 1'b1;
           resp_o[r].index   = table_index[r];
-        end else if (free_avail[rank] && (held_now[req_i[r].thread] < quota[req_i[r].thread])) begin
+        end else if (free_avail[RequesterW'(rank)] && (held_now[req_i[r].thread] < quota[req_i[r].thread])) begin
           alloc[r]                  = 1'b1;
-          alloc_index[r]            = free_index[rank];
+          alloc_index[r]            = free_index[RequesterW'(rank)];
           resp_o[r].granted         = 1'b1;
-          resp_o[r].index           = free_index[rank];
+          resp_o[r].index           = free_index[RequesterW'(rank)];
           rank                      = rank + RankW'(1);
           held_now[req_i[r].thread] = held_now[req_i[r].thread] + MshrCountW'(1);
         end

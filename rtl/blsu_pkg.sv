@@ -476,6 +476,41 @@ package blsu_pkg;
     logic [1:0]           dropped_operand;
   } events_t;
 
+  // Atomic at its thread's ROB head with every older store drained
+  typedef struct packed {
+    logic                 valid;
+    sq_idx_t              index;
+    rob_id_t              rob_id;
+    op_class_e            op;
+    amo_func_e            amo_func;
+    mem_size_e            size;
+    pa_t                  pa;
+    xdata_t               data;  // SC or AMO operand, not shifted
+  } atomic_req_t;
+
+  // Atomic result for the completion port
+  typedef struct packed {
+    logic                 valid;
+    sq_idx_t              index;
+    xdata_t               data;
+  } atomic_done_t;
+
+  // Atomic write through the CSB's write port
+  typedef struct packed {
+    logic                 valid;
+    thread_t              thread;
+    word_addr_t           word;
+    byte_mask_t           mask;
+    xdata_t               data;  // in byte-lane position
+  } atomic_write_t;
+
+  // Line held between an atomic's cache read and its write
+  typedef struct packed {
+    logic                 valid;
+    thread_t              thread;
+    line_addr_t           line;
+  } atomic_window_t;
+
   // AGE AND ADDRESS HELPERS
 
   // Wrap-bit compare, valid while both IDs are less than half the ID space apart
@@ -508,6 +543,13 @@ package blsu_pkg;
     logic [WordOffW:0] last_byte;
     last_byte = {1'b0, offset} + ((WordOffW + 1)'(1) << size) - (WordOffW + 1)'(1);
     return last_byte[WordOffW];
+  endfunction
+
+  // AMO, LR and SC must be aligned to their size
+  function automatic logic unaligned(mem_size_e size, logic [WordOffW-1:0] offset);
+    logic [WordOffW-1:0] low_bits;
+    low_bits = WordOffW'((1 << size) - 1);
+    return (offset & low_bits) != '0;
   endfunction
 
   function automatic logic is_sq_op(op_class_e op);

@@ -1,4 +1,4 @@
-// Store queue: store and fence entries, forwarding, completion and in-order transfer to the CSB.
+// Store queue: store, atomic and fence entries, forwarding, completion and in-order transfer to the CSB.
 module blsu_sq
   import blsu_pkg::*;
 (
@@ -31,7 +31,8 @@ module blsu_sq
     input  logic         [  NumThreads-1:0]                     csb_empty_i,
     output logic         [  NumThreads-1:0]                     complete_valid_o,
     output completion_t  [  NumThreads-1:0]                     complete_o,
-    output logic         [  NumThreads-1:0]                     atomic_busy_o,
+    output atomic_req_t  [  NumThreads-1:0]                     atomic_req_o,
+    input  atomic_done_t                                        atomic_done_i,
     output sq_vec_t                                             sq_valid_o,
     output sq_vec_t                                             sq_addr_ready_o,
     output sq_vec_t                                             sq_release_o,
@@ -201,7 +202,8 @@ module blsu_sq
     end
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
       commit_store[entry] = commit_hit[entry] && op[entry] == OpStore;
-      commit_fence[entry] = commit_hit[entry] && is_fence_op(op[entry]);
+      // atomics leave at commit like fences
+      commit_fence[entry] = commit_hit[entry] && op[entry] != OpStore;
     end
   end
 
@@ -311,12 +313,13 @@ module blsu_sq
   end
 
   // FORWARDING SEARCH
+  // An LR writes nothing, so it is left out. AMO and SC are found and make the load wait.
   sq_vec_t source_ok;
   sq_vec_t atomic;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
-      source_ok[entry] = live[entry] && translated[entry] && !fault[entry];
+      source_ok[entry] = live[entry] && translated[entry] && !fault[entry] && op[entry] != OpLr;
       atomic[entry]    = op[entry] inside {OpSc, OpAmo};
     end
   end
@@ -346,6 +349,8 @@ module blsu_sq
   sq_vec_t older_live;  // a live same-thread entry is older
   sq_vec_t store_ready;
   sq_vec_t fence_ready;
+  sq_vec_t atomic_fault_ready;
+  sq_vec_t atomic_finished;
   sq_vec_t complete_ready;
 
   always_comb begin
@@ -362,8 +367,12 @@ module blsu_sq
       fence_ready[entry] = is_fence_op(op[entry]) && rob_head_valid_i[thread[entry]] &&
           rob_head_i[thread[entry]] == rob_id[entry] &&
           (!fence_drain[entry] || (!older_live[entry] && csb_empty_i[thread[entry]]));
+      atomic_fault_ready[entry] = is_atomic_op(op[entry]) && translated[entry] && fault[entry] &&
+          (searched[entry] || s3_now_q[entry]);
+      atomic_finished[entry] = atomic_done_i.valid && atomic_done_i.index == sq_idx_t'(entry);
       complete_ready[entry] = live[entry] && !completed[entry] &&
-          (store_ready[entry] || fence_ready[entry]);
+          (store_ready[entry] || fence_ready[entry] || atomic_fault_ready[entry] ||
+           atomic_finished[entry]);
     end
   end
 
@@ -410,6 +419,9 @@ module blsu_sq
         if (complete_onehot[t][entry]) begin
           complete_d[t].rob_id = rob_id[entry];
           complete_store_d[t]  = op[entry] == OpStore;
+          if (atomic_finished[entry]) begin
+            complete_d[t].data = atomic_done_i.data;
+          end
           if (fault[entry]) begin
             complete_d[t].cause = cause[entry];
             complete_d[t].tval  = va[entry];
@@ -543,7 +555,54 @@ module blsu_sq
 
   assign sq_release_o = release_q;
   assign sq_data_arrive_o = data_write;
-  assign atomic_busy_o = '0;
+
+  // ATOMIC AT THE ROB HEAD
+  // An atomic starts once it is the head, its address passed S3 and every older store of its
+  // thread has left the SQ and the CSB.
+  amo_func_e [SqEntries-1:0] amo_func_q;
+  sq_vec_t                   atomic_start;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      if (alloc[entry]) begin
+        amo_func_q[entry] <= alloc_op[entry].amo_func;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      atomic_start[entry] = live[entry] && is_atomic_op(op[entry]) && translated[entry] &&
+          !fault[entry] && searched[entry] && data_valid[entry] && !completed[entry] &&
+          rob_head_valid_i[thread[entry]] && rob_head_i[thread[entry]] == rob_id[entry] &&
+          !older_live[entry] && csb_empty_i[thread[entry]];
+    end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_atomic
+    sq_vec_t start;
+
+    assign start = atomic_start & of_thread[t];
+
+    always_comb begin
+      atomic_req_o[t]       = '0;
+      atomic_req_o[t].valid = |start;
+      for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        if (start[entry]) begin
+          atomic_req_o[t].index    = sq_idx_t'(entry);
+          atomic_req_o[t].rob_id   = rob_id[entry];
+          atomic_req_o[t].op       = op[entry];
+          atomic_req_o[t].amo_func = amo_func_q[entry];
+          atomic_req_o[t].size     = size[entry];
+          atomic_req_o[t].pa       = pa[entry];
+          atomic_req_o[t].data     = data[entry];
+        end
+      end
+    end
+
+    // Only the head can start
+    `BLSU_ASSERT_ONEHOT0(a_one_atomic_start, start)
+  end
 
   // Strict mode changes nothing in the SQ, because allocation and issue keep the threads apart.
   logic unused_config;
@@ -556,10 +615,6 @@ module blsu_sq
       `BLSU_ASSERT(a_lane_index,
                    lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq |->
                    lane_alloc_i[t][l].tag.index < QueueIdxW'(SqEntries))
-      `BLSU_ASSERT(a_no_atomic,
-                   lane_alloc_i[t][l].valid && lane_alloc_i[t][l].tag.sq |-> !is_atomic_op(
-                       dispatch_op_i[t][l].op
-                   ))
     end
   end
 
@@ -594,6 +649,13 @@ module blsu_sq
   `BLSU_ASSERT(a_xfer_ready_only_offered, (xfer_move & ~committed) == '0)
   `BLSU_ASSERT(a_complete_threads, (complete_onehot[0] & complete_onehot[1]) == '0)
   `BLSU_ASSERT(a_s3_expected, (s3_now_q & ~kill) == sta_done)
+
+  // An atomic result names a live atomic of its thread that is picked for completion at once
+  `BLSU_ASSERT(a_atomic_done_entry,
+               atomic_done_i.valid |-> live[atomic_done_i.index] &&
+               is_atomic_op(op[atomic_done_i.index]) && !completed[atomic_done_i.index])
+  `BLSU_ASSERT(a_atomic_done_picked,
+               atomic_done_i.valid |-> complete_pick[atomic_done_i.index])
   `BLSU_ASSERT_KNOWN(a_complete_valid_known, complete_valid_o)
   `BLSU_ASSERT_KNOWN(a_release_known, sq_release_o)
   `BLSU_ASSERT_KNOWN(a_ready_known, sta_ready_o)

@@ -312,7 +312,7 @@ module blsu_sq_entry
   assign committed_o = committed_q;
   assign fence_drain_o = fence_drain_q;
 
-  assign sta_ready_o = live && op_q == OpStore && base_valid_q && !translated_q && !in_flight_q &&
+  assign sta_ready_o = live && !is_fence_op(op_q) && base_valid_q && !translated_q && !in_flight_q &&
       !tlb_wait_q;
 
   // ASSERTIONS
@@ -330,7 +330,7 @@ module blsu_sq_entry
   `BLSU_ASSERT(a_pick_ready, pick_i |-> sta_ready_o)
   `BLSU_ASSERT(a_write_flight, sta_write_i |-> in_flight_q && !translated_q)
   `BLSU_ASSERT(a_done_translated, sta_done_i |-> translated_q && !searched_q)
-  `BLSU_ASSERT(a_translated_store, translated_q |-> op_q == OpStore)
+  `BLSU_ASSERT(a_translated_store, translated_q |-> !is_fence_op(op_q))
   `BLSU_ASSERT(a_fault_cause, live && translated_q && fault_q |-> cause_q != ExcNone)
   `BLSU_ASSERT(a_no_cross, sta_write_i && sta_result_i.outcome == StaTranslated |-> !crosses_word(
                            size_q, sta_result_i.pa[WordOffW-1:0]))
@@ -338,7 +338,7 @@ module blsu_sq_entry
   `BLSU_ASSERT(
       a_commit_store,
       commit_store_i |-> live && !kill && op_q == OpStore && completed_q && !committed_q && translated_q && !fault_q && data_valid_q)
-  `BLSU_ASSERT(a_commit_fence, commit_fence_i |-> live && !kill && is_fence_op(op_q) && completed_q)
+  `BLSU_ASSERT(a_commit_fence, commit_fence_i |-> live && !kill && !(op_q == OpStore) && completed_q)
   `BLSU_ASSERT(a_move_committed, xfer_move_i |-> live && committed_q)
   `BLSU_ASSERT(a_committed_leaves_by_move, valid_q && committed_q && !valid_d |-> xfer_move_i)
   `BLSU_ASSERT_KNOWN(a_valid_known, valid_q)

@@ -29,6 +29,7 @@ module blsu_sta_pipe
   va_t        s1_va_q;
   mem_size_e  s1_size_q;
   va_t        s1_pc_q;
+  op_class_e  s1_op_q;
 
   logic       s2_valid_q;
   sq_idx_t    s2_index_q;
@@ -37,6 +38,7 @@ module blsu_sta_pipe
   logic       s2_misaligned_q;
   mem_size_e  s2_size_q;
   va_t        s2_pc_q;
+  op_class_e  s2_op_q;
 
   logic       s3_valid_q;
   sq_idx_t    s3_index_q;
@@ -46,6 +48,7 @@ module blsu_sta_pipe
   word_addr_t s3_word_q;
   byte_mask_t s3_mask_q;
   va_t        s3_pc_q;
+  logic       s3_lr_q;  // no violation search
 
   // FLUSH KILL PER STAGE
   logic       s0_kill;
@@ -75,12 +78,13 @@ module blsu_sta_pipe
   logic s1_misaligned;
   logic s2_valid_d;
 
-  assign s1_misaligned = crosses_word(s1_size_q, s1_va_q[WordOffW-1:0]);
+  assign s1_misaligned = is_atomic_op(s1_op_q) ? unaligned(s1_size_q, s1_va_q[WordOffW-1:0]) :
+      crosses_word(s1_size_q, s1_va_q[WordOffW-1:0]);
 
   assign tlb_req_valid_o = s1_valid_q && !s1_kill && !s1_misaligned;
   assign tlb_req_o.thread = s1_thread_q;
   assign tlb_req_o.va = s1_va_q;
-  assign tlb_req_o.access = AccessStore;
+  assign tlb_req_o.access = (s1_op_q == OpLr) ? AccessLoad : AccessStore;
 
   assign s2_valid_d = s1_valid_q && !s1_kill;
 
@@ -89,17 +93,22 @@ module blsu_sta_pipe
   exc_cause_e   s2_cause;
   logic         s3_valid_d;
 
+  // LR faults as a load
+  logic s2_lr;
+
+  assign s2_lr = s2_op_q == OpLr;
+
   always_comb begin
     s2_outcome = StaFault;
     s2_cause   = ExcNone;
     if (s2_misaligned_q) begin
-      s2_cause = ExcStoreMisaligned;
+      s2_cause = s2_lr ? ExcLoadMisaligned : ExcStoreMisaligned;
     end else begin
       unique case (tlb_resp_i.status)
         TlbHit:         s2_outcome = StaTranslated;
         TlbMiss:        s2_outcome = StaTlbMiss;
-        TlbPageFault:   s2_cause = ExcStorePage;
-        TlbAccessFault: s2_cause = ExcStoreAccess;
+        TlbPageFault:   s2_cause = s2_lr ? ExcLoadPage : ExcStorePage;
+        TlbAccessFault: s2_cause = s2_lr ? ExcLoadAccess : ExcStoreAccess;
       endcase
     end
   end
@@ -119,7 +128,7 @@ module blsu_sta_pipe
   assign done_o.valid = s3_valid_q && !s3_kill;
   assign done_o.index = s3_index_q;
 
-  assign resolve_o.valid = done_o.valid && s3_translated_q;
+  assign resolve_o.valid = done_o.valid && s3_translated_q && !s3_lr_q;
   assign resolve_o.thread = s3_thread_q;
   assign resolve_o.index = s3_index_q;
   assign resolve_o.rob_id = s3_rob_id_q;
@@ -148,6 +157,7 @@ module blsu_sta_pipe
     s1_va_q <= read_i.va;
     s1_size_q <= read_i.size;
     s1_pc_q <= read_i.pc;
+    s1_op_q <= read_i.op;
 
     s2_index_q <= s1_index_q;
     s2_thread_q <= s1_thread_q;
@@ -155,6 +165,7 @@ module blsu_sta_pipe
     s2_misaligned_q <= s1_misaligned;
     s2_size_q <= s1_size_q;
     s2_pc_q <= s1_pc_q;
+    s2_op_q <= s1_op_q;
 
     s3_index_q <= s2_index_q;
     s3_thread_q <= s2_thread_q;
@@ -163,6 +174,7 @@ module blsu_sta_pipe
     s3_word_q <= tlb_resp_i.pa[PaW-1:WordOffW];
     s3_mask_q <= size_mask(s2_size_q, tlb_resp_i.pa[WordOffW-1:0]);
     s3_pc_q <= s2_pc_q;
+    s3_lr_q <= s2_lr;
   end
 
   // ASSERTIONS
@@ -172,7 +184,7 @@ module blsu_sta_pipe
 
   `BLSU_ASSERT(a_pick_known, pick_i.valid |-> !$isunknown({pick_i.index, read_i.thread,
                                                            read_i.rob_id}))
-  `BLSU_ASSERT(a_pick_is_store, pick_i.valid |-> read_i.op inside {OpStore, OpSc, OpAmo})
+  `BLSU_ASSERT(a_pick_is_store, pick_i.valid |-> read_i.op inside {OpStore, OpLr, OpSc, OpAmo})
   `BLSU_ASSERT(a_tlb_resp_known, s2_valid_q && !s2_misaligned_q |-> !$isunknown(tlb_resp_i.status))
 
   // The SQ marks a picked entry in flight, so it cannot be in the pipe twice
@@ -183,7 +195,8 @@ module blsu_sta_pipe
   assign pick_in_flight = (s1_valid_q && s1_index_q == pick_i.index)
       || (s2_valid_q && s2_index_q == pick_i.index) || (s3_valid_q && s3_index_q == pick_i.index);
   assign fault_cause_legal = write_o.cause inside {ExcStoreMisaligned, ExcStoreAccess,
-                                                   ExcStorePage};
+                                                   ExcStorePage, ExcLoadMisaligned, ExcLoadAccess,
+                                                   ExcLoadPage};
   assign write_resolved = write_o.valid && write_o.outcome != StaTlbMiss;
 
   `BLSU_ASSERT(a_pick_not_in_flight, pick_i.valid |-> !pick_in_flight)
@@ -198,6 +211,9 @@ module blsu_sta_pipe
   `BLSU_COVER(c_tlb_miss_wake_seen,
               write_o.valid && write_o.outcome == StaTlbMiss && write_o.wake_seen)
   `BLSU_COVER(c_misaligned, write_o.valid && write_o.cause == ExcStoreMisaligned)
+  `BLSU_ASSERT(a_load_cause_lr, write_o.valid && write_o.outcome == StaFault &&
+                               write_o.cause inside {ExcLoadMisaligned, ExcLoadAccess, ExcLoadPage}
+                               |-> s2_lr)
   `BLSU_ASSERT(a_resolve_word, resolve_o.valid |-> !crosses_word(
                                $past(s2_size_q), $past(tlb_resp_i.pa[WordOffW-1:0])))
   `BLSU_COVER(c_back_to_back, s1_valid_q && s2_valid_q && s3_valid_q)

@@ -79,8 +79,10 @@ module blsu_top
 
   `include "blsu_assert.svh"
 
-  localparam int unsigned MshrRequesters = LoadPipes + 1;
+  localparam int unsigned MshrRequesters = LoadPipes + 2;
   localparam int unsigned MshrCsbPort = LoadPipes;
+  localparam int unsigned MshrAtomicPort = LoadPipes + 1;
+  localparam int unsigned AtomicReadPort = 0;
 
   // EVENT SOURCES
   localparam int unsigned EventAlloc = 0;
@@ -155,9 +157,26 @@ module blsu_top
   logic [NumThreads-1:0][CsbCountW-1:0]                 csb_count;
   logic [NumThreads-1:0][MshrCountW-1:0]                mshr_count;
 
+  // ATOMICS
+  atomic_req_t  [NumThreads-1:0]                        atomic_req;
+  atomic_done_t                                         atomic_done;
+  logic                                                 pick_block;
+  logic                                                 atomic_rd_valid;
+  cache_rd_req_t                                        atomic_rd;
+  atomic_write_t                                        atomic_write;
+  logic                                                 atomic_grant;
+  atomic_window_t                                       atomic_window;
+  logic                                                 atomic_inval_hold;
+
+  // CACHE READ PORTS OF THE PIPES
+  logic         [LoadPipes-1:0]                         pipe_rd_valid;
+  cache_rd_req_t [LoadPipes-1:0]                        pipe_rd;
+
   // SNOOP SOURCES
+  logic                                                 csb_inval_ready;
   logic                                                 inval_take;
 
+  assign inval_ready_o = csb_inval_ready && !atomic_inval_hold;
   assign inval_take = inval_valid_i && inval_ready_o;
 
   // REGISTERS
@@ -210,7 +229,7 @@ module blsu_top
     .config_i       (config_q),
     .slot_thread_i  (slot_next_thread),
     .lane_alloc_i   (lane_alloc),
-    .lq_ready_i     (lq_ready),
+    .lq_ready_i     (lq_ready & ~{LqEntries{pick_block}}),
     .lq_replay_i    (lq_replay),
     .lq_thread_i    (lq_thread),
     .lq_bank_i      (lq_bank),
@@ -309,7 +328,8 @@ module blsu_top
     .csb_empty_i      (csb_empty),
     .complete_valid_o,
     .complete_o,
-    .atomic_busy_o,
+    .atomic_req_o     (atomic_req),
+    .atomic_done_i    (atomic_done),
     .sq_valid_o       (sq_valid),
     .sq_addr_ready_o  (sq_addr_ready),
     .sq_release_o     (sq_release),
@@ -341,8 +361,8 @@ module blsu_top
       .tlb_req_o       (tlb_req_o[pipe]),
       .tlb_resp_i      (tlb_resp_i[pipe]),
       .tlb_wake_i,
-      .cache_rd_valid_o (cache_rd_valid_o[pipe]),
-      .cache_rd_o      (cache_rd_o[pipe]),
+      .cache_rd_valid_o (pipe_rd_valid[pipe]),
+      .cache_rd_o      (pipe_rd[pipe]),
       .cache_rd_resp_i (cache_rd_resp_i[pipe]),
       .sq_search_o     (sq_search[pipe]),
       .sq_found_i      (sq_found[pipe]),
@@ -355,6 +375,17 @@ module blsu_top
       .result_o        (load_result[pipe]),
       .events_o        (events[EventPipe0+pipe])
     );
+  end
+
+  // CACHE READ PORTS
+  // The atomic reads on port 0 in a cycle that its pick block has kept free of loads.
+  always_comb begin
+    cache_rd_valid_o = pipe_rd_valid;
+    cache_rd_o       = pipe_rd;
+    if (atomic_rd_valid) begin
+      cache_rd_valid_o[AtomicReadPort] = 1'b1;
+      cache_rd_o[AtomicReadPort]       = atomic_rd;
+    end
   end
 
   // STORE-ADDRESS PIPE
@@ -409,11 +440,46 @@ module blsu_top
     .fill_valid_i,
     .fill_mshr_i,
     .inval_valid_i,
-    .inval_ready_o,
+    .inval_ready_o    (csb_inval_ready),
+    .atomic_write_i   (atomic_write),
+    .atomic_grant_o   (atomic_grant),
+    .atomic_window_i  (atomic_window),
     .write_done_o     (csb_write_done),
     .write_line_o     (csb_write_line),
     .empty_o          (csb_empty),
     .csb_count_o      (csb_count)
+  );
+
+  // ATOMICS
+  blsu_atomic u_atomic (
+    .clk_i,
+    .rst_ni,
+    .config_i         (config_q),
+    .slot_thread_i    (slot_thread),
+    .request_i        (atomic_req),
+    .flush_valid_i,
+    .flush_rob_id_i,
+    .commit_valid_i,
+    .commit_tag_i,
+    .pick_block_o     (pick_block),
+    .cache_rd_valid_o (atomic_rd_valid),
+    .cache_rd_o       (atomic_rd),
+    .cache_rd_resp_i  (cache_rd_resp_i[AtomicReadPort]),
+    .write_o          (atomic_write),
+    .write_grant_i    (atomic_grant),
+    .write_resp_i     (cache_wr_resp_i),
+    .window_o         (atomic_window),
+    .mshr_req_o       (mshr_req[MshrAtomicPort]),
+    .mshr_resp_i      (mshr_resp[MshrAtomicPort]),
+    .fill_valid_i,
+    .fill_mshr_i,
+    .inval_valid_i    (inval_take),
+    .inval_line_i     (inval_i.line),
+    .write_done_i     (csb_write_done),
+    .write_line_i     (csb_write_line),
+    .inval_hold_o     (atomic_inval_hold),
+    .done_o           (atomic_done),
+    .atomic_busy_o
   );
 
   // MISS TRACKING
@@ -452,6 +518,10 @@ module blsu_top
                config_q.strict && cache_wr_valid_o |-> cache_wr_o.thread == slot_thread)
   `BLSU_ASSERT(a_strict_miss_owner,
                config_q.strict && miss_valid_o |-> miss_o.thread == slot_thread)
+
+  // The pick block two (strict three) cycles earlier keeps both load pipes off the cache
+  `BLSU_ASSERT(a_atomic_read_alone, atomic_rd_valid |-> pipe_rd_valid == '0)
+  `BLSU_ASSERT(a_atomic_window_no_inval, atomic_window.valid |-> !inval_ready_o)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
