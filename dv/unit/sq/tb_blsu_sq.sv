@@ -44,7 +44,8 @@ module tb_blsu_sq;
   logic         [  NumThreads-1:0]                     csb_empty_i;
   logic         [  NumThreads-1:0]                     complete_valid_o;
   completion_t  [  NumThreads-1:0]                     complete_o;
-  logic         [  NumThreads-1:0]                     atomic_busy_o;
+  atomic_req_t  [  NumThreads-1:0]                     atomic_req_o;
+  atomic_done_t                                        atomic_done_i;
   sq_vec_t                                             sq_valid_o;
   sq_vec_t                                             sq_addr_ready_o;
   sq_vec_t                                             sq_release_o;
@@ -82,7 +83,8 @@ module tb_blsu_sq;
       .csb_empty_i,
       .complete_valid_o,
       .complete_o,
-      .atomic_busy_o,
+      .atomic_req_o,
+      .atomic_done_i,
       .sq_valid_o,
       .sq_addr_ready_o,
       .sq_release_o,
@@ -387,6 +389,7 @@ module tb_blsu_sq;
     search_i         = '0;
     xfer_ready_i     = '0;
     csb_empty_i      = '0;
+    atomic_done_i    = '0;
   endtask
 
   task automatic reset_model();
@@ -1146,7 +1149,8 @@ module tb_blsu_sq;
       expected.dropped_operand = 2'(dropped[t]);
       check(events_o[t] == expected, $sformatf("events[%0d]", t));
     end
-    check(atomic_busy_o == '0, "atomic_busy");
+    // stores and fences only, so no atomic asks to start
+    check(!atomic_req_o[0].valid && !atomic_req_o[1].valid, "atomic request");
   endtask
 
   // MODEL UPDATE

@@ -1,0 +1,864 @@
+// Unit testbench of the atomics unit, with a cache, write port and miss table modelled around it.
+
+module tb_blsu_atomic;
+  import blsu_pkg::*;
+
+  localparam int unsigned RandomOps = 3000;  // per thread and mode
+  localparam int unsigned OpLimit = 400;  // cycles for one op before the run fails
+  localparam int unsigned MaxPrints = 40;
+  localparam int unsigned Lines = 4;
+
+  // CLOCK AND RESET
+  logic clk_i;
+  logic rst_ni;
+
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
+
+  // DUT PORTS
+  config_t                                         config_i;
+  thread_t                                         slot_thread_i;
+  atomic_req_t    [NumThreads-1:0]                 request_i;
+  logic           [NumThreads-1:0]                 flush_valid_i;
+  rob_id_t        [NumThreads-1:0]                 flush_rob_id_i;
+  logic           [NumThreads-1:0][CommitLanes-1:0] commit_valid_i;
+  alloc_tag_t     [NumThreads-1:0][CommitLanes-1:0] commit_tag_i;
+  logic                                            pick_block_o;
+  logic                                            cache_rd_valid_o;
+  cache_rd_req_t                                   cache_rd_o;
+  cache_rd_resp_t                                  cache_rd_resp_i;
+  atomic_write_t                                   write_o;
+  logic                                            write_grant_i;
+  write_status_e                                   write_resp_i;
+  atomic_window_t                                  window_o;
+  mshr_req_t                                       mshr_req_o;
+  mshr_resp_t                                      mshr_resp_i;
+  logic                                            fill_valid_i;
+  mshr_idx_t                                       fill_mshr_i;
+  logic                                            inval_valid_i;
+  line_addr_t                                      inval_line_i;
+  logic           [NumThreads-1:0]                 write_done_i;
+  line_addr_t                                      write_line_i;
+  logic                                            inval_hold_o;
+  atomic_done_t                                    done_o;
+  logic           [NumThreads-1:0]                 atomic_busy_o;
+
+  blsu_atomic u_dut (
+      .clk_i,
+      .rst_ni,
+      .config_i,
+      .slot_thread_i,
+      .request_i,
+      .flush_valid_i,
+      .flush_rob_id_i,
+      .commit_valid_i,
+      .commit_tag_i,
+      .pick_block_o,
+      .cache_rd_valid_o,
+      .cache_rd_o,
+      .cache_rd_resp_i,
+      .write_o,
+      .write_grant_i,
+      .write_resp_i,
+      .window_o,
+      .mshr_req_o,
+      .mshr_resp_i,
+      .fill_valid_i,
+      .fill_mshr_i,
+      .inval_valid_i,
+      .inval_line_i,
+      .write_done_i,
+      .write_line_i,
+      .inval_hold_o,
+      .done_o,
+      .atomic_busy_o
+  );
+
+  // RESULTS
+  typedef enum int {
+    SeenLr,
+    SeenScPass,
+    SeenScFail,
+    SeenScFailInval,
+    SeenScFailWrite,
+    SeenScFailFlush,
+    SeenAmoWord,
+    SeenAmoDouble,
+    SeenSignExtend,
+    SeenMissRetry,
+    SeenBothOnFill,
+    SeenBusyRetry,
+    SeenWindowHeldWrite,
+    SeenKillArmed,
+    SeenBothWaiting,
+    SeenFillInGrant,
+    SeenRefusedWrite,
+    SeenCount
+  } seen_e;
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned seen[SeenCount];
+  longint cycle;
+
+  function automatic void check(bit condition, string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxPrints) $display("[%0d] FAIL %s", cycle, what);
+    end
+  endfunction
+
+  // REFERENCE
+  function automatic longint unsigned ref_amo(amo_func_e func, bit word, longint unsigned old,
+                                              longint unsigned operand);
+    longint a;
+    longint b;
+    longint unsigned ua;
+    longint unsigned ub;
+    longint unsigned value;
+    if (word) begin
+      a  = longint'(int'(old[31:0]));
+      b  = longint'(int'(operand[31:0]));
+      ua = {32'd0, old[31:0]};
+      ub = {32'd0, operand[31:0]};
+    end else begin
+      a  = longint'(old);
+      b  = longint'(operand);
+      ua = old;
+      ub = operand;
+    end
+    case (func)
+      AmoAdd:  value = longint'(a + b);
+      AmoSwap: value = b;
+      AmoXor:  value = a ^ b;
+      AmoOr:   value = a | b;
+      AmoAnd:  value = a & b;
+      AmoMin:  value = (a < b) ? a : b;
+      AmoMax:  value = (a > b) ? a : b;
+      AmoMinu: value = (ua < ub) ? a : b;
+      default: value = (ua > ub) ? a : b;
+    endcase
+    return word ? {32'd0, value[31:0]} : value;
+  endfunction
+
+  // MEMORY AND LINE STATE
+  longint unsigned memory[longint unsigned];  // by word address
+  bit writable[line_addr_t];
+  line_addr_t mshr_line[MshrEntries];
+  longint fill_due[MshrEntries];
+  line_addr_t lines[Lines];
+
+  function automatic longint unsigned read_word(word_addr_t word);
+    if (!memory.exists(longint'(word))) memory[longint'(word)] = {$urandom, $urandom};
+    return memory[longint'(word)];
+  endfunction
+
+  function automatic void write_bytes(word_addr_t word, byte_mask_t mask, xdata_t data);
+    longint unsigned value;
+    value = read_word(word);
+    for (int b = 0; b < WordBytes; b++) begin
+      if (mask[b]) value[8*b+:8] = data[8*b+:8];
+    end
+    memory[longint'(word)] = value;
+  endfunction
+
+  // OPS
+  typedef struct {
+    bit              valid;
+    atomic_req_t     req;
+    longint          present_cycle;
+    bit              read_seen;
+    longint          read_cycle;
+    bit              done;
+    longint          done_cycle;
+    longint          commit_cycle;
+    bit              expect_pass;  // SC
+    longint unsigned old_value;
+    bit              old_known;
+    int              fail_cause;  // SeenScFail... of the reservation clear
+  } op_t;
+
+  atomic_req_t script[NumThreads][$];
+  op_t current[NumThreads];
+  rob_id_t next_rob[NumThreads];
+  sq_idx_t next_index[NumThreads];
+  int ops_done[NumThreads];
+  int ops_killed[NumThreads];
+  longint gap_until[NumThreads];
+
+  // knobs
+  int p_busy;
+  int p_grant;
+  int p_inval;
+  int p_external;
+  int p_flush;
+  int p_mshr_refuse;
+  int p_unwritable;
+  bit random_ops;
+  bit threads_on[NumThreads];
+
+  // RESERVATION MODEL
+  bit model_reserved[NumThreads];
+  line_addr_t model_line[NumThreads];
+  int model_clear_cause[NumThreads];
+
+  // ACCESS TRACKING
+  longint pick_block_cycle[$];
+  bit in_window[NumThreads];
+  bit fill_hold[NumThreads];
+  bit own_wait[NumThreads];
+  mshr_idx_t own_index[NumThreads];
+  bit read_pending;
+  thread_t read_thread;
+  bit read_hit;
+  longint unsigned read_data;
+  cache_status_e read_status;
+  bit answer_pending;
+  thread_t answer_thread;
+  bit answer_refused;
+  bit own_asked[NumThreads];
+  int force_line;  // directed notices and ring writes, -1 random
+  bit external_pending;
+  thread_t external_thread;
+  line_addr_t external_line;
+
+  function automatic atomic_req_t make_op(bit t, op_class_e op, amo_func_e func, mem_size_e size,
+                                          int line_pick, int word_pick, bit upper,
+                                          longint unsigned data);
+    atomic_req_t req;
+    req = '0;
+    req.valid = 1'b1;
+    req.op = op;
+    req.amo_func = func;
+    req.size = size;
+    req.pa = {lines[line_pick], 3'(word_pick), (size == SizeWord && upper) ? 3'd4 : 3'd0};
+    req.data = data;
+    return req;
+  endfunction
+
+  function automatic atomic_req_t random_op(bit t);
+    atomic_req_t req;
+    int kind;
+    amo_func_e funcs[9] = '{AmoAdd, AmoSwap, AmoXor, AmoOr, AmoAnd, AmoMin, AmoMax, AmoMinu,
+                            AmoMaxu};
+    kind = $urandom_range(99);
+    req = make_op(t, kind < 30 ? OpLr : (kind < 60 ? OpSc : OpAmo), funcs[$urandom_range(8)],
+                  $urandom_range(1) ? SizeWord : SizeDouble, $urandom_range(Lines - 1),
+                  $urandom_range(1), $urandom_range(1), {$urandom, $urandom});
+    return req;
+  endfunction
+
+  // CYCLE
+  task automatic step();
+    bit [NumThreads-1:0] busy_expected;
+    longint unsigned expected_new;
+    xdata_t lane_value;
+    byte_mask_t expected_mask;
+    bit write_now;
+    bit external_now;
+    bit refuse_write;
+
+    @(negedge clk_i);
+    cycle++;
+
+    // FIRST INPUTS: answers, fills, commits, flushes, requests
+    flush_valid_i  = '0;
+    commit_valid_i = '0;
+    fill_valid_i   = 1'b0;
+    inval_valid_i  = 1'b0;
+    write_done_i   = '0;
+    write_grant_i  = 1'b0;
+    mshr_resp_i    = '0;
+    slot_thread_i  = config_i.strict ? thread_t'(cycle[0]) : thread_t'($urandom);
+
+    for (int t = 0; t < NumThreads; t++) begin
+      busy_expected[t] = current[t].valid && current[t].read_seen;
+    end
+
+    cache_rd_resp_i = '0;
+    if (read_pending) begin
+      cache_rd_resp_i.status = read_status;
+      cache_rd_resp_i.writable = read_status == CacheHit;
+      cache_rd_resp_i.data = read_status == CacheHit ? read_data : xdata_t'({$urandom, $urandom});
+    end
+
+    refuse_write = answer_pending && answer_refused;
+    write_resp_i = WriteDone;
+    if (answer_pending) begin
+      write_resp_i = refuse_write ? WriteNotWritable : WriteDone;
+      if (!refuse_write) begin
+        write_done_i[answer_thread] = 1'b1;
+        write_line_i = current[answer_thread].req.pa[PaW-1:LineOffW];
+      end else begin
+        seen[SeenRefusedWrite]++;
+      end
+    end else if (external_pending) begin
+      write_done_i[external_thread] = 1'b1;
+      write_line_i = external_line;
+    end
+
+    for (int e = 0; e < MshrEntries; e++) begin
+      if (!fill_valid_i && fill_due[e] >= 0 && fill_due[e] <= cycle) begin
+        fill_valid_i = 1'b1;
+        fill_mshr_i  = mshr_idx_t'(e);
+        fill_due[e]  = -1;
+      end
+    end
+
+    for (int t = 0; t < NumThreads; t++) begin
+      // commit a done op after a short delay
+      if (current[t].valid && current[t].done && cycle >= current[t].commit_cycle) begin
+        commit_valid_i[t][$urandom_range(CommitLanes - 1)] = 1'b1;
+        commit_tag_i[t] = '0;
+        for (int c = 0; c < CommitLanes; c++) begin
+          commit_tag_i[t][c].sq = 1'b1;
+          commit_tag_i[t][c].index = QueueIdxW'(current[t].req.index);
+        end
+        current[t].valid = 1'b0;
+        ops_done[t]++;
+        gap_until[t] = cycle + $urandom_range(1, 4);
+      end
+
+      // flush only while the atomic may still be flushed
+      if (!atomic_busy_o[t] && $urandom_range(999) < p_flush) begin
+        flush_valid_i[t] = 1'b1;
+        if (current[t].valid && !current[t].done && $urandom_range(1)) begin
+          flush_rob_id_i[t] = current[t].req.rob_id;
+        end else begin
+          flush_rob_id_i[t] = next_rob[t];
+        end
+      end
+
+      // present the next op
+      if (!current[t].valid && threads_on[t] && cycle >= gap_until[t] && !flush_valid_i[t]) begin
+        atomic_req_t req;
+        req.valid = 1'b0;
+        if (script[t].size() != 0) begin
+          req = script[t].pop_front();
+        end else if (random_ops) begin
+          req = random_op(t);
+        end
+        if (req.valid) begin
+          req.index = next_index[t];
+          req.rob_id = next_rob[t];
+          // each thread keeps to its own half of the SQ indices
+          next_index[t] = sq_idx_t'(t * (SqEntries / 2) + (int'(next_index[t]) + 1) % (SqEntries / 2));
+          next_rob[t]++;
+          current[t] = '{valid: 1'b1, req: req, present_cycle: cycle, read_seen: 1'b0,
+                         read_cycle: -1, done: 1'b0, done_cycle: -1, commit_cycle: -1,
+                         expect_pass: 1'b0, old_value: 0, old_known: 1'b0, fail_cause: -1};
+        end
+      end
+      request_i[t] = '0;
+      if (current[t].valid && !current[t].done) request_i[t] = current[t].req;
+    end
+
+    #1;
+
+    // SECOND INPUTS: write port and miss table answers
+    external_now = 1'b0;
+    // the ring's port grants an atomic in its own slot in strict mode
+    if (write_o.valid && $urandom_range(99) < p_grant &&
+        (!config_i.strict || slot_thread_i == write_o.thread)) begin
+      write_grant_i = 1'b1;
+    end else if ($urandom_range(99) < p_external) begin
+      // a ring write of a thread with no atomic, held off a line in the other thread's window
+      thread_t u;
+      line_addr_t line;
+      u = thread_t'($urandom);
+      line = lines[$urandom_range(Lines - 1)];
+      if (force_line >= 0) begin
+        u = 1'b1;
+        line = lines[force_line];
+      end
+      if (current[u].valid) begin
+        // its ring is empty while the atomic runs
+      end else if (window_o.valid && window_o.thread != u && window_o.line == line) begin
+        seen[SeenWindowHeldWrite]++;
+      end else if (writable.exists(line) && writable[line]) begin
+        external_now = 1'b1;
+        external_thread = u;
+        external_line = line;
+      end
+    end
+
+    if (mshr_req_o.valid && $urandom_range(99) >= p_mshr_refuse) begin
+      mshr_idx_t index;
+      bit joined;
+      joined = 1'b0;
+      for (int e = 0; e < MshrEntries; e++) begin
+        if (fill_due[e] >= 0 && mshr_line[e] == mshr_req_o.line) begin
+          index = mshr_idx_t'(e);
+          joined = 1'b1;
+        end
+      end
+      if (!joined) begin
+        index = mshr_idx_t'($urandom);
+        while (fill_due[index] >= 0) index++;
+      end
+      mshr_resp_i.granted = 1'b1;
+      mshr_resp_i.index = index;
+      mshr_line[index] = mshr_req_o.line;
+      check(mshr_req_o.kind == MissOwn, "ownership request");
+      check(!config_i.strict || mshr_req_o.thread == slot_thread_i, "strict ownership slot");
+      if (!fill_valid_i && $urandom_range(3) == 0) begin
+        fill_valid_i = 1'b1;
+        fill_mshr_i = index;
+        fill_due[index] = -1;
+        seen[SeenFillInGrant]++;
+      end else if (!joined) begin
+        fill_due[index] = cycle + $urandom_range(1, 12);
+      end
+    end
+
+    #1;
+
+    // THIRD INPUT: notices, only when the port is ready
+    if (!inval_hold_o && $urandom_range(99) < p_inval) begin
+      inval_valid_i = 1'b1;
+      inval_line_i  = lines[force_line >= 0 ? force_line : $urandom_range(Lines - 1)];
+    end
+
+    #1;
+
+    // CHECKS OF THE CYCLE
+    if (pick_block_o) pick_block_cycle.push_back(cycle);
+
+    if (cache_rd_valid_o) begin
+      thread_t t;
+      int lead;
+      t = cache_rd_o.thread;
+      lead = config_i.strict ? 3 : 2;
+      check(current[t].valid && !current[t].done, "read of a presented op");
+      check(cache_rd_o.pa == current[t].req.pa, "read address");
+      check(cache_rd_o.need_writable, "read needs writable");
+      check(!in_window[~t], "read while the other thread is in its window");
+      check(!own_wait[t], "read while waiting for ownership");
+      check(!config_i.strict || slot_thread_i == t, "strict read slot");
+      check(pick_block_cycle.size() != 0 && pick_block_cycle[$] == cycle - lead,
+            $sformatf("pick block %0d cycles before the read", lead));
+      check(atomic_busy_o[t], "busy from the read");
+      if (!current[t].read_seen && flush_valid_i[t]) begin
+        check(0, "flush presented in the first read cycle");
+      end
+      current[t].read_seen = 1'b1;
+      current[t].read_cycle = cycle;
+      busy_expected[t] = 1'b1;
+      in_window[t] = 1'b1;
+      fill_hold[t] = 1'b0;
+      read_thread = t;
+      read_data = read_word(cache_rd_o.pa[PaW-1:WordOffW]);
+      if ($urandom_range(99) < p_busy) begin
+        read_status = CacheBusy;
+        seen[SeenBusyRetry]++;
+      end else begin
+        read_status = (writable.exists(cache_rd_o.pa[PaW-1:LineOffW]) &&
+                       writable[cache_rd_o.pa[PaW-1:LineOffW]]) ? CacheHit : CacheMiss;
+      end
+    end
+
+    check(atomic_busy_o == busy_expected, $sformatf("atomic_busy %b expected %b", atomic_busy_o,
+                                                    busy_expected));
+
+    for (int t = 0; t < NumThreads; t++) begin
+      if (in_window[t]) begin
+        check(window_o.valid && window_o.thread == thread_t'(t) &&
+              window_o.line == current[t].req.pa[PaW-1:LineOffW], "window names the op");
+        check(inval_hold_o, "invalidations held in the window");
+      end
+      if (fill_hold[t]) check(inval_hold_o, "invalidations held after the fill");
+    end
+
+    // answer of last cycle's read
+    if (read_pending) begin
+      thread_t t;
+      t = read_thread;
+      if (current[t].req.op == OpSc) begin
+        current[t].expect_pass = model_reserved[t] &&
+            model_line[t] == current[t].req.pa[PaW-1:LineOffW];
+      end
+      if (current[t].req.op == OpSc && !current[t].expect_pass) begin
+        current[t].fail_cause = model_clear_cause[t];
+        model_reserved[t] = 1'b0;
+        in_window[t] = 1'b0;
+      end else if (read_status == CacheHit) begin
+        current[t].old_value = read_data;
+        current[t].old_known = 1'b1;
+        if (current[t].req.op == OpLr) begin
+          model_reserved[t] = 1'b1;
+          model_line[t] = current[t].req.pa[PaW-1:LineOffW];
+          model_clear_cause[t] = SeenScFail;
+          in_window[t] = 1'b0;
+        end else if (current[t].req.op == OpSc) begin
+          model_reserved[t] = 1'b0;
+        end
+      end else begin
+        in_window[t] = 1'b0;
+        if (read_status == CacheMiss) begin
+          own_wait[t] = 1'b1;
+          seen[SeenMissRetry]++;
+        end
+      end
+    end
+
+    // ownership requests and fills
+    if (mshr_resp_i.granted) begin
+      own_index[mshr_req_o.thread] = mshr_resp_i.index;
+      own_asked[mshr_req_o.thread] = 1'b1;
+      check(own_wait[mshr_req_o.thread], "ownership request of a waiting thread");
+      check(mshr_req_o.line == current[mshr_req_o.thread].req.pa[PaW-1:LineOffW],
+            "ownership line");
+    end
+    if (fill_valid_i) begin
+      if (fill_valid_i && own_wait[0] && own_wait[1] && own_asked[0] && own_asked[1] && own_index[0] == own_index[1] && own_index[0] == fill_mshr_i) seen[SeenBothOnFill]++;
+      for (int t = 0; t < NumThreads; t++) begin
+        if (own_wait[t] && own_asked[t] && own_index[t] == fill_mshr_i) begin
+          own_wait[t] = 1'b0;
+          own_asked[t] = 1'b0;
+          fill_hold[t] = 1'b1;
+          check(inval_hold_o, "invalidations held in the fill cycle");
+        end
+      end
+      writable[mshr_line[fill_mshr_i]] = 1'b1;
+    end
+    if (own_wait[0] && own_wait[1]) seen[SeenBothWaiting]++;
+
+    // write
+    write_now = write_grant_i;
+    if (write_now) begin
+      thread_t t;
+      bit word;
+      t = write_o.thread;
+      word = current[t].req.size == SizeWord;
+      check(in_window[t] && current[t].old_known, "write inside the window");
+      check(!config_i.strict || slot_thread_i == t, "strict write slot");
+      check(write_o.word == current[t].req.pa[PaW-1:WordOffW], "write word");
+      expected_mask = word ? (current[t].req.pa[2] ? 8'hf0 : 8'h0f) : 8'hff;
+      check(write_o.mask == expected_mask, "write mask");
+      if (current[t].req.op == OpSc) begin
+        check(current[t].expect_pass, "failed SC writes nothing");
+        expected_new = word ? {32'd0, current[t].req.data[31:0]} : current[t].req.data;
+      end else begin
+        longint unsigned old;
+        old = (word && current[t].req.pa[2]) ? current[t].old_value >> 32 : current[t].old_value;
+        expected_new = ref_amo(current[t].req.amo_func, word, old, current[t].req.data);
+      end
+      lane_value = (word && current[t].req.pa[2]) ? expected_new << 32 : expected_new;
+      for (int b = 0; b < WordBytes; b++) begin
+        if (expected_mask[b]) begin
+          check(write_o.data[8*b+:8] == lane_value[8*b+:8], $sformatf("write data byte %0d", b));
+        end
+      end
+      // the memory is checked unchanged since the read
+      check(read_word(write_o.word) == current[t].old_value, "line unchanged in the window");
+      answer_refused = $urandom_range(99) < p_unwritable;
+      if (!answer_refused) write_bytes(write_o.word, write_o.mask, write_o.data);
+      in_window[t] = 1'b0;
+    end
+    if (external_now) begin
+      write_bytes({external_line, 3'($urandom)}, byte_mask_t'($urandom), {$urandom, $urandom});
+    end
+
+    // completion
+    if (done_o.valid) begin
+      thread_t t;
+      bit found;
+      longint unsigned expected_result;
+      bit word;
+      found = 1'b0;
+      for (int u = 0; u < NumThreads; u++) begin
+        if (current[u].valid && !current[u].done && current[u].req.index == done_o.index &&
+            current[u].read_seen) begin
+          t = thread_t'(u);
+          found = 1'b1;
+        end
+      end
+      check(found, "completion of an op in flight");
+      if (found) begin
+        word = current[t].req.size == SizeWord;
+        if (current[t].req.op == OpSc) begin
+          expected_result = current[t].expect_pass ? 0 : 1;
+          if (current[t].expect_pass) seen[SeenScPass]++;
+          else begin
+            seen[SeenScFail]++;
+            if (current[t].fail_cause >= 0) seen[current[t].fail_cause]++;
+          end
+        end else begin
+          longint unsigned old;
+          old = (word && current[t].req.pa[2]) ? current[t].old_value >> 32 :
+              current[t].old_value;
+          expected_result = word ? longint'(int'(old[31:0])) : old;
+          if (word && old[31]) seen[SeenSignExtend]++;
+          if (current[t].req.op == OpLr) seen[SeenLr]++;
+          else if (word) seen[SeenAmoWord]++;
+          else seen[SeenAmoDouble]++;
+          check(current[t].old_known, "result after a hit");
+        end
+        check(done_o.data == expected_result, $sformatf("thread %0d %0s result %h expected %h", t,
+                                                        current[t].req.op.name(), done_o.data,
+                                                        expected_result));
+        check(!in_window[t], "completion after the write");
+        current[t].done = 1'b1;
+        current[t].done_cycle = cycle;
+        current[t].commit_cycle = cycle + 1 + $urandom_range(0, 4);
+      end
+    end
+
+    // a refused write sends the op back to ownership
+    if (answer_pending && refuse_write) begin
+      own_wait[answer_thread] = 1'b1;
+      writable[current[answer_thread].req.pa[PaW-1:LineOffW]] = 1'b0;
+    end
+
+    // RESERVATION EVENTS OF THE CYCLE
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_valid_i[t]) begin
+        if (model_reserved[t]) model_clear_cause[t] = SeenScFailFlush;
+        model_reserved[t] = 1'b0;
+        if (current[t].valid && !current[t].read_seen &&
+            !rob_older(current[t].req.rob_id, flush_rob_id_i[t])) begin
+          current[t].valid = 1'b0;
+          ops_killed[t]++;
+          if (u_dut.step_q != 0) seen[SeenKillArmed]++;
+        end
+      end
+      if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i) begin
+        model_reserved[t] = 1'b0;
+        model_clear_cause[t] = SeenScFailInval;
+      end
+      for (int u = 0; u < NumThreads; u++) begin
+        if (u != t && write_done_i[u] && model_reserved[t] && model_line[t] == write_line_i) begin
+          model_reserved[t] = 1'b0;
+          model_clear_cause[t] = SeenScFailWrite;
+        end
+      end
+    end
+    if (inval_valid_i) writable[inval_line_i] = 1'b0;
+
+    // hang check
+    for (int t = 0; t < NumThreads; t++) begin
+      if (current[t].valid && !current[t].done && cycle - current[t].present_cycle > OpLimit) begin
+        check(0, $sformatf("thread %0d op not done after %0d cycles", t, OpLimit));
+        current[t].present_cycle = cycle;
+      end
+    end
+
+    read_pending = cache_rd_valid_o;
+    answer_pending = write_grant_i;
+    answer_thread = write_o.thread;
+    external_pending = external_now;
+  endtask
+
+  // PHASES
+  task automatic knobs_quiet();
+    p_busy = 0;
+    p_grant = 100;
+    p_inval = 0;
+    p_external = 0;
+    p_flush = 0;
+    p_mshr_refuse = 0;
+    p_unwritable = 0;
+    force_line = -1;
+    random_ops = 1'b0;
+  endtask
+
+  task automatic knobs_random();
+    p_busy = 5;
+    p_grant = 60;
+    p_inval = 4;
+    p_external = 10;
+    p_flush = 6;
+    p_mshr_refuse = 20;
+    p_unwritable = 4;
+    force_line = -1;
+    random_ops = 1'b1;
+  endtask
+
+  task automatic drain(int limit);
+    int waited;
+    waited = 0;
+    while ((current[0].valid || current[1].valid || script[0].size() != 0 ||
+            script[1].size() != 0) && waited < limit) begin
+      step();
+      waited++;
+    end
+    check(waited < limit, "script drained");
+  endtask
+
+  task automatic run_ops(int count);
+    int start_0;
+    int start_1;
+    start_0 = ops_done[0] + ops_killed[0];
+    start_1 = ops_done[1] + ops_killed[1];
+    while ((ops_done[0] + ops_killed[0] - start_0 < count ||
+            ops_done[1] + ops_killed[1] - start_1 < count) && failed < MaxPrints) begin
+      step();
+    end
+  endtask
+
+  // DIRECTED CASES
+  amo_func_e all_funcs[9] = '{AmoAdd, AmoSwap, AmoXor, AmoOr, AmoAnd, AmoMin, AmoMax, AmoMinu,
+                              AmoMaxu};
+
+  task automatic case_each_op();
+    knobs_quiet();
+    foreach (lines[l]) writable[lines[l]] = 1'b1;
+    memory[longint'({lines[0], 3'd0})] = 64'hffff_fff0_8000_0001;
+    memory[longint'({lines[0], 3'd1})] = 64'h7fff_ffff_ffff_fffe;
+    for (int f = 0; f < 9; f++) begin
+      for (int s = 0; s < 3; s++) begin
+        script[0].push_back(make_op(1'b0, OpAmo, all_funcs[f], s == 2 ? SizeDouble : SizeWord, 0,
+                                    f % 2, s == 1, 64'h8000_0000_ffff_fff3 ^ 64'(f)));
+      end
+    end
+    script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeWord, 0, 0, 1'b1, 0));
+    script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeDouble, 0, 1, 1'b0, 0));
+    script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeDouble, 0, 1, 1'b0, 64'h1234));
+    script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 0, 1, 1'b0, 64'h5678));
+    threads_on[0] = 1'b1;
+    drain(4000);
+    threads_on[0] = 1'b0;
+  endtask
+
+  // LR, then a clearing event, then SC, on thread 0 while thread 1 writes or notices arrive
+  task automatic case_reservation();
+    knobs_quiet();
+    foreach (lines[l]) writable[lines[l]] = 1'b1;
+    threads_on[0] = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeWord, 1, 0, 1'b0, 0));
+      drain(200);
+      case (k)
+        0: ;
+        1: begin
+          force_line = 1;
+          p_inval = 100;
+          repeat (2) step();
+          p_inval = 0;
+          force_line = -1;
+        end
+        2: begin
+          force_line = 1;
+          p_external = 100;
+          repeat (8) step();
+          p_external = 0;
+          force_line = -1;
+        end
+        default: begin
+          p_flush = 1000;
+          step();
+          p_flush = 0;
+        end
+      endcase
+      foreach (lines[l]) writable[lines[l]] = 1'b1;
+      script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
+      drain(200);
+    end
+    threads_on[0] = 1'b0;
+  endtask
+
+  // Both threads hammer one word with AMOADD, every line starting unwritable
+  task automatic case_serial();
+    longint unsigned start_value;
+    knobs_quiet();
+    p_grant = 50;
+    foreach (lines[l]) writable[lines[l]] = 1'b0;
+    start_value = read_word({lines[2], 3'd3});
+    for (int k = 0; k < 20; k++) begin
+      script[0].push_back(make_op(1'b0, OpAmo, AmoAdd, SizeDouble, 2, 3, 1'b0, 64'd1));
+      script[1].push_back(make_op(1'b1, OpAmo, AmoAdd, SizeDouble, 2, 3, 1'b0, 64'd100));
+    end
+    threads_on[0] = 1'b1;
+    threads_on[1] = 1'b1;
+    drain(8000);
+    check(read_word({lines[2], 3'd3}) == start_value + 64'd2020, "serialized sum");
+    threads_on[0] = 1'b0;
+    threads_on[1] = 1'b0;
+  endtask
+
+  task automatic final_checks();
+    $display("cases seen:");
+    for (int k = 0; k < SeenCount; k++) begin
+      seen_e kind;
+      kind = seen_e'(k);
+      $display("  %-22s %0d", kind.name(), seen[k]);
+      check(seen[k] >= 1, $sformatf("no case of %s", kind.name()));
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    for (int l = 0; l < Lines; l++) lines[l] = line_addr_t'({$urandom, $urandom} + 64'(l));
+    for (int e = 0; e < MshrEntries; e++) fill_due[e] = -1;
+    for (int t = 0; t < NumThreads; t++) begin
+      next_rob[t] = rob_id_t'($urandom);
+      next_index[t] = sq_idx_t'(t * 24);
+      current[t].valid = 1'b0;
+      threads_on[t] = 1'b0;
+      gap_until[t] = 0;
+    end
+    config_i = '0;
+    request_i = '0;
+    flush_valid_i = '0;
+    flush_rob_id_i = '0;
+    commit_valid_i = '0;
+    commit_tag_i = '0;
+    cache_rd_resp_i = '0;
+    write_grant_i = 1'b0;
+    write_resp_i = WriteDone;
+    mshr_resp_i = '0;
+    fill_valid_i = 1'b0;
+    fill_mshr_i = '0;
+    inval_valid_i = 1'b0;
+    inval_line_i = '0;
+    write_done_i = '0;
+    write_line_i = '0;
+    slot_thread_i = '0;
+    knobs_quiet();
+    rst_ni = 1'b0;
+    repeat (3) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    case_each_op();
+    case_reservation();
+    case_serial();
+
+    knobs_random();
+    threads_on[0] = 1'b1;
+    threads_on[1] = 1'b1;
+    run_ops(RandomOps);
+    threads_on[0] = 1'b0;
+    threads_on[1] = 1'b0;
+    drain(4000);
+
+    // strict mode from an idle unit
+    repeat (4) step();
+    config_i.strict = 1'b1;
+    case_serial();
+    knobs_random();
+    threads_on[0] = 1'b1;
+    threads_on[1] = 1'b1;
+    run_ops(RandomOps);
+    threads_on[0] = 1'b0;
+    threads_on[1] = 1'b0;
+    drain(4000);
+    repeat (8) step();
+
+    final_checks();
+    $display("seed %0d, %0d cycles, ops done %0d and %0d, killed %0d and %0d", seed, cycle,
+             ops_done[0], ops_done[1], ops_killed[0], ops_killed[1]);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "atomics testbench failed");
+    $finish;
+  end
+
+endmodule
