@@ -629,6 +629,8 @@ class tb_core;
   endfunction
 
   // SAMPLE
+  longint atomic_seen[NumThreads] = '{default: -100};  // last cycle with an atomic in the ROB
+
   function void sample(alloc_tag_t [NumThreads-1:0][LanesPerThread-1:0] tags,
                        logic [LoadPipes-1:0] wb_valid, load_wb_t [LoadPipes-1:0] wb,
                        logic [NumThreads-1:0] complete_valid,
@@ -654,7 +656,15 @@ class tb_core;
                                         replay[thread].rob_id, replay[thread].reason));
       end
     end
-    if (atomic_busy != 0) fail($sformatf("atomic_busy_o is %b with no atomic dispatched", atomic_busy));
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      foreach (threads[thread].rob[position]) begin
+        if (is_atomic_op(threads[thread].rob[position].op.op)) atomic_seen[thread] = cycle;
+      end
+      // busy falls in the cycle after the commit
+      if (atomic_busy[thread] && cycle - atomic_seen[thread] > 1) begin
+        fail($sformatf("atomic_busy_o[%0d] is high with no atomic of the thread in the ROB", thread));
+      end
+    end
     check_credits(status, credit);
   endfunction
 
