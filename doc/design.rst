@@ -54,15 +54,13 @@ Module              Job
 ``blsu_csb``        per-thread line buffers, coalescing, forwarding, write-port arbiter,
                     write misses, ownership hold
 ``blsu_miss``       MSHR table, same-line merging, quotas, miss requests, fills
+``blsu_atomic``     AMO, LR and SC at the ROB head, ALU, reservations, read-write window,
+                    ownership retry, atomic-busy
 ``blsu_csr``        register map, counters, mode switch, strict-mode slot, status
 ==================  ===================================================================
 
 Every queue is built from flops, because each needs several CAM searches and
 wide reads per cycle. No array is a RAM macro.
-
-The atomics unit (``blsu_atomic``) is planned beside these units. Its place is
-kept: the SQ entry kinds include LR, SC, AMO and the fences, and the wait
-reasons include the atomic wait.
 
 Allocation
 ----------
@@ -757,25 +755,129 @@ training). The 128 release selects of the LFST take about 12,000.
 
 The predictor has not yet run in the top-level testbench.
 
-Rules for the units still to come
----------------------------------
+Atomics
+-------
 
-The atomics unit is not built yet. Its rules are fixed now because the units
-above already leave room for it.
+AMO, LR and SC take an SQ entry. Their addresses resolve on the store-address
+pipe like store addresses, and S3 runs the same violation search for AMO and
+SC, so a load that read memory before the atomic's address was known is
+replayed. LR makes no violation search because it writes nothing. The pipe
+checks that an atomic is aligned to its size. A misaligned LR raises load
+address-misaligned (4) and a misaligned SC or AMO raises store/AMO
+address-misaligned (6), in both cases with no TLB request and no cache access.
+LR is translated as a load and its TLB faults take the load causes (5, 13).
+A faulting atomic completes after S3 like a faulting store.
 
-* Violation search for atomics. An AMO or SC resolves its address on the
-  store-address pipe like a store, and its S3 runs the same violation search,
-  so a load that passed it before its address was known is replayed.
-* Atomics. AMO, LR and SC run at the ROB head once the thread's older stores
-  have drained. The hold window starts in the cycle of the atomic's cache read
-  and lasts through its write, so the other thread's writes to the line and
-  the invalidation port are held over the whole read-modify-write. Atomic-busy
-  stays asserted until the block receives the atomic's commit, so an interrupt
-  can never flush an atomic whose write is already visible. The atomic
-  accesses of the two threads are serialized: one does not start while the
-  other thread's atomic is between its read and its write. After the fill of
-  an ownership miss the invalidation port is held as for the CSB head, and
-  when both threads wait on one fill it stays held until each has tried once.
+The SQ offers ``blsu_atomic`` one op per thread, the entry that is the thread's
+ROB head, has passed S3 without a fault, holds its operand and has no older
+live SQ entry of its thread, with the thread's CSB empty. The unit runs one
+access at a time for both threads:
+
+=============  ====================================================================
+Step           Work
+=============  ====================================================================
+start          pick a thread, alternating when both are offered
+arm            hold every load pick for one cycle, then wait for the read cycle
+read (R)       cache read on port 0 with need-writable, atomic-busy rises
+answer (R+1)   register the word, check the reservation of an SC, miss or busy ends
+ALU (R+2)      compute the new value and the result from registers, LR and a failed
+               SC complete here
+write (R+3)    request the write port through the CSB arbiter, wait for the grant
+done           AMO and SC complete on a done answer
+=============  ====================================================================
+
+The read uses load pipe 0's read port. The held pick is two cycles before R in
+shared mode and three in strict mode, so no load of either pipe reads in R and
+the two reads of the cycle can never share a bank. This costs one pick cycle
+per atomic access. The cache answer goes into a register and the ALU works
+from it in the next cycle, which keeps the 500 ps input delay of the answer off
+the ALU and the write request.
+
+Results follow the specification. An AMO returns the old memory value, a word
+result sign-extended, and writes the ALU value into its 4 or 8 bytes. LR
+returns the loaded value and writes nothing. SC returns 0 and writes its operand
+when the thread's reservation names the line, and otherwise returns 1 and
+writes nothing. A failed SC needs no line, so it completes even when its read
+missed.
+
+Window and holds
+~~~~~~~~~~~~~~~~
+
+The window is open from R through the cycle in which the write is granted.
+While it is open ``inval_ready_o`` is low and the CSB arbiter holds the other
+thread's head when it is on the window's line. The write goes out in place of
+the atomic thread's own ring, which is empty while the atomic runs. The atomic's
+done answer is given to the load pipes, the LQ and the reservations as a write
+of that thread (``write_done_o`` and ``write_line_o`` of the CSB), so the other
+thread's loads of the line are replayed as for a ring write. A ring head whose
+ownership hold is open while a window holds its line starts the hold again
+when the window closes.
+
+A miss (need-writable on a line that is absent or not writable) sends the op
+to an ownership request on the unit's own miss-table port. The request is
+chosen like the CSB's, alternating in shared mode and in the owner's slot in
+strict mode. From the cycle of the fill done it waits on, a thread holds the
+invalidation port until its next read. Both threads can wait on one fill, and
+each keeps its hold until it has read, so the port stays low until both have
+tried once. A busy answer or a write answered not writable starts the op
+again from the pick, the latter through a new ownership request.
+
+Reservations
+~~~~~~~~~~~~
+
+Each thread has one reservation, a valid bit and a line. LR sets it with its
+hit answer. It is cleared by an SC of the thread (either outcome), a notice
+accepted on the line, a write of the other thread to the line answered done,
+and every flush of the thread. An SC reads the reservation in R+1, which holds
+every clear up to R, and the window keeps every later clear away until the
+write.
+
+Atomic-busy and ordering
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``atomic_busy_o`` of a thread rises in R of its first access and falls in the
+cycle after the atomic's commit, and stays high over misses and retries. The op
+can be flushed until R, and an armed op that a flush kills is dropped before
+its read. The SQ frees an atomic's entry at commit, like a fence.
+
+A load whose youngest older overlapping SQ op is an AMO or SC waits with
+reason atomic and wakes when that entry is freed, then reads memory. An LR is
+never a forwarding source and never makes a load wait. The aq and rl bits need
+no action. Older stores have drained before the access, younger stores commit
+after the atomic, and younger loads keep their order through snoop replay up to
+commit.
+
+Strict mode
+~~~~~~~~~~~
+
+A thread starts only in a cycle it owns, so its held pick lies in the cycle
+before its slot and R is its own slot. The write goes out in an owned slot
+through the CSB arbiter, and the ownership request through the miss table's
+slot rule, so every cache access, write and miss request of the atomic belongs
+to the cycle's owner. The held pick only stops the owner's own loads, because
+in strict mode the pickers pick for the next cycle's owner only. Two couplings
+between the threads remain, both given by the specification: one thread's atomic
+does not start while the other thread's atomic is inside its window (about 5
+cycles in strict mode), and a ring write of the other thread on the window's
+line waits for the window.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench models the cache read port, the write port, the miss table
+with joins and fills (also in the grant cycle), notices and the other thread's
+ring writes around ``blsu_atomic``. Directed cases run every AMO function in
+both sizes and both word halves with negative operands, LR and SC of both
+sizes, and an LR then SC with no clear, a notice, the other thread's write and
+a flush between them, and both threads adding to one word from unwritable
+lines. The random phase then runs 3,000 ops per thread in shared mode and
+again in strict mode, with busy answers, refused writes, refused MSHRs,
+flushes before the read and notices. It checks in every cycle the read
+address and need-writable, the held pick two (strict three) cycles before the
+read, the read and write slots, serialization, the window and the
+invalidation hold, the fill hold, atomic-busy against its own model, every
+write byte against its own ALU and every result. The reservation is kept in a
+model and each SC outcome is checked against it.
 
 Flush, commit and reset
 -----------------------

@@ -317,9 +317,12 @@ The cache reports every line that leaves it, by an L2 invalidation or by its own
 eviction, because a silently evicted line would escape snoop replay. The line is
 gone from the cache from the cycle after the notice is accepted. Ready is low in
 reset, during an atomic's read-write window, and from the cycle of a fill done
-for an MSHR that a CSB head (or atomic) waits on until that head has presented
-its retried write, for at most 4 cycles after the fill. The CSB cannot tell a
-read fill from an ownership fill, so the hold follows every fill it waits on.
+for an MSHR that a CSB head waits on until that head has presented its retried
+write, for at most 4 cycles after the fill. The CSB cannot tell a read fill
+from an ownership fill, so the hold follows every fill it waits on. An atomic
+that waits on a fill holds ready low in the same way until it has presented its
+retried read, and when both threads' atomics wait on one fill, until both
+have. ``atomic_busy_o`` of the waiting thread is high over that hold.
 
 A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
 acts on the loads of its line in both threads. The two kinds act alike. A CSB
@@ -673,7 +676,7 @@ A pick is seen as the load's TLB request on its pipe in the next cycle.
 In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
 slots to thread 1, counted from the cycle after the mode took effect. Every TLB
 request, cache read, cache write and miss request of a cycle belongs to that
-cycle's owner, and so will every atomic access. The pickers of all three pipes
+cycle's owner, the accesses of atomics included. The pickers of all three pipes
 pick in the cycle before a slot of the picked thread, so that the TLB request
 (P1 of a load, S1 of a store) falls in that slot. A load holds its TLB answer for
 one cycle and reads the cache two cycles after its TLB request, again in its
@@ -707,8 +710,6 @@ The ports of every feature are present. In the present build the following
 behave differently from the text above, and the README lists them as known
 issues:
 
-* AMO, LR and SC are not built. Dispatching one is a protocol error in this
-  build. ``atomic_busy_o`` stays low.
 * An access that crosses an 8-byte boundary is not split. It raises
   address-misaligned (cause 4 for a load, 6 for a store) with ``tval`` the
   virtual address. An access that is misaligned within one 8-byte word

@@ -64,6 +64,12 @@ independent of the other's.
   page, access and word-crossing faults.
 - Store completion no earlier than the cycle after the store's S3, FENCE at the
   ROB head with the W-before-R drain rule, FENCE.TSO.
+- AMO, LR and SC in word and double size at the ROB head after the thread's
+  stores have drained, one access at a time for both threads, with a
+  need-writable read, an ALU stage of its own, the read-write window that holds
+  invalidations and the other thread's writes to the line, ownership retry
+  with the hold after the fill, one reservation per thread and atomic-busy up
+  to the commit.
 - The CSB with 8 line entries per thread, coalescing, in-order drain per
   thread, alternating write-port arbitration, write misses with ownership
   retry and the invalidation hold after the fill.
@@ -80,9 +86,10 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- AMO, LR and SC and the splitting of accesses that cross an 8-byte boundary
-  are not built. Dispatching an atomic is a protocol error, and a crossing
-  access raises address-misaligned.
+- The splitting of accesses that cross an 8-byte boundary is not built. A
+  crossing access raises address-misaligned.
+- AMO, LR and SC are checked by their unit testbench only. The top-level
+  testbench has no atomic test yet.
 - Review findings not yet fixed: strict-mode couplings through a load's wait
   for an MSHR, the shared invalidation port, the cache's partition rules and
   the miss-request choice; fair-share cases with byte or same-bank streams and
