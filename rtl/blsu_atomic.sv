@@ -143,14 +143,16 @@ module blsu_atomic
 
   // START
   // One thread at a time. Shared mode alternates, strict mode starts a thread two cycles ahead
-  // of a slot it owns, so that its read falls in its own slot.
+  // of a slot it owns, so that its read falls in its own slot. A thread may start with the fill
+  // it waits on, which brings its retried read within the 4 cycles of the fill hold.
   logic [NumThreads-1:0] eligible;
+  logic [NumThreads-1:0] hold_start;
   logic [NumThreads-1:0] start;
   thread_t               start_thread;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      eligible[t] = request_i[t].valid && (own_q[t] == OwnNone)
+      eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
           && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]))
           && (!config_i.strict || (slot_thread_i == thread_t'(t)));
     end
@@ -277,7 +279,6 @@ module blsu_atomic
   logic [NumThreads-1:0] own_grant;
   logic [NumThreads-1:0] fill_now;
   logic [NumThreads-1:0] fill_later;
-  logic [NumThreads-1:0] hold_start;
   thread_t               last_own_q;
 
   always_comb begin
