@@ -17,6 +17,11 @@ class tb_flight;
   longint resolve_cycle = -1;  // store S3 seen at the TLB port, -2 when two stores could own it
   bit killed;
   bit snoop_kept;  // oldest op at a snoop of its line, so its value may predate the write
+  longint first_access = -1;  // atomics: first cache read, last cache read, effective writes
+  longint last_read = -1;
+  longint write_cycle = -1;
+  int atomic_writes;
+  longint unsigned pa;
   xdata_t value;
   exc_cause_e cause;
   va_t tval;
@@ -129,6 +134,9 @@ class tb_core;
   bit mode_settled = 1;
   bit check_values = 1;  // cleared where harts share memory and a load has more than one legal value
   bit unchecked_words[longint unsigned];  // PA words both threads write, left to the RVWMO checker
+  tb_flight atomic_checks[$];  // committed atomics, their writes counted at the end of the cycle
+  longint lr_line[NumThreads];  // PA line of the thread's last committed LR, -1 once an SC follows
+  int atomic_commits;
 
   // port values
   logic [NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
@@ -145,6 +153,7 @@ class tb_core;
   function new(int lsu);
     this.lsu = lsu;
     foreach (threads[thread]) threads[thread] = new(thread, lsu * NumThreads + thread);
+    lr_line = '{default: -1};
     forget_entries();
   endfunction
 
@@ -182,10 +191,20 @@ class tb_core;
   // HELPERS
   function int execute(tb_thread thread, tb_flight flight, output longint unsigned value,
                        output longint unsigned tval, output longint unsigned pa);
-    return blsu_ref_execute(thread.hart, int'(flight.op.op), int'(flight.op.func), flight.op.va,
+    return blsu_ref_execute(thread.hart, int'(flight.op.op), func_bits(flight.op), flight.op.va,
                             int'(flight.op.size), int'(flight.op.sign), flight.op.data,
                             int'(flight.op.pred), int'(flight.op.succ), flight.value, value, tval,
                             pa);
+  endfunction
+
+  function int func_bits(tb_op_t op);
+    return int'(op.func) | (int'(op.rl) << 5) | (int'(op.aq) << 6);
+  endfunction
+
+  // An atomic at the head that may have started its access is never flushed.
+  function bit head_atomic(tb_thread thread);
+    return thread.rob.size() > 0 && is_atomic_op(thread.rob[0].op.op) &&
+        !(thread.rob[0].done_cycle >= 0 && thread.rob[0].cause != ExcNone);
   endfunction
 
   function longint unsigned base_value(tb_op_t op);
@@ -249,8 +268,10 @@ class tb_core;
     int count;
     int limit;
     bit flushed;
+    bit commit_first;
 
     flush_from = -1;
+    commit_first = 0;
     restart = -1;
     replay_from = -1;
     flushed = 0;
@@ -282,10 +303,19 @@ class tb_core;
       take_exception(thread, thread.rob[0]);
       flush_from = 0;
       restart = thread.rob[0].index + 1;
+    end else if (flush_from != 0 && thread.interrupt_cycle == cycle && head_atomic(thread) &&
+                 (thread.rob[0].done_cycle < 0 || thread.rob[0].done_cycle >= cycle)) begin
+      // the atomic at the head may be busy, so the interrupt waits for its completion
+      thread.interrupt_cycle = cycle + 1;
     end else if (flush_from != 0 && thread.interrupt_cycle == cycle) begin
       thread.interrupt_taken = cycle;
       if (thread.interrupt_hold) thread.dispatch_enable = 0;
-      if (thread.rob.size() > 0) begin
+      if (head_atomic(thread)) begin
+        // a completed atomic commits first and the interrupt lands after it
+        commit_first = 1;
+        flush_from = 1;
+        restart = thread.rob[0].index + 1;
+      end else if (thread.rob.size() > 0) begin
         flush_from = 0;
         restart = thread.rob[0].index;
       end else begin
@@ -312,6 +342,7 @@ class tb_core;
     end else if (flush_from < 0 && thread.rob.size() > 0) begin
       if (rng.chance(knobs.flush_interrupt)) flush_from = 0;
       else if (rng.chance(knobs.flush_mispredict)) flush_from = rng.range(0, thread.rob.size() - 1);
+      if (flush_from == 0 && head_atomic(thread)) flush_from = thread.rob.size() > 1 ? 1 : -1;
       if (flush_from >= 0) restart = thread.rob[flush_from].index;
     end
 
@@ -331,11 +362,20 @@ class tb_core;
         count++;
       end
     end
+    if (commit_first && count == 0) count = 1;
     for (int lane = 0; lane < count; lane++) begin
       commit_op(thread, thread.rob.pop_front(), lane);
     end
 
-    if (flush_from >= 0) begin
+    if (flush_from >= 0 && flush_from - count >= thread.rob.size()) begin
+      // nothing left behind the committed atomic, so the flush names the tail
+      flush_valid[thread.id] = 1;
+      flush_rob_id[thread.id] = thread.tail_id;
+      thread.next_index = restart;
+      thread.hold_met_cycle = -1;
+      thread.flushes++;
+      flushed = 1;
+    end else if (flush_from >= 0) begin
       apply_flush(thread, flush_from - count, restart);
       flushed = 1;
     end
@@ -388,11 +428,37 @@ class tb_core;
       end
     end else if (flight.op.op == OpStore) begin
       thread.drain.commit(pa, size_bytes(flight.op.size), flight.op.data);
+    end else if (is_atomic_op(flight.op.op)) begin
+      flight.pa = pa;
+      commit_atomic(flight, value);
     end
     flight.commit_cycle = cycle;
     release_entry(flight, cycle + 1);
     thread.committed++;
     last_progress = cycle;
+  endfunction
+
+  // The sequential value decides an AMO or LR. An SC may fail where the
+  // model's reservation holds, because the model cannot see invalidations.
+  // Its reservation set may be wider than the LR's bytes, so a success needs
+  // only an LR of the same line since the thread's last SC.
+  function void commit_atomic(tb_flight flight, longint unsigned expected);
+    bit checked;
+    checked = check_values && !unchecked_words.exists(flight.pa >> WordOffW);
+    if (flight.op.op == OpLr) lr_line[flight.thread] = longint'(flight.pa >> LineOffW);
+    if (flight.op.op == OpSc) begin
+      if (flight.value > 1) fail($sformatf("%0s completed with %h, not 0 or 1", flight.text(), flight.value));
+      if (flight.value == 0 && lr_line[flight.thread] != longint'(flight.pa >> LineOffW)) begin
+        fail($sformatf("%0s succeeded without an LR of its line since the last SC", flight.text()));
+      end
+      lr_line[flight.thread] = -1;
+    end
+    if (flight.op.op != OpSc && checked && flight.value != expected) begin
+      fail($sformatf("%0s returned %h, the model expects %h (completed in cycle %0d)", flight.text(),
+                     flight.value, expected, flight.done_cycle));
+    end
+    atomic_commits++;
+    atomic_checks.push_back(flight);
   endfunction
 
   function void take_exception(tb_thread thread, tb_flight flight);
@@ -429,6 +495,10 @@ class tb_core;
 
   function void kill(tb_flight flight);
     bit lacks;
+    if (is_atomic_op(flight.op.op) && flight.first_access >= 0) begin
+      fail($sformatf("the core flushed %0s after its first cache access in cycle %0d", flight.text(),
+                     flight.first_access));
+    end
     flight.killed = 1;
     flight.kill_cycle = cycle;
     killed_now.push_back(flight);
@@ -533,8 +603,8 @@ class tb_core;
     fields.fence_succ = op.succ;
     fields.size = op.size;
     fields.sign = op.sign;
-    fields.aq = 0;
-    fields.rl = 0;
+    fields.aq = op.aq;
+    fields.rl = op.rl;
     fields.pc = op.pc;
     fields.imm = op.imm;
 
@@ -577,6 +647,10 @@ class tb_core;
       item = operands[index];
       if (item.after != null && item.after.done_cycle >= 0) begin
         item.due = item.after.done_cycle + item.after_delay;
+        if (item.owner.op.data_add) begin
+          item.owner.op.data += item.after.value;
+          item.owner.op.data_add = 0;
+        end
         item.after = null;
       end
     end
@@ -654,7 +728,6 @@ class tb_core;
                                         replay[thread].rob_id, replay[thread].reason));
       end
     end
-    if (atomic_busy != 0) fail($sformatf("atomic_busy_o is %b with no atomic dispatched", atomic_busy));
     check_credits(status, credit);
   endfunction
 
@@ -759,6 +832,7 @@ class tb_core;
     if (wb.cause != ExcNone && wb.data != 0) begin
       fail($sformatf("%0s written back with cause %0d and nonzero data", flight.text(), wb.cause));
     end
+    if (wb.cause == ExcNone) check_atomic_wait(thread, flight);
     if (verbose > 0) note($sformatf("writeback pipe %0d %0s data %h cause %0d", pipe, flight.text(), wb.data, wb.cause));
     if (thread.keep_done) thread.done_log.push_back('{cycle, 0, wb.rob_id, wb.data, wb.cause});
     flight.done_cycle = cycle;
@@ -784,9 +858,10 @@ class tb_core;
     if (flight.done_cycle >= 0) begin
       fail($sformatf("%0s completed again (first in cycle %0d)", flight.text(), flight.done_cycle));
     end
-    if (complete.data != 0) begin
+    if (complete.data != 0 && !(is_atomic_op(flight.op.op) && complete.cause == ExcNone)) begin
       fail($sformatf("%0s completed with nonzero data %h", flight.text(), complete.data));
     end
+    if (is_atomic_op(flight.op.op)) check_atomic_completion(thread, flight, complete);
     if (flight.op.op == OpStore) begin
       if (flight.base_cycle < 0 || cycle < flight.base_cycle + 5) begin
         fail($sformatf("%0s completed %0d cycles after its base, earlier than its violation search",
@@ -841,6 +916,175 @@ class tb_core;
     end
   endfunction
 
+  // ATOMICS
+  function bit overlaps(tb_op_t first, tb_op_t second);
+    return first.va < second.va + longint'(size_bytes(second.size)) &&
+        second.va < first.va + longint'(size_bytes(first.size));
+  endfunction
+
+  function bit [LineBytes-1:0] access_mask(longint unsigned address, mem_size_e size);
+    bit [LineBytes-1:0] mask;
+    mask = '0;
+    for (int index = 0; index < size_bytes(size); index++) mask[int'(address & (LineBytes - 1)) + index] = 1'b1;
+    return mask;
+  endfunction
+
+  // A load whose youngest older overlapping op is an AMO or SC is written back
+  // only after that op has completed.
+  function void check_atomic_wait(tb_thread thread, tb_flight load);
+    int position;
+    position = -1;
+    foreach (thread.rob[index]) if (thread.rob[index] == load) position = index;
+    for (int index = position - 1; index >= 0; index--) begin
+      tb_flight older;
+      older = thread.rob[index];
+      if (!(older.op.op inside {OpStore, OpSc, OpAmo}) || !overlaps(older.op, load.op)) continue;
+      if (older.op.op != OpStore && (older.done_cycle < 0 || older.done_cycle >= cycle)) begin
+        fail($sformatf("%0s written back before the older %0s completed", load.text(), older.text()));
+      end
+      break;
+    end
+  endfunction
+
+  function void check_atomic_completion(tb_thread thread, tb_flight flight, completion_t complete);
+    if (complete.cause != ExcNone) begin
+      if (flight.first_access >= 0) begin
+        fail($sformatf("%0s raised cause %0d after a cache access in cycle %0d", flight.text(),
+                       complete.cause, flight.first_access));
+      end
+      return;
+    end
+    if (flight.base_cycle < 0 || cycle < flight.base_cycle + 5) begin
+      fail($sformatf("%0s completed %0d cycles after its base, earlier than its violation search",
+                     flight.text(), cycle - flight.base_cycle));
+    end
+    if (uses_data(flight.op.op) && (flight.data_cycle < 0 || cycle <= flight.data_cycle)) begin
+      fail($sformatf("%0s completed before its data was presented", flight.text()));
+    end
+    if (flight.head_cycle < 0) fail($sformatf("%0s completed before it was the ROB head", flight.text()));
+    if (flight.op.op == OpSc && complete.data > 1) begin
+      fail($sformatf("%0s completed with %h, not 0 or 1", flight.text(), complete.data));
+    end
+  endfunction
+
+  function tb_flight atomic_at(int thread, longint unsigned pa);
+    foreach (threads[thread].rob[index]) begin
+      tb_flight flight;
+      flight = threads[thread].rob[index];
+      if (is_atomic_op(flight.op.op) && ((flight.op.va ^ pa) & (PageBytes - WordBytes)) == 0) return flight;
+    end
+    return null;
+  endfunction
+
+  // A cache read of a thread on the word of its live atomic. Need-writable
+  // marks an AMO or SC. An LR may read without it, so a plain read counts for
+  // an LR only at the ROB head.
+  function string atomic_read(int thread, longint unsigned pa, bit need_writable);
+    tb_flight flight;
+    flight = atomic_at(thread, pa);
+    if (need_writable && flight == null) begin
+      return $sformatf("need-writable read of thread %0d at PA %h with no live AMO or SC on that word", thread, pa);
+    end
+    if (flight == null) return "";
+    if (!need_writable && !(flight.op.op == OpLr && threads[thread].rob[0] == flight && flight.done_cycle < 0)) return "";
+    if (!need_writable) begin
+      // a younger load of the word may be the reader
+      foreach (threads[thread].rob[index]) begin
+        if (threads[thread].rob[index].op.op == OpLoad && threads[thread].rob[index].done_cycle < 0 &&
+            overlaps(threads[thread].rob[index].op, flight.op)) return "";
+      end
+    end
+    if (threads[thread].rob[0] != flight) return $sformatf("%0s read the cache while not at the ROB head", flight.text());
+    if (flight.first_access < 0) flight.first_access = cycle;
+    flight.last_read = cycle;
+    flight.pa = pa;
+    return "";
+  endfunction
+
+  function tb_flight atomic_for_write(int thread, line_addr_t line, bit [LineBytes-1:0] mask);
+    foreach (threads[thread].rob[index]) begin
+      tb_flight flight;
+      flight = threads[thread].rob[index];
+      if (!(flight.op.op inside {OpSc, OpAmo})) continue;
+      if (((flight.op.va ^ (longint'(line) << LineOffW)) & (PageBytes - LineBytes)) != 0) continue;
+      if (access_mask(flight.op.va, flight.op.size) == mask) return flight;
+    end
+    return null;
+  endfunction
+
+  // The bytes an AMO or SC writes, from the line as it was before the write.
+  function string atomic_write(tb_flight flight, bit [LineW-1:0] old_line, bit [LineBytes-1:0] mask,
+                               bit [LineW-1:0] data, bit effective);
+    longint unsigned old;
+    longint unsigned expected;
+    longint unsigned seen;
+    int offset;
+    int bytes;
+    offset = int'(flight.op.va & (LineBytes - 1));
+    bytes = size_bytes(flight.op.size);
+    old = 0;
+    seen = 0;
+    for (int index = 0; index < bytes; index++) begin
+      old[8*index+:8] = old_line[8*(offset+index)+:8];
+      seen[8*index+:8] = data[8*(offset+index)+:8];
+    end
+    expected = flight.op.op == OpAmo ? blsu_ref_amo_result(func_bits(flight.op), old, flight.op.data, bytes) :
+        flight.op.data;
+    if (bytes < 8) expected &= (64'd1 << (8 * bytes)) - 1;
+    if (seen != expected) begin
+      return $sformatf("%0s writes %h over %h, where %h is right", flight.text(), seen, old, expected);
+    end
+    if (flight.first_access < 0) return $sformatf("%0s writes the cache without a read before", flight.text());
+    if (effective) begin
+      flight.atomic_writes++;
+      flight.write_cycle = cycle;
+    end
+    if (verbose > 0) note($sformatf("atomic write %0s %h over %h%0s", flight.text(), seen, old, effective ? "" : " refused"));
+    return "";
+  endfunction
+
+  // Atomic-busy from the first access through the commit, and the writes of
+  // each committed atomic counted.
+  function void check_atomic_cycle(logic [NumThreads-1:0] busy);
+    foreach (threads[thread]) begin
+      tb_flight started;
+      bit committed_now;
+      bit may_start;
+      started = null;
+      committed_now = 0;
+      may_start = threads[thread].rob.size() > 0 && is_atomic_op(threads[thread].rob[0].op.op) &&
+          threads[thread].rob[0].done_cycle < 0;
+      foreach (threads[thread].rob[index]) begin
+        if (is_atomic_op(threads[thread].rob[index].op.op) && threads[thread].rob[index].first_access >= 0) begin
+          started = threads[thread].rob[index];
+        end
+      end
+      foreach (atomic_checks[index]) begin
+        if (atomic_checks[index].thread == thread && atomic_checks[index].commit_cycle == cycle &&
+            atomic_checks[index].first_access >= 0) committed_now = 1;
+      end
+      if (started != null && !busy[thread]) begin
+        fail($sformatf("atomic_busy_o low for %0s, between its first access in cycle %0d and its commit",
+                       started.text(), started.first_access));
+      end
+      if (busy[thread] && started == null && !committed_now && !may_start) begin
+        fail($sformatf("atomic_busy_o high for thread %0d with no atomic between its first access and its commit",
+                       thread));
+      end
+    end
+    foreach (atomic_checks[index]) begin
+      tb_flight flight;
+      int expected;
+      flight = atomic_checks[index];
+      expected = flight.op.op == OpAmo || (flight.op.op == OpSc && flight.value == 0) ? 1 : 0;
+      if (flight.atomic_writes != expected) begin
+        fail($sformatf("%0s (result %h) made %0d effective cache writes by its commit in cycle %0d, where %0d is right",
+                       flight.text(), flight.value, flight.atomic_writes, flight.commit_cycle, expected));
+      end
+    end
+    atomic_checks.delete();
+  endfunction
+
   // RESET
   // The core is reset with the block. Each thread restarts at its oldest
   // uncommitted op. One late operand of the old state may be sent in the first
@@ -864,6 +1108,8 @@ class tb_core;
       thread.drain.clear();
     end
     operands.delete();
+    atomic_checks.delete();
+    lr_line = '{default: -1};
     stale_after_reset = keep;
     forget_entries();
   endfunction

@@ -88,6 +88,7 @@ class tb_env;
   int mix_hot = 650;
   int mix_misaligned = 60;
   int mix_crossing = 15;
+  int mix_atomic = 0;
 
   // A second LSU passes the first one's memory and its own index.
   function new(tb_memory shared = null, int lsu = 0);
@@ -99,6 +100,7 @@ class tb_env;
     csr = new();
     l1.core = core;
     foreach (core.threads[thread]) blsu_ref_bind(core.threads[thread].hart, 0);
+    void'($value$plusargs("mix_atomic=%d", mix_atomic));
   endfunction
 
   // PAGES AND MEMORY
@@ -201,6 +203,8 @@ class tb_env;
     result.func = AmoAdd;
     result.size = size;
     result.sign = sign;
+    result.aq = 0;
+    result.rl = 0;
     result.pred = 4'b0011;
     result.succ = 4'b0011;
     result.va = va;
@@ -214,6 +218,7 @@ class tb_env;
     result.trace_check = 0;
     result.trace_value = 0;
     result.data_after = -1;
+    result.data_add = 0;
     return result;
   endfunction
 
@@ -230,6 +235,52 @@ class tb_env;
     op = make_op(OpFence, 0, SizeByte, 0, 0);
     op.pred = pred;
     op.succ = succ;
+    return op;
+  endfunction
+
+  function tb_op_t amo(amo_func_e func, longint unsigned va, mem_size_e size, longint unsigned data,
+                       bit aq = 0, bit rl = 0);
+    tb_op_t op;
+    op = make_op(OpAmo, va, size, 1, data);
+    op.func = func;
+    op.aq = aq;
+    op.rl = rl;
+    return op;
+  endfunction
+
+  function tb_op_t lr(longint unsigned va, mem_size_e size, bit aq = 0, bit rl = 0);
+    tb_op_t op;
+    op = make_op(OpLr, va, size, 1, 0);
+    op.aq = aq;
+    op.rl = rl;
+    return op;
+  endfunction
+
+  function tb_op_t sc(longint unsigned va, mem_size_e size, longint unsigned data, bit aq = 0, bit rl = 0);
+    tb_op_t op;
+    op = make_op(OpSc, va, size, 1, data);
+    op.aq = aq;
+    op.rl = rl;
+    return op;
+  endfunction
+
+  // AMOs of every function, LR and SC, word or double, mostly aligned
+  function tb_op_t random_atomic(int thread);
+    amo_func_e functions[9];
+    tb_op_t op;
+    mem_size_e size;
+    longint unsigned va;
+    int pick;
+    functions = '{AmoSwap, AmoAdd, AmoXor, AmoAnd, AmoOr, AmoMin, AmoMax, AmoMinu, AmoMaxu};
+    size = rng.chance(500) ? SizeWord : SizeDouble;
+    va = random_va(thread, size, 1);
+    if (!rng.chance(50)) va = va & ~longint'(size_bytes(size) - 1);
+    pick = rng.range(0, 9);
+    if (pick < 7) op = amo(functions[rng.range(0, 8)], va, size, rng.next());
+    else if (pick < 8) op = lr(va, size);
+    else op = sc(va, size, rng.next());
+    op.aq = 1'(rng.range(0, 1));
+    op.rl = 1'(rng.range(0, 1));
     return op;
   endfunction
 
@@ -291,6 +342,7 @@ class tb_env;
     if (pick < mix_fence + mix_store) begin
       return store(random_va(thread, size, 1), size, rng.next());
     end
+    if (pick < mix_fence + mix_store + mix_atomic) return random_atomic(thread);
     return load(random_va(thread, size, 1), size, 1'(rng.range(0, 1)));
   endfunction
 

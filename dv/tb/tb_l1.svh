@@ -372,8 +372,10 @@ class tb_l1;
         fail($sformatf("cache read port %0d: thread %0d reads PA %h outside its pages", pipe,
                        rd_req[pipe].thread, rd_req[pipe].pa));
       end
-      if (rd_req[pipe].need_writable) begin
-        fail($sformatf("cache read port %0d: need-writable set without an atomic", pipe));
+      begin
+        string problem;
+        problem = core.atomic_read(int'(rd_req[pipe].thread), longint'(rd_req[pipe].pa), rd_req[pipe].need_writable);
+        if (problem != "") fail($sformatf("cache read port %0d: %0s", pipe, problem));
       end
       if (keep_read_log) begin
         tb_read_log_t entry;
@@ -396,6 +398,7 @@ class tb_l1;
     if (write_valid) begin
       string problem;
       tb_write_log_t entry;
+      tb_flight atomic;
       write_ok = line_state(wr_req.line) == LineWritable;
       if (wr_req.line == last_own_line && cycle > last_own_fill) own_retried = 1;
       if (!pa_owned(longint'(wr_req.line) << LineOffW, wr_req.thread)) begin
@@ -403,7 +406,14 @@ class tb_l1;
                        longint'(wr_req.line) << LineOffW));
       end
       if (wr_req.mask == 0) fail("cache write with an empty byte mask");
-      problem = core.drain_write(id, wr_req.thread, wr_req.line, wr_req.mask, wr_req.data, write_ok);
+      atomic = core.atomic_for_write(int'(wr_req.thread), wr_req.line, wr_req.mask);
+      if (atomic != null) begin
+        check_window(atomic, wr_req.line);
+        problem = core.atomic_write(atomic, line_state(wr_req.line) != LineAbsent ? copy[wr_req.line] : '0,
+                                    wr_req.mask, wr_req.data, write_ok);
+      end else begin
+        problem = core.drain_write(id, wr_req.thread, wr_req.line, wr_req.mask, wr_req.data, write_ok);
+      end
       if (problem != "") fail(problem);
       if (write_ok) begin
         blsu_ref_cache_write(id * NumThreads + int'(wr_req.thread), longint'(wr_req.line),
@@ -478,6 +488,28 @@ class tb_l1;
       fail(last_fill < 0 ? "inval_ready_o low with no fill before it and no atomic busy" :
            $sformatf("inval_ready_o low %0d cycles after the last fill, no atomic busy",
                      cycle - last_fill));
+    end
+    if (!in_reset) core.check_atomic_cycle(atomic_busy);
+  endfunction
+
+  // From its last read to its write an atomic holds its line: no other
+  // thread's write to the line and no invalidation is taken in between.
+  function void check_window(tb_flight atomic, line_addr_t line);
+    if (atomic.last_read < 0) return;
+    foreach (write_log[index]) begin
+      if (write_log[index].cycle >= atomic.last_read && write_log[index].done &&
+          int'(write_log[index].thread) != atomic.thread && write_log[index].line == line) begin
+        fail($sformatf("thread %0d wrote line %h in cycle %0d, inside the window of %0s (read %0d, write %0d)",
+                       write_log[index].thread, longint'(line) << LineOffW, write_log[index].cycle, atomic.text(),
+                       atomic.last_read, cycle));
+      end
+    end
+    foreach (inval_log[index]) begin
+      if (inval_log[index].cycle >= atomic.last_read) begin
+        fail($sformatf("invalidation of line %h taken in cycle %0d, inside the window of %0s (read %0d, write %0d)",
+                       longint'(inval_log[index].line) << LineOffW, inval_log[index].cycle, atomic.text(),
+                       atomic.last_read, cycle));
+      end
     end
   endfunction
 

@@ -19,6 +19,10 @@ package tb_pkg;
                                                     input longint unsigned mask,
                                                     input bit [511:0] data);
   import "DPI-C" function void blsu_ref_set_cycle(input longint cycle);
+  import "DPI-C" function longint unsigned blsu_ref_amo_result(input int func,
+                                                               input longint unsigned old,
+                                                               input longint unsigned operand,
+                                                               input int bytes);
   import "DPI-C" function int blsu_rvwmo_check();
 
   // PROGRAM TRACES
@@ -58,6 +62,8 @@ package tb_pkg;
     amo_func_e       func;
     mem_size_e       size;
     bit              sign;
+    bit              aq;
+    bit              rl;
     bit [3:0]        pred;
     bit [3:0]        succ;
     longint unsigned va;
@@ -71,6 +77,7 @@ package tb_pkg;
     bit              trace_check;
     longint unsigned trace_value;
     int              data_after;  // program position whose writeback releases the store data, -1 none
+    bit              data_add;  // the store data is the released op's value plus data
   } tb_op_t;
 
   // RUN STATE
@@ -228,6 +235,10 @@ package tb_pkg;
     return op == OpLoad;
   endfunction
 
+  function automatic bit is_atomic_op(op_class_e op);
+    return op inside {OpLr, OpSc, OpAmo};
+  endfunction
+
   function automatic bit uses_data(op_class_e op);
     return op inside {OpStore, OpSc, OpAmo};
   endfunction
@@ -240,18 +251,27 @@ package tb_pkg;
     return op.op == OpFence && op.pred[FenceW] && op.succ[FenceR];
   endfunction
 
+  function automatic string order_text(tb_op_t op);
+    return {op.aq ? ".aq" : "", op.rl ? ".rl" : ""};
+  endfunction
+
   function automatic string op_text(tb_op_t op);
     case (op.op)
       OpLoad: return $sformatf("load%0d%0s va=%h", size_bytes(op.size), op.sign ? "s" : "u", op.va);
       OpStore: return $sformatf("store%0d va=%h data=%h", size_bytes(op.size), op.va, op.data);
       OpFence: return $sformatf("fence %b,%b", op.pred, op.succ);
       OpFenceTso: return "fence.tso";
+      OpLr: return $sformatf("lr%0d%0s va=%h", size_bytes(op.size), order_text(op), op.va);
+      OpSc: return $sformatf("sc%0d%0s va=%h data=%h", size_bytes(op.size), order_text(op), op.va, op.data);
+      OpAmo: return $sformatf("amo%0s%0d%0s va=%h data=%h", op.func.name(), size_bytes(op.size), order_text(op), op.va,
+                              op.data);
       default: return $sformatf("op%0d va=%h", op.op, op.va);
     endcase
   endfunction
 
   typedef class tb_l1;
   typedef class tb_core;
+  typedef class tb_flight;
 
   `include "tb_memory.svh"
   `include "tb_tlb.svh"
