@@ -2276,7 +2276,7 @@ endtask
 // same cycle: thread 1's writeback and completion trace alone, and beside
 // several kinds of thread 0 traffic.
 task automatic test_strict_trace();
-  localparam int Runs = 5;
+  localparam int Runs = 6;
   string kinds[Runs];
   longint unsigned pages[Runs][$];
   tb_op_t solo_ops[$];
@@ -2285,8 +2285,10 @@ task automatic test_strict_trace();
   longint starts[Runs];
   int differences[Runs];
   int total;
+  int runs;
   string problem;
-  kinds = '{"idle", "mixed", "misses", "passing", "flushes"};
+  kinds = '{"idle", "mixed", "misses", "passing", "flushes", "atomics"};
+  runs = $test$plusargs("atomic_kind") ? Runs : Runs - 1;
   knobs.quiet_core();
   knobs.quiet_memory();
   knobs.walk_min = 6;
@@ -2319,7 +2321,7 @@ task automatic test_strict_trace();
     op.data_delay = OperandWithDispatch;
     solo_ops.push_back(op);
   end
-  for (int run = 1; run < Runs; run++) begin
+  for (int run = 1; run < runs; run++) begin
     for (int page = 0; page < 4; page++) begin
       longint unsigned va;
       longint unsigned from;
@@ -2343,7 +2345,7 @@ task automatic test_strict_trace();
   start();
   set_mode(1);
 
-  for (int run = 0; run < Runs; run++) begin
+  for (int run = 0; run < runs; run++) begin
     int misses_before;
     int flushes_before;
     int committed_before;
@@ -2412,7 +2414,7 @@ task automatic test_strict_trace();
 
   // compare every run with the run alone
   total = 0;
-  for (int run = 1; run < Runs; run++) begin
+  for (int run = 1; run < runs; run++) begin
     differences[run] = trace_differences(traces[0], traces[run], starts[0], starts[run], kinds[run]);
     note($sformatf("thread 1 trace: %0d entries alone, %0d beside thread 0 %0s traffic, %0d differences",
                    traces[0].size(), traces[run].size(), kinds[run], differences[run]));
@@ -2465,6 +2467,7 @@ task automatic run_test();
       if (!found) run_sweep_test(test_name, found);
       if (!found) run_strict_test(test_name, found);
       if (!found) run_snoop_test(test_name, found);
+      if (!found) run_atomic_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase

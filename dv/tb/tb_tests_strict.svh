@@ -164,6 +164,8 @@ function automatic void add_strict_traffic(string kind, int count);
       end
     end
 
+    "atomics": add_atomic_traffic(count);
+
     // mispredict flushes, interrupts and exceptions
     "flushes": begin
       randomize_lines(0);
