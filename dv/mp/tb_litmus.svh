@@ -2,7 +2,10 @@ typedef enum int {
   LitmusLoad     = 0,
   LitmusStore    = 1,
   LitmusFence    = 2,
-  LitmusFenceTso = 3
+  LitmusFenceTso = 3,
+  LitmusAmo      = 4,
+  LitmusLr       = 5,
+  LitmusSc       = 6
 } litmus_kind_e;
 
 typedef struct {
@@ -12,6 +15,10 @@ typedef struct {
   longint unsigned value;
   bit [3:0]        pred;
   bit [3:0]        succ;
+  amo_func_e       func;
+  bit              aq;
+  bit              rl;
+  int              data_register;  // SC data from this register plus value, -1 for a plain value
 } tb_litmus_op_t;
 
 // One term of a condition: a register of a thread, or a final memory value.
@@ -25,6 +32,7 @@ typedef struct {
 
 class tb_litmus_condition;
   string text;
+  int counter = -1;  // location that must end as its initial value plus the successful SCs to it
   tb_litmus_term_t terms[$];
   int hits;
   int first_iteration = -1;
@@ -166,6 +174,70 @@ class tb_litmus;
     return "";
   endfunction
 
+  // amoadd.d.aq r0 x 1, lr.d r0 x, sc.d.rl r1 x 5 or sc.d r1 x r0+1
+  function string parse_atomic(int thread, string words[$], output tb_litmus_op_t op);
+    string parts[$];
+    string name;
+    string start;
+    int from;
+    op = '{kind: LitmusAmo, func: AmoAdd, data_register: -1, default: 0};
+    from = 0;
+    for (int index = 0; index <= words[0].len(); index++) begin
+      if (index == words[0].len() || words[0].getc(index) == ".") begin
+        parts.push_back(words[0].substr(from, index - 1));
+        from = index + 1;
+      end
+    end
+    if (parts.size() < 2 || parts.size() > 3 || parts[1] != "d") return $sformatf("cannot read '%0s', only .d atomics", words[0]);
+    if (parts.size() == 3) begin
+      if (parts[2] == "aq") op.aq = 1;
+      else if (parts[2] == "rl") op.rl = 1;
+      else if (parts[2] == "aqrl") begin
+        op.aq = 1;
+        op.rl = 1;
+      end else return $sformatf("cannot read ordering '%0s'", parts[2]);
+    end
+    name = parts[0];
+    case (name)
+      "lr": op.kind = LitmusLr;
+      "sc": op.kind = LitmusSc;
+      "amoswap": op.func = AmoSwap;
+      "amoadd": op.func = AmoAdd;
+      "amoxor": op.func = AmoXor;
+      "amoand": op.func = AmoAnd;
+      "amoor": op.func = AmoOr;
+      "amomin": op.func = AmoMin;
+      "amomax": op.func = AmoMax;
+      "amominu": op.func = AmoMinu;
+      "amomaxu": op.func = AmoMaxu;
+      default: return $sformatf("cannot read '%0s'", words[0]);
+    endcase
+    if (words.size() != (op.kind == LitmusLr ? 3 : 4)) return $sformatf("wrong operands for %0s", words[0]);
+    op.location = location_index(words[2]);
+    if (op.location < 0) return $sformatf("no location %0s", words[2]);
+    if (register_of(thread, words[1], 0) >= 0) return $sformatf("register %0s loaded twice", words[1]);
+    if (op.kind == LitmusLr) begin
+      op.register_index = register_of(thread, words[1], 1);
+      return "";
+    end
+    start = words[3].substr(0, 0);
+    if (start == "r") begin
+      int plus;
+      plus = -1;
+      for (int index = 0; index < words[3].len(); index++) if (words[3].getc(index) == "+") plus = index;
+      if (op.kind != LitmusSc || plus < 0) return $sformatf("data %0s: only an SC takes a register plus a value", words[3]);
+      op.data_register = register_of(thread, words[3].substr(0, plus - 1), 0);
+      if (op.data_register < 0) return $sformatf("data %0s: no such register before", words[3]);
+      if (!is_number(words[3].substr(plus + 1, words[3].len() - 1))) return $sformatf("data %0s: not a decimal number", words[3]);
+      op.value = longint'(words[3].substr(plus + 1, words[3].len() - 1).atoi());
+    end else begin
+      if (!is_number(words[3])) return $sformatf("value %0s is not a decimal number", words[3]);
+      op.value = longint'(words[3].atoi());
+    end
+    op.register_index = register_of(thread, words[1], 1);
+    return "";
+  endfunction
+
   function string parse_line(string words[$], ref int thread);
     string keyword;
     keyword = words[0];
@@ -208,10 +280,25 @@ class tb_litmus;
         threads.push_back(added);
       end
       thread = threads.size() - 1;
+    end else if (keyword.substr(0, 2) == "amo" || keyword.substr(0, 2) == "lr." || keyword.substr(0, 2) == "sc.") begin
+      tb_litmus_op_t op;
+      string problem;
+      if (thread < 0) return $sformatf("%0s before any thread", keyword);
+      problem = parse_atomic(thread, words, op);
+      if (problem != "") return problem;
+      threads[thread].ops.push_back(op);
+    end else if (keyword == "counter" && words.size() == 2) begin
+      tb_litmus_condition condition;
+      condition = new();
+      condition.counter = location_index(words[1]);
+      if (condition.counter < 0) return $sformatf("no location %0s", words[1]);
+      if (!(condition.counter inside {final_locations})) return $sformatf("counter %0s is not listed as final", words[1]);
+      condition.text = {"counter ", words[1]};
+      forbidden.push_back(condition);
     end else if (keyword inside {"ld", "sd", "fence", "fence.tso"}) begin
       tb_litmus_op_t op;
       if (thread < 0) return $sformatf("%0s before any thread", keyword);
-      op = '{kind: LitmusLoad, default: 0};
+      op = '{kind: LitmusLoad, func: AmoAdd, data_register: -1, default: 0};
       if (keyword == "ld" && words.size() == 3) begin
         op.kind = LitmusLoad;
         op.location = location_index(words[2]);
@@ -309,6 +396,7 @@ class tb_litmus;
   endfunction
 
   function bit holds(tb_litmus_condition condition);
+    if (condition.counter >= 0) return finals[condition.counter] != init[condition.counter] + successes(condition.counter);
     foreach (condition.terms[index]) begin
       tb_litmus_term_t term;
       term = condition.terms[index];
@@ -335,14 +423,32 @@ class tb_litmus;
     return text;
   endfunction
 
-  // A value no store of the test wrote, and not the initial one, can never be legal.
+  function int successes(int location);
+    int count;
+    count = 0;
+    foreach (threads[thread]) begin
+      foreach (threads[thread].ops[index]) begin
+        tb_litmus_op_t op;
+        op = threads[thread].ops[index];
+        if (op.kind == LitmusSc && op.location == location && registers[thread][op.register_index] == 0) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // A value no store of the test wrote, and not the initial one, can never be
+  // legal. An AMO other than a swap or an SC of a register value can write
+  // values the file does not list, so its location is not checked.
   function bit possible(int location, longint unsigned value);
     if (value == init[location]) return 1;
     foreach (threads[thread]) begin
       foreach (threads[thread].ops[index]) begin
         tb_litmus_op_t op;
         op = threads[thread].ops[index];
-        if (op.kind == LitmusStore && op.location == location && op.value == value) return 1;
+        if (op.location != location) continue;
+        if (op.kind inside {LitmusStore, LitmusSc} && op.data_register < 0 && op.value == value) return 1;
+        if (op.kind == LitmusAmo && op.func == AmoSwap && op.value == value) return 1;
+        if (op.kind == LitmusAmo && op.func != AmoSwap || op.kind == LitmusSc && op.data_register >= 0) return 1;
       end
     end
     return 0;
@@ -353,7 +459,11 @@ class tb_litmus;
       foreach (threads[thread].ops[index]) begin
         tb_litmus_op_t op;
         op = threads[thread].ops[index];
-        if (op.kind != LitmusLoad) continue;
+        if (op.kind == LitmusSc && registers[thread][op.register_index] > 1) begin
+          return $sformatf("%0d:%0s=%h is not an SC result", thread, threads[thread].registers[op.register_index],
+                           registers[thread][op.register_index]);
+        end
+        if (!(op.kind inside {LitmusLoad, LitmusAmo, LitmusLr})) continue;
         if (!possible(op.location, registers[thread][op.register_index])) begin
           return $sformatf("%0d:%0s=%h was never stored to %0s", thread,
                            threads[thread].registers[op.register_index],

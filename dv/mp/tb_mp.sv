@@ -414,6 +414,23 @@ module tb_mp;
             LitmusLoad: lsu_env.add(th.id, lsu_env.load(va_of(pa[op.location], shared_pages), SizeDouble));
             LitmusStore: lsu_env.add(th.id, lsu_env.store(va_of(pa[op.location], shared_pages), SizeDouble, op.value));
             LitmusFence: lsu_env.add(th.id, lsu_env.fence(op.pred, op.succ));
+            LitmusAmo: lsu_env.add(th.id, lsu_env.amo(op.func, va_of(pa[op.location], shared_pages), SizeDouble, op.value, op.aq,
+                                                      op.rl));
+            LitmusLr: lsu_env.add(th.id, lsu_env.lr(va_of(pa[op.location], shared_pages), SizeDouble, op.aq, op.rl));
+            LitmusSc: begin
+              tb_op_t sc;
+              sc = lsu_env.sc(va_of(pa[op.location], shared_pages), SizeDouble, op.value, op.aq, op.rl);
+              if (op.data_register >= 0) begin
+                foreach (litmus.threads[thread].ops[source]) begin
+                  if (source < index && litmus.threads[thread].ops[source].kind inside {LitmusLoad, LitmusAmo, LitmusLr} &&
+                      litmus.threads[thread].ops[source].register_index == op.data_register) begin
+                    sc.data_after = first[thread] + source;
+                  end
+                end
+                sc.data_add = 1;
+              end
+              lsu_env.add(th.id, sc);
+            end
             default: begin
               tb_op_t fence_tso;
               fence_tso = lsu_env.make_op(OpFenceTso, 0, SizeByte, 0, 0);
@@ -452,7 +469,7 @@ module tb_mp;
         foreach (litmus.threads[thread].ops[index]) begin
           tb_litmus_op_t op;
           op = litmus.threads[thread].ops[index];
-          if (op.kind == LitmusLoad) begin
+          if (op.kind inside {LitmusLoad, LitmusAmo, LitmusLr, LitmusSc}) begin
             litmus.registers[thread][op.register_index] = th.incarnation[first[thread] + index].value;
           end
         end
