@@ -59,6 +59,15 @@ Flushes:
   is dispatched, optionally with dispatch held afterwards until the test lets
   the thread go on
 
+The ROB never flushes an atomic at its head once it may have started. An
+interrupt that falls while the head is an atomic not yet completed waits for
+the completion. The completed atomic then commits in the cycle of the
+interrupt, which flushes the ops behind it. A mispredict flush never starts
+at such an atomic. The model fails the test when a flush kills an atomic
+after a cache read of its word. For litmus counters, the store data of an SC
+can be the value of an earlier op plus a constant, presented once that op has
+completed.
+
 In a share of flush cycles the thread also presents its next ops on the
 dispatch lanes, within the credits. They must not be accepted, so they are
 forgotten, and an entry taken by one would show up as a writeback or
@@ -145,19 +154,29 @@ credits                        a thread below its reserve (its half in strict mo
                                cycles without an allocation has "can take one"
 load writeback                 names a live load of the thread with its ROB ID and LQ index,
                                once per allocation, no earlier than four cycles after the base,
-                               data zero on an exception
-completion                     names a live SQ op of the thread, once, data zero. A store no
-                               earlier than five cycles after its base and after its data. A
-                               fence only once the ROB head named it, and a FENCE with W before
-                               and R after only once every older store of the thread is written
+                               data zero on an exception. A load whose youngest older
+                               overlapping op is an AMO or SC only after that op's completion
+completion                     names a live SQ op of the thread, once, data zero except for an
+                               atomic. A store no earlier than five cycles after its base and
+                               after its data. A fence only once the ROB head named it, and a
+                               FENCE with W before and R after only once every older store of
+                               the thread is written. An atomic likewise after its base and
+                               data and only once it was the ROB head, an SC with 0 or 1, and a
+                               faulting atomic without a cache read of its word
 TLB                            the VA lies in the thread's page map. Load pipes ask with load
                                access, the store-address pipe with store access
 cache read                     PA in the thread's pages. The two reads of a cycle on different
-                               banks. Need-writable clear (no atomics)
+                               banks. Need-writable only on the word of a live AMO or SC of the
+                               thread, which must be at the ROB head
 cache write                    line in the thread's pages. Non-empty mask. The write carries the
                                next run of committed stores of its thread to one line, merged in
                                order, each committed before the write cycle (this also holds for
-                               refused writes)
+                               refused writes). A write with exactly the bytes of a live AMO or
+                               SC carries its result, computed from the line as it stood. Each
+                               AMO and successful SC is written once by its commit cycle, and a
+                               failed SC or an LR not at all. From the atomic's last read to its
+                               write no invalidation is taken and no write of the other thread
+                               to the line is done
 miss request                   shared mode: held with its content until ready. Strict mode: never
                                two cycles in a row for one thread, and a request not taken comes
                                back unchanged two cycles later, in its owner's next slot. A new
@@ -173,8 +192,9 @@ slot                           ``slot_o`` does not change within a cycle. In str
                                strict cycle carries the owner's thread. Mismatches are counted
                                per port and reported at the end of the tests that check them
 registers                      read data valid exactly in the cycle after a read
-replay, atomic busy            replay requests are acted on. ``atomic_busy_o`` stays low while
-                               no atomic is dispatched
+replay, atomic busy            replay requests are acted on. ``atomic_busy_o`` of a thread is
+                               high in every cycle from an atomic's first cache read to its
+                               commit, and only then (the commit cycle may go either way)
 =============================  ====================================================================
 
 Snoop monitor
@@ -528,7 +548,61 @@ iss_sweep              An interrupt of one thread (``+swept=N``) in every cycle 
                        around a call and its return in a compiled program (``+program=``),
                        one run per cycle, beside the other thread running its own program
                        (``+other=``). Described under interrupt sweep, below
+atomic_amo             Every AMO function on word and double, with each aq and rl pair, on
+                       both threads. Operands and old values around the sign and width
+                       limits, so the word results show their sign extension. Each AMO is
+                       followed by loads of its word. Values and final memory against the
+                       model, and every AMO committed exactly once
+atomic_lost_update     Thread 0 runs 80 ``amoadd.d`` of 1 on a word while thread 1 stores 200
+                       new values to it. The word must end as thread 1's last value plus the
+                       AMOs written after that store, and at least one AMO must have met a
+                       committed store of thread 1 that was held over its window
+r3_atomic_read_cycle   An AMO of thread 0 and a store of thread 1 to the same word, dispatched
+                       10 cycles apart either way, so that thread 1's line write falls in
+                       every cycle around the AMO's cache read. The AMO's old value and the
+                       final word must follow the order of the two writes, and a store held
+                       across the window must occur
+r5_atomic_ownership    40 AMOs on one absent line with fills of 10 cycles, each ownership
+                       fill followed by an L2 invalidation of the line. Every AMO must make
+                       exactly one ownership request and read again within 4 cycles of its
+                       fill
+atomic_lrsc            LR and SC on word and double: success (also with aq and rl), and
+                       failure after an L2 invalidation, an eviction, thread 1's write to the
+                       word, an interrupt flush between them, without an LR, for a second SC
+                       and for an SC to another line. A failed SC writes nothing
+r2_atomic_interrupt    An AMO, an SC and an LR, each with an interrupt in every cycle from 0
+                       to 10 after its completion while its commit is held, and at 1 to 10
+                       cycles after its dispatch. The atomic must commit in the interrupt
+                       cycle, run once and never be dispatched again
+dr1_atomic_forward     Stores, AMOs, failed and successful SCs to one word with the atomic's
+                       base late, each followed by loads of the same bytes that could pass
+                       it. The loads wait for the atomic's completion and read memory
+atomic_exceptions      Misaligned AMO and SC (cause 6) and LR (cause 4), and atomics on the
+                       page-fault and access-fault pages, between aligned atomics. Every
+                       fault is taken with the model's cause and value, none reads the cache
 =====================  ======================================================================
+
+The random test takes ``+mix_atomic=N`` for N per mille of atomics among its
+ops, drawn over every AMO function, LR and SC with random aq and rl, one in
+twenty misaligned. ``strict_trace`` with ``+atomic_kind`` adds a sixth run in
+which thread 0's traffic holds one atomic in six.
+
+Atomics
+~~~~~~~
+
+The atomic checks of the port table hold in every test, so the random line
+with atomics runs them all under flushes, misses and invalidations. The
+directed tests each reach one case of the review with a condition that shows
+the case was met: a store of thread 1 held over an AMO's window, one ownership
+fill per AMO, an interrupt taken with the atomic's commit.
+
+This build has no atomics unit. We ran every atomic line of
+``dv/tests/tests.txt`` and ``dv/tests/mp_tests.txt`` once, and each stops at
+the SQ's assertion that no atomic is dispatched, in the cycle of the first
+atomic. They are listed as known issues. The atomic checks have therefore been
+read and compiled but have not yet judged an atomic, and the litmus files with
+atomics have been parsed and placed on the harts but have not produced an
+outcome. ``mp_fence`` still passes on the changed core model.
 
 The traces come from the single-thread programs, as described under program
 replay traces. The make target writes one line per trace and variant into
@@ -1083,13 +1157,21 @@ Line                         Meaning
 ``sd LOC VALUE``             8-byte store of a decimal value
 ``fence PRED SUCC``          FENCE with sets made of ``r``, ``w``, ``i`` and ``o``
 ``fence.tso``                FENCE.TSO
+``amoadd.d REG LOC VALUE``   8-byte AMO of any function (``amoswap``, ``amoor`` and so
+                             on), its old value into the register
+``lr.d REG LOC``             8-byte LR into the register
+``sc.d REG LOC VALUE``       8-byte SC, its result into the register. The value can be
+                             ``r0+1``, an earlier register of the thread plus a constant
+``counter LOC``              forbids a final value other than the initial value plus
+                             the successful SCs to the location, which must be final
 ``forbid TERMS``             an outcome that RVWMO forbids, one line per outcome
 ``forbid none``              RVWMO allows every outcome
 ``relaxed TERMS``            an allowed outcome whose count is reported
 ===========================  ==========================================================
 
-A term is ``1:r0=1`` for a register of a thread or ``x=2`` for a final value,
-and an outcome holds when all its terms do. ``+harts=01`` moves the threads of
+An atomic keyword may end in ``.aq``, ``.rl`` or ``.aqrl``. A term is
+``1:r0=1`` for a register of a thread or ``x=2`` for a final value, and an
+outcome holds when all its terms do. ``+harts=01`` moves the threads of
 a test onto other harts without editing the file.
 
 A run has 200 iterations (``+iterations``). Each iteration takes fresh lines
@@ -1130,6 +1212,10 @@ IRIW         x=1 and y=1, read by two harts in opposite order   the two orders d
 CoRR         x=1 against two loads of x                         1 then 0
 CoWR         x=1, load x against x=2                            0, or 2 with x ending 1
 CoRW         load x, x=1 against x=2                            1, or 2 with x ending 2
+MP AMO       x=1, AMO y=1 with rl against AMO of y with aq, x   flag seen, old data
+SB AMO       AMO x=1 with aq, load y against the mirror image   both loads see 0
+CoRR AMO     AMO x=1 against an AMO read and a load of x        1 then 0
+LR/SC count  four harts, two LR and SC increments of x each     x is not the count of successes
 ===========  =================================================  ===============================
 
 The ``_fence`` variant of a test adds the fences named in its file, and the
@@ -1158,14 +1244,6 @@ These need parts that are not built yet, or are not written yet:
 
 * Store-set predictor clear by the register bit and by the clear interval,
   and a predicted store that is flushed before it resolves.
-* Atomics: AMO and SC never forward, a load behind an AMO or SC waits for its
-  completion, an SC after its reservation is invalidated, misaligned LR, SC
-  and AMO. The read-write window starts in the cycle of the atomic's cache
-  read, so a write of the other thread to the line presented in that cycle
-  must be held until the atomic's write, and so must an invalidation.
-  ``atomic_busy_o`` stays high until the block receives the atomic's commit,
-  with an interrupt offered in every cycle from the completion to the commit:
-  the ROB must commit the atomic first and the atomic must never run twice.
 * Split accesses crossing an 8-byte word, each half translated on its own,
   with a fault on either half and on both (the reference model has the mode).
 * The RVWMO checker run over the two-LSU testbench, whose harts 0 to 3 already
