@@ -817,7 +817,10 @@ A miss (need-writable on a line that is absent or not writable) sends the op
 to an ownership request on the unit's own miss-table port. The request is
 chosen like the CSB's, alternating in shared mode and in the owner's slot in
 strict mode. From the cycle of the fill done it waits on, a thread holds the
-invalidation port until its next read. Both threads can wait on one fill, and
+invalidation port until its next read. The thread may start again in the fill
+cycle, so with the unit free its read comes 3 cycles after the fill in shared
+mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. Both
+threads can wait on one fill, and
 each keeps its hold until it has read, so the port stays low until both have
 tried once. A busy answer or a write answered not writable starts the op
 again from the pick, the latter through a new ownership request.
@@ -877,7 +880,32 @@ address and need-writable, the held pick two (strict three) cycles before the
 read, the read and write slots, serialization, the window and the
 invalidation hold, the fill hold, atomic-busy against its own model, every
 write byte against its own ALU and every result. The reservation is kept in a
-model and each SC outcome is checked against it.
+model and each SC outcome is checked against it. A first run of this testbench
+found that a write answered not writable asked for ownership of the line of an
+earlier miss.
+
+==================================================  ==================================
+Run                                                 Result
+==================================================  ==================================
+``make lint elab``                                  clean
+atomics unit testbench, seeds 1 to 4                about 455,000 checks each, all
+                                                    passed, about 6,000 ops per thread
+atomics unit testbench against 6 faults put into a  each fails through the
+copy of the RTL (word sign extension, window        testbench's own checks
+through the write wait, reservation clear by the
+other thread's write, AMOMINU compare, fill hold,
+strict-mode lead)
+SQ unit testbench, seed 1                           5,513,801 checks passed
+top-level ``random`` 1 to 4, ``latency``,           passed (2.00 loads and 1.00
+``throughput``, ``violation_*``, ``snoop_*``        stores per cycle), except
+                                                    ``snoop_stages`` 1, which fails
+                                                    with the message of its known
+                                                    issue
+==================================================  ==================================
+
+The top-level runs above were made with a testbench binary built before the
+last change to ``blsu_atomic`` (the start in the fill cycle), which no run
+without atomics can reach.
 
 Flush, commit and reset
 -----------------------
