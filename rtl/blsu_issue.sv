@@ -13,6 +13,7 @@ module blsu_issue
     input  lq_vec_t                                           lq_replay_i,
     input  lq_vec_t                                           lq_thread_i,
     input  logic         [ LqEntries-1:0][         BankW-1:0] lq_bank_i,
+    input  lq_vec_t                                           lq_split_i,  // crosses its word
     input  lq_vec_t                                           lq_pending_i,
     input  lq_vec_t                                           lq_capped_i,
     input  logic         [NumThreads-1:0]                     miss_waiting_i,
@@ -22,6 +23,7 @@ module blsu_issue
     input  load_result_t [ LoadPipes-1:0]                     load_result_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output lq_pick_t     [ LoadPipes-1:0]                     load_pick_o,
+    output logic                                              load_split_o,  // pipe 1 takes pipe 0's second half
     output sq_pick_t                                          sta_pick_o,
     output logic         [ LqEntries-1:0][     LqEntries-1:0] lq_older_o,
     output logic         [ SqEntries-1:0][     SqEntries-1:0] sq_older_o
@@ -249,7 +251,7 @@ module blsu_issue
       pipe0_only[entry] = one_below_cap[lq_thread_i[entry]] & ~lq_replay_i[entry]
           & ~oldest_pending[entry];
     end
-    eligible_pipe1 = eligible_pipe0 & ~pipe0_only;
+    eligible_pipe1 = eligible_pipe0 & ~pipe0_only & ~lq_split_i;
   end
 
   // PIPE 0
@@ -304,7 +306,9 @@ module blsu_issue
 
   // PIPE 1
   // Pipe 1 takes the oldest bank winner off pipe 0's bank, which is the oldest
-  // winner or, when that one shares pipe 0's bank, the second oldest.
+  // winner or, when that one shares pipe 0's bank, the second oldest. A crossing load
+  // on pipe 0 takes pipe 1 for its second half, so pipe 1 picks nothing of its own.
+  logic pipe0_split;
   logic [BankW-1:0] pipe0_bank;
   logic [BankW-1:0] first_bank;
   lq_idx_t first_index;
@@ -332,11 +336,14 @@ module blsu_issue
       end
     end
 
+    pipe0_split  = |(pipe0_onehot & lq_split_i);
     use_second   = pipe0_valid && (first_bank == pipe0_bank);
-    pipe1_onehot = use_second ? second_winner : first_winner;
+    pipe1_onehot = (use_second ? second_winner : first_winner) & {LqEntries{!pipe0_split}};
     pipe1_index  = use_second ? second_index : first_index;
     pipe1_valid  = |pipe1_onehot;
   end
+
+  assign load_split_o = pipe0_split;
 
   assign load_pick_o[0].valid = pipe0_valid;
   assign load_pick_o[0].index = pipe0_index;
@@ -534,6 +541,8 @@ module blsu_issue
   end
 
   `BLSU_ASSERT(PipeOneNeedsPipeZero, !load_pick_o[1].valid || load_pick_o[0].valid)
+  `BLSU_ASSERT(SplitOnPipeZero, !load_pick_o[1].valid || !lq_split_i[load_pick_o[1].index])
+  `BLSU_ASSERT(SplitTakesPipeOne, !load_split_o || (load_pick_o[0].valid && !load_pick_o[1].valid))
   `BLSU_ASSERT(PicksOnDifferentBanks, !load_pick_o[1].valid || (pick_bank[0] != pick_bank[1]))
   `BLSU_ASSERT(
       OneFirstTimePickBelowCap,

@@ -13,6 +13,14 @@ module blsu_load_pipe
     input  logic                            strict_i,
     input  lq_pick_t                        pick_i,
     input  lq_read_t                        read_i,
+    input  logic                            high_i,            // second half of the other pipe's pick
+    output lq_idx_t                         p1_index_o,
+    output lq_read_t                        p1_op_o,
+    input  lq_idx_t                         partner_index_i,
+    input  lq_read_t                        partner_op_i,
+    input  logic                            partner_tlb_hit_i,
+    output load_half_t                      half_o,
+    input  load_half_t                      partner_i,
     input  logic           [NumThreads-1:0] flush_valid_i,
     input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
     input  sq_vec_t                         sq_release_i,
@@ -40,6 +48,7 @@ module blsu_load_pipe
     output logic                            load_wb_valid_o,
     output load_wb_t                        load_wb_o,
     output load_result_t                    result_o,
+    output load_result_high_t               result_high_o,
     output events_t        [NumThreads-1:0] events_o
 );
 
@@ -49,13 +58,18 @@ module blsu_load_pipe
 
   // STAGE REGISTERS
   logic                        p1_valid_q;
+  logic                        p1_high_q;
   lq_idx_t                     p1_index_q;
   lq_read_t                    p1_op_q;
 
+  // Each stage of a split load carries its half: the pipe's byte mask, whether the op is
+  // one half of a pair, and whether it is the second half
   logic                        p2_valid_q;
   lq_idx_t                     p2_index_q;
   lq_read_t                    p2_op_q;
-  logic                        p2_misaligned_q;
+  byte_mask_t                  p2_mask_q;
+  logic                        p2_paired_q;
+  logic                        p2_high_q;
 
   logic                        p3_valid_q;
   lq_idx_t                     p3_index_q;
@@ -66,6 +80,10 @@ module blsu_load_pipe
   logic                        p3_wake_seen_q;  // walk-tag wake seen in P2
   pa_t                         p3_pa_q;
   logic                        p3_snoop_q;  // cancelled by a snoop in P2
+  byte_mask_t                  p3_mask_q;
+  logic                        p3_paired_q;
+  logic                        p3_high_q;
+  logic                        p3_pair_hit_q;  // the other half translated too
 
   // Strict mode holds the TLB answer here for one cycle and reads the cache from it
   logic                        hold_valid_q;
@@ -77,6 +95,10 @@ module blsu_load_pipe
   walk_tag_t                   hold_walk_tag_q;
   logic                        hold_wake_seen_q;  // walk-tag wake seen in P2
   pa_t                         hold_pa_q;
+  byte_mask_t                  hold_mask_q;
+  logic                        hold_paired_q;
+  logic                        hold_high_q;
+  logic                        hold_pair_hit_q;
 
   events_t    [NumThreads-1:0] events_d;
   events_t    [NumThreads-1:0] events_q;
@@ -93,11 +115,20 @@ module blsu_load_pipe
   logic       [NumThreads-1:0] flush_valid_q;
   rob_id_t    [NumThreads-1:0] flush_rob_id_q;
 
-  assign p0_kill = flush_valid_q[p1_op_q.thread] && rob_killed(
-      p1_op_q.rob_id, flush_rob_id_q[p1_op_q.thread]
+  // A second half reads the first half's P1 registers from the other pipe
+  lq_read_t p1_op;
+  lq_idx_t  p1_index;
+
+  assign p1_op = p1_high_q ? partner_op_i : p1_op_q;
+  assign p1_index = p1_high_q ? partner_index_i : p1_index_q;
+  assign p1_op_o = p1_op_q;
+  assign p1_index_o = p1_index_q;
+
+  assign p0_kill = flush_valid_q[p1_op.thread] && rob_killed(
+      p1_op.rob_id, flush_rob_id_q[p1_op.thread]
   );
-  assign p1_kill = p0_kill || flush_valid_i[p1_op_q.thread] && rob_killed(
-      p1_op_q.rob_id, flush_rob_id_i[p1_op_q.thread]
+  assign p1_kill = p0_kill || flush_valid_i[p1_op.thread] && rob_killed(
+      p1_op.rob_id, flush_rob_id_i[p1_op.thread]
   );
   assign p2_kill = flush_valid_i[p2_op_q.thread] && rob_killed(
       p2_op_q.rob_id, flush_rob_id_i[p2_op_q.thread]
@@ -133,23 +164,34 @@ module blsu_load_pipe
   assign p1_valid_d = pick_i.valid;
 
   // P1
-  logic p1_misaligned;
-  logic p2_valid_d;
+  // A crossing load is translated in two halves, the first on pipe 0 with the load's own
+  // address and the second on pipe 1 with the first byte of the next word.
+  logic       p1_valid;
+  logic       p1_paired;
+  va_t        p1_va;
+  byte_mask_t p1_mask;
+  logic       p2_valid_d;
 
-  assign p1_misaligned = crosses_word(p1_op_q.size, p1_op_q.va[WordOffW-1:0]);
+  assign p1_valid = p1_valid_q || p1_high_q;
+  assign p1_paired = crosses_word(p1_op.size, p1_op.va[WordOffW-1:0]);
+  assign p1_va = p1_high_q ? next_word_va(p1_op.va) : p1_op.va;
+  assign p1_mask = p1_high_q ? split_high_mask(p1_op.size, p1_op.va[WordOffW-1:0]) : size_mask(
+      p1_op.size, p1_op.va[WordOffW-1:0]
+  );
 
-  assign tlb_req_valid_o = p1_valid_q && !p1_kill && !p1_misaligned;
-  assign tlb_req_o.thread = p1_op_q.thread;
-  assign tlb_req_o.va = p1_op_q.va;
+  assign tlb_req_valid_o = p1_valid && !p1_kill;
+  assign tlb_req_o.thread = p1_op.thread;
+  assign tlb_req_o.va = p1_va;
   assign tlb_req_o.access = AccessLoad;
 
-  assign p2_valid_d = p1_valid_q && !p1_kill;
+  assign p2_valid_d = p1_valid && !p1_kill;
 
   // P2
   logic       p2_tlb_hit;
   logic       p2_tlb_miss;
   exc_cause_e p2_cause;
   logic       p2_wake_seen;
+  logic       p2_pair_hit;
   logic       p2_read;
   logic       hold_valid_d;
 
@@ -157,21 +199,21 @@ module blsu_load_pipe
     p2_tlb_hit  = 1'b0;
     p2_tlb_miss = 1'b0;
     p2_cause    = ExcNone;
-    if (p2_misaligned_q) begin
-      p2_cause = ExcLoadMisaligned;
-    end else begin
-      unique case (tlb_resp_i.status)
-        TlbHit:         p2_tlb_hit = 1'b1;
-        TlbMiss:        p2_tlb_miss = 1'b1;
-        TlbPageFault:   p2_cause = ExcLoadPage;
-        TlbAccessFault: p2_cause = ExcLoadAccess;
-      endcase
-    end
+    unique case (tlb_resp_i.status)
+      TlbHit:         p2_tlb_hit = 1'b1;
+      TlbMiss:        p2_tlb_miss = 1'b1;
+      TlbPageFault:   p2_cause = ExcLoadPage;
+      TlbAccessFault: p2_cause = ExcLoadAccess;
+    endcase
   end
 
   assign p2_wake_seen = tlb_wake_i[p2_op_q.thread][tlb_resp_i.walk_tag];
 
-  assign p2_read = !strict_i && p2_valid_q && !p2_kill && p2_tlb_hit;
+  // A half reads the cache only when both halves hit in the TLB, so a load that faults on
+  // either half makes no cache access
+  assign p2_pair_hit = !p2_paired_q || partner_tlb_hit_i;
+
+  assign p2_read = !strict_i && p2_valid_q && !p2_kill && p2_tlb_hit && p2_pair_hit;
   assign hold_valid_d = strict_i && p2_valid_q && !p2_kill;
 
   // P2 HOLD, STRICT MODE
@@ -181,7 +223,7 @@ module blsu_load_pipe
   logic hold_wake_seen;
   logic p3_valid_d;
 
-  assign hold_read = hold_valid_q && !hold_kill && hold_tlb_hit_q;
+  assign hold_read = hold_valid_q && !hold_kill && hold_tlb_hit_q && hold_pair_hit_q;
   assign hold_wake_seen = hold_wake_seen_q || tlb_wake_i[hold_op_q.thread][hold_walk_tag_q];
 
   assign p3_valid_d = strict_i ? hold_valid_q && !hold_kill : p2_valid_q && !p2_kill;
@@ -215,25 +257,25 @@ module blsu_load_pipe
   // P3 SEARCH
   logic       p3_translated;
   logic       p3_live;
-  byte_mask_t p3_mask;
 
-  assign p3_translated = p3_valid_q && (p3_cause_q == ExcNone) && !p3_tlb_miss_q;
+  assign p3_translated = p3_valid_q && (p3_cause_q == ExcNone) && !p3_tlb_miss_q && p3_pair_hit_q;
   assign p3_live = p3_valid_q && !p3_kill;
-  assign p3_mask = size_mask(p3_op_q.size, p3_pa_q[WordOffW-1:0]);
 
   // The searches are left unqualified by the flush so the flush input stays off the CAM path
   assign sq_search_o.valid = p3_translated;
   assign sq_search_o.thread = p3_op_q.thread;
   assign sq_search_o.word = p3_pa_q[PaW-1:WordOffW];
-  assign sq_search_o.mask = p3_mask;
+  assign sq_search_o.mask = p3_mask_q;
   assign sq_search_o.older_stores = p3_op_q.older_stores;
 
   assign csb_search_o.valid = p3_translated;
   assign csb_search_o.thread = p3_op_q.thread;
   assign csb_search_o.word = p3_pa_q[PaW-1:WordOffW];
-  assign csb_search_o.mask = p3_mask;
+  assign csb_search_o.mask = p3_mask_q;
 
-  // P3 DECISION
+  // P3 DECISION OF THIS HALF
+  // A half whose partner missed in the TLB or faulted made no access. It counts as done here
+  // and the partner's outcome decides.
   logic                         p3_done;
   logic                         p3_fault;
   logic                         p3_from_sq;
@@ -259,6 +301,8 @@ module blsu_load_pipe
       p3_reason    = WaitTlb;
       p3_wake_tag  = QueueIdxW'(p3_walk_tag_q);
       p3_wake_seen = p3_wake_seen_q || tlb_wake_i[p3_op_q.thread][p3_walk_tag_q];
+    end else if (!p3_pair_hit_q) begin
+      p3_done = 1'b1;
     end else if (sq_found_i.hit) begin
       p3_wake_tag = QueueIdxW'(sq_found_i.index);
       if (sq_found_i.atomic) begin
@@ -302,10 +346,8 @@ module blsu_load_pipe
   assign mshr_req_o.line   = p3_pa_q[PaW-1:LineOffW];
   assign mshr_req_o.kind   = MissRead;
 
-  // P3 ALIGN AND EXTEND
+  // SOURCE WORD
   xdata_t source_data;
-  xdata_t shifted_data;
-  xdata_t load_data;
 
   always_comb begin
     if (p3_from_sq) begin
@@ -317,7 +359,89 @@ module blsu_load_pipe
     end
   end
 
-  assign shifted_data = source_data >> {p3_pa_q[WordOffW-1:0], 3'b000};
+  // SNOOP CANCEL
+  // Only a load that would write back is cancelled. A waiting load reads the cache again anyway.
+  logic p3_snoop_now;
+
+  assign p3_snoop_now = p3_translated && snoop_hit(
+      p3_op_q.thread, p3_pa_q[PaW-1:LineOffW]
+  ) && !snoop_exempt(
+      p3_op_q.thread, p3_op_q.rob_id
+  );
+
+  // HALF TO THE OTHER PIPE
+  assign half_o.cause = p3_cause_q;
+  assign half_o.va = p3_op_q.va;
+  assign half_o.tlb_miss = p3_tlb_miss_q;
+  assign half_o.done = p3_done;
+  assign half_o.reason = p3_reason;
+  assign half_o.wake_tag = p3_wake_tag;
+  assign half_o.wake_seen = p3_wake_seen;
+  assign half_o.cancel = p3_snoop_q || p3_snoop_now;
+  assign half_o.from_sq = p3_from_sq;
+  assign half_o.from_csb = p3_from_csb;
+  assign half_o.forwarded = p3_from_sq && !sq_found_i.committed;
+  assign half_o.source_rob_id = sq_found_i.rob_id;
+  assign half_o.word = p3_pa_q[PaW-1:WordOffW];
+  assign half_o.data = source_data;
+
+  // MERGE OF THE TWO HALVES
+  // The first half's fault wins, then a TLB miss, then a wait, each first half first. The
+  // whole load waits for the one event and both halves run again.
+  logic                         merge;
+  logic                         load_done;
+  logic                         load_fault;
+  exc_cause_e                   load_cause;
+  va_t                          load_tval;
+  wait_reason_e                 load_reason;
+  logic         [QueueIdxW-1:0] load_wake_tag;
+  logic                         load_wake_seen;
+  logic                         load_from_sq;
+  logic                         load_from_csb;
+  logic                         load_snoop;
+
+  assign merge = p3_paired_q && !p3_high_q;
+
+  always_comb begin
+    load_done      = p3_done;
+    load_fault     = p3_fault;
+    load_cause     = p3_cause_q;
+    load_tval      = p3_op_q.va;
+    load_reason    = p3_reason;
+    load_wake_tag  = p3_wake_tag;
+    load_wake_seen = p3_wake_seen;
+    load_from_sq   = p3_from_sq;
+    load_from_csb  = p3_from_csb;
+    load_snoop     = half_o.cancel;
+    if (merge) begin
+      load_from_sq  = p3_from_sq || partner_i.from_sq;
+      load_from_csb = p3_from_csb || partner_i.from_csb;
+      load_snoop    = half_o.cancel || partner_i.cancel;
+      if (p3_fault) begin
+        load_done = 1'b1;
+      end else if (partner_i.cause != ExcNone) begin
+        load_done  = 1'b1;
+        load_fault = 1'b1;
+        load_cause = partner_i.cause;
+        load_tval  = partner_i.va;
+      end else if (p3_tlb_miss_q) begin
+        load_done = 1'b0;
+      end else if (partner_i.tlb_miss || (p3_done && !partner_i.done)) begin
+        load_done      = 1'b0;
+        load_reason    = partner_i.reason;
+        load_wake_tag  = partner_i.wake_tag;
+        load_wake_seen = partner_i.wake_seen;
+      end
+    end
+  end
+
+  // P3 ALIGN AND EXTEND
+  // The two source words are shifted as one 16-byte value, so the merge is no deeper than
+  // the shift of a single word.
+  xdata_t shifted_data;
+  xdata_t load_data;
+
+  assign shifted_data = XlenW'({partner_i.data, source_data} >> {p3_op_q.va[WordOffW-1:0], 3'b000});
 
   always_comb begin
     case (p3_op_q.size)
@@ -328,52 +452,53 @@ module blsu_load_pipe
     endcase
   end
 
-  // SNOOP CANCEL
-  // Only a load that would write back is cancelled. A waiting load reads the cache again anyway.
-  logic p3_snoop_now;
-  logic p3_cancel;
-
-  assign p3_snoop_now = p3_translated && snoop_hit(
-      p3_op_q.thread, p3_pa_q[PaW-1:LineOffW]
-  ) && !snoop_exempt(
-      p3_op_q.thread, p3_op_q.rob_id
-  );
-  assign p3_cancel = p3_done && (p3_snoop_q || p3_snoop_now);
-
   // WRITEBACK AND RESULT
-  assign load_wb_valid_o = p3_live && p3_done && !p3_cancel;
+  // The second half of a split load writes back nothing of its own
+  logic p3_cancel;
+  logic p3_report;
+
+  assign p3_cancel = load_done && !load_fault && load_snoop;
+  assign p3_report = p3_live && !p3_high_q;
+
+  assign load_wb_valid_o = p3_report && load_done && !p3_cancel;
   assign load_wb_o.thread = p3_op_q.thread;
   assign load_wb_o.rob_id = p3_op_q.rob_id;
   assign load_wb_o.lq_index = p3_index_q;
-  assign load_wb_o.data = p3_fault ? '0 : load_data;
-  assign load_wb_o.cause = p3_cause_q;
-  assign load_wb_o.tval = p3_fault ? p3_op_q.va : '0;
+  assign load_wb_o.data = load_fault ? '0 : load_data;
+  assign load_wb_o.cause = load_cause;
+  assign load_wb_o.tval = load_fault ? load_tval : '0;
 
-  assign result_o.valid = p3_live;
+  assign result_o.valid = p3_report;
   assign result_o.index = p3_index_q;
-  assign result_o.outcome = (p3_done && !p3_cancel) ? LoadDone : LoadWait;
-  assign result_o.reason = p3_cancel ? WaitSnoop : p3_reason;
-  assign result_o.wake_tag = p3_wake_tag;
-  assign result_o.wake_seen = p3_wake_seen;
+  assign result_o.outcome = (load_done && !p3_cancel) ? LoadDone : LoadWait;
+  assign result_o.reason = p3_cancel ? WaitSnoop : load_reason;
+  assign result_o.wake_tag = load_wake_tag;
+  assign result_o.wake_seen = load_wake_seen;
   assign result_o.pa = p3_translated ? p3_pa_q : '0;
   // A committed source can have waited in the SQ behind a full CSB for longer than the ROB-ID
   // wrap, so it is marked like a CSB source, which is older than every uncommitted store.
-  assign result_o.forwarded = p3_from_sq && !sq_found_i.committed;
+  assign result_o.forwarded = half_o.forwarded;
   assign result_o.source_rob_id = sq_found_i.rob_id;
+
+  assign result_high_o.split = merge;
+  assign result_high_o.word = partner_i.word;
+  assign result_high_o.forwarded = merge && partner_i.forwarded;
+  assign result_high_o.source_rob_id = partner_i.source_rob_id;
 
   // EVENTS
   // Registered to keep the counters off the P3 decision path, so they count one cycle late
   always_comb begin
     events_d = '0;
-    if (p3_live) begin
-      events_d[p3_op_q.thread].loads = 2'(p3_done && !p3_cancel && !p3_fault);
-      events_d[p3_op_q.thread].forwards = 2'((p3_from_sq || p3_from_csb) && !p3_cancel);
-      events_d[p3_op_q.thread].replay_tlb = 2'(p3_reason == WaitTlb);
-      events_d[p3_op_q.thread].replay_miss = 2'(p3_reason == WaitMiss);
-      events_d[p3_op_q.thread].replay_no_mshr = 2'(p3_reason == WaitNoMshr);
-      events_d[p3_op_q.thread].replay_fwd_data = 2'(p3_reason == WaitFwdData);
-      events_d[p3_op_q.thread].replay_partial = 2'(p3_reason == WaitPartial);
-      events_d[p3_op_q.thread].replay_busy = 2'(p3_reason == WaitBusy);
+    if (p3_report) begin
+      events_d[p3_op_q.thread].loads = 2'(load_done && !p3_cancel && !load_fault);
+      events_d[p3_op_q.thread].forwards = 2'(load_done && !load_fault
+                                             && (load_from_sq || load_from_csb) && !p3_cancel);
+      events_d[p3_op_q.thread].replay_tlb = 2'(!load_done && load_reason == WaitTlb);
+      events_d[p3_op_q.thread].replay_miss = 2'(!load_done && load_reason == WaitMiss);
+      events_d[p3_op_q.thread].replay_no_mshr = 2'(!load_done && load_reason == WaitNoMshr);
+      events_d[p3_op_q.thread].replay_fwd_data = 2'(!load_done && load_reason == WaitFwdData);
+      events_d[p3_op_q.thread].replay_partial = 2'(!load_done && load_reason == WaitPartial);
+      events_d[p3_op_q.thread].replay_busy = 2'(!load_done && load_reason == WaitBusy);
     end
   end
 
@@ -383,6 +508,7 @@ module blsu_load_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p1_valid_q <= 1'b0;
+      p1_high_q <= 1'b0;
       flush_valid_q <= '0;
       p2_valid_q <= 1'b0;
       hold_valid_q <= 1'b0;
@@ -391,6 +517,7 @@ module blsu_load_pipe
       events_q <= '0;
     end else begin
       p1_valid_q <= p1_valid_d;
+      p1_high_q <= high_i;
       flush_valid_q <= flush_valid_i;
       p2_valid_q <= p2_valid_d;
       hold_valid_q <= hold_valid_d;
@@ -408,10 +535,13 @@ module blsu_load_pipe
     p1_op_q <= read_i;
     p1_op_q.older_stores <= read_i.older_stores & ~sq_release_i;
 
-    p2_index_q <= p1_index_q;
-    p2_op_q <= p1_op_q;
-    p2_op_q.older_stores <= p1_op_q.older_stores & ~sq_release_i;
-    p2_misaligned_q <= p1_misaligned;
+    p2_index_q <= p1_index;
+    p2_op_q <= p1_op;
+    p2_op_q.va <= p1_va;
+    p2_op_q.older_stores <= p1_op.older_stores & ~sq_release_i;
+    p2_mask_q <= p1_mask;
+    p2_paired_q <= p1_paired;
+    p2_high_q <= p1_high_q;
 
     if (strict_i) begin
       hold_index_q <= p2_index_q;
@@ -423,6 +553,10 @@ module blsu_load_pipe
       hold_walk_tag_q <= tlb_resp_i.walk_tag;
       hold_wake_seen_q <= p2_wake_seen;
       hold_pa_q <= tlb_resp_i.pa;
+      hold_mask_q <= p2_mask_q;
+      hold_paired_q <= p2_paired_q;
+      hold_high_q <= p2_high_q;
+      hold_pair_hit_q <= p2_pair_hit;
     end
 
     if (strict_i) begin
@@ -434,6 +568,10 @@ module blsu_load_pipe
       p3_walk_tag_q <= hold_walk_tag_q;
       p3_wake_seen_q <= hold_wake_seen;
       p3_pa_q <= hold_pa_q;
+      p3_mask_q <= hold_mask_q;
+      p3_paired_q <= hold_paired_q;
+      p3_high_q <= hold_high_q;
+      p3_pair_hit_q <= hold_pair_hit_q;
     end else begin
       p3_index_q <= p2_index_q;
       p3_op_q <= p2_op_q;
@@ -443,6 +581,10 @@ module blsu_load_pipe
       p3_walk_tag_q <= tlb_resp_i.walk_tag;
       p3_wake_seen_q <= p2_wake_seen;
       p3_pa_q <= tlb_resp_i.pa;
+      p3_mask_q <= p2_mask_q;
+      p3_paired_q <= p2_paired_q;
+      p3_high_q <= p2_high_q;
+      p3_pair_hit_q <= p2_pair_hit;
     end
   end
 
@@ -456,7 +598,7 @@ module blsu_load_pipe
 
   `BLSU_ASSERT(a_pick_known, pick_i.valid |-> !$isunknown({pick_i.index, read_i.thread,
                                                            read_i.rob_id}))
-  `BLSU_ASSERT(a_tlb_resp_known, p2_valid_q && !p2_misaligned_q |-> !$isunknown(tlb_resp_i.status))
+  `BLSU_ASSERT(a_tlb_resp_known, p2_valid_q |-> !$isunknown(tlb_resp_i.status))
   `BLSU_ASSERT(a_cache_resp_known, p3_translated |-> !$isunknown(cache_rd_resp_i.status))
   `BLSU_ASSERT(a_cache_status_legal, p3_translated |-> cache_rd_resp_i.status != 2'd3)
   `BLSU_ASSERT(a_mshr_resp_known, mshr_req_o.valid |-> !$isunknown(mshr_resp_i.granted))
@@ -464,7 +606,7 @@ module blsu_load_pipe
   // The LQ marks a picked entry in flight, so it cannot be in this pipe twice
   logic pick_in_flight;
 
-  assign pick_in_flight = (p1_valid_q && p1_index_q == pick_i.index)
+  assign pick_in_flight = (p1_valid && p1_index == pick_i.index)
       || (p2_valid_q && p2_index_q == pick_i.index) || (hold_valid_q && hold_index_q == pick_i.index)
       || (p3_valid_q && p3_index_q == pick_i.index);
 
@@ -486,7 +628,7 @@ module blsu_load_pipe
   // The mode changes with both threads quiet, so no op is in the pipe across the switch
   logic pipe_busy;
 
-  assign pipe_busy = p1_valid_q || p2_valid_q || hold_valid_q || p3_valid_q;
+  assign pipe_busy = p1_valid || p2_valid_q || hold_valid_q || p3_valid_q;
 
   `BLSU_ASSERT(a_mode_change_empty, $changed(strict_i) |-> !pipe_busy)
 
@@ -503,6 +645,25 @@ module blsu_load_pipe
   `BLSU_ASSERT(a_snoop_p3_no_wb, p3_translated && snoop_hit(p3_op_q.thread, p3_pa_q[PaW-1:LineOffW]
                                  ) && !snoop_exempt(p3_op_q.thread, p3_op_q.rob_id
                                  ) |-> !load_wb_valid_o)
+  `BLSU_ASSERT(a_split_partner_cancel, merge && partner_i.cancel |-> !load_wb_valid_o)
+
+  // SPLIT LOADS
+  // Pipe 0 carries first halves and pipe 1 second halves. The halves move in step, so the
+  // second half is in the other pipe's matching stage with the same op.
+  if (PipeIndex == 0) begin : g_first_half_pipe
+    `BLSU_ASSERT(a_no_high_here, !p1_high_q && !(p2_valid_q && p2_high_q))
+  end else begin : g_second_half_pipe
+    `BLSU_ASSERT(a_high_alone, p1_high_q |-> !p1_valid_q)
+    `BLSU_ASSERT(a_no_first_half_here, p2_valid_q && p2_paired_q |-> p2_high_q)
+  end
+  `BLSU_ASSERT(a_high_paired, p2_valid_q && p2_high_q |-> p2_paired_q)
+  `BLSU_ASSERT(a_high_silent, p3_valid_q && p3_high_q |-> !load_wb_valid_o && !result_o.valid)
+  `BLSU_ASSERT(a_pair_no_access, p3_valid_q && !p3_pair_hit_q |-> !sq_search_o.valid
+                                 && !mshr_req_o.valid)
+  `BLSU_ASSERT(a_pair_no_read, p2_valid_q && !p2_pair_hit |-> !p2_read)
+  `BLSU_ASSERT(a_split_fault_tval, load_wb_valid_o && merge && partner_i.cause != ExcNone
+                                   && p3_cause_q == ExcNone |-> load_wb_o.tval == next_word_va(
+                                   p3_op_q.va))
   `BLSU_ASSERT(a_snoop_translated, p3_snoop_q |-> p3_translated)
 
   `BLSU_COVER(c_snoop_cancel_p2, p3_live && p3_done && p3_snoop_q)
@@ -510,6 +671,12 @@ module blsu_load_pipe
   `BLSU_COVER(c_snoop_head_kept, p3_live && p3_done && p3_translated && snoop_hit(
               p3_op_q.thread, p3_pa_q[PaW-1:LineOffW]) && snoop_exempt(p3_op_q.thread,
                                                                        p3_op_q.rob_id))
+  `BLSU_COVER(c_split_wb, load_wb_valid_o && merge && load_wb_o.cause == ExcNone)
+  `BLSU_COVER(c_split_second_fault, load_wb_valid_o && merge && p3_cause_q == ExcNone
+              && partner_i.cause != ExcNone)
+  `BLSU_COVER(c_split_forward_second, load_wb_valid_o && merge && partner_i.from_sq)
+  `BLSU_COVER(c_split_wait_second, result_o.valid && merge && result_o.outcome == LoadWait
+              && p3_done && !p3_fault && !p3_tlb_miss_q)
   `BLSU_COVER(c_forward_sq, load_wb_valid_o && p3_from_sq)
   `BLSU_COVER(c_forward_csb, load_wb_valid_o && p3_from_csb)
   `BLSU_COVER(c_wait_fwd_data, result_o.valid && result_o.reason == WaitFwdData)

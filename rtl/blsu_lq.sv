@@ -30,16 +30,19 @@ module blsu_lq
     output lq_vec_t                                               lq_replay_o,
     output lq_vec_t                                               lq_thread_o,
     output logic           [   LqEntries-1:0][         BankW-1:0] lq_bank_o,
+    output lq_vec_t                                               lq_split_o,
     output lq_vec_t                                               lq_pending_o,
     output lq_vec_t                                               lq_capped_o,
     output logic           [  NumThreads-1:0]                     miss_waiting_o,
     input  lq_pick_t       [   LoadPipes-1:0]                     pick_i,
     output lq_read_t       [   LoadPipes-1:0]                     read_o,
     input  load_result_t   [   LoadPipes-1:0]                     result_i,
+    input  load_result_high_t [LoadPipes-1:0]                     result_high_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the cause tells a clean writeback
     input  load_wb_t       [   LoadPipes-1:0]                     load_wb_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  store_resolve_t                                        resolve_i,
+    input  store_resolve_high_t                                   resolve_high_i,
     input  walk_mask_t     [  NumThreads-1:0]                     tlb_wake_i,
     input  logic                                                  fill_valid_i,
     input  mshr_idx_t                                             fill_mshr_i,
@@ -211,6 +214,8 @@ module blsu_lq
 
   // SNOOP VIEW
   line_addr_t [LqEntries-1:0] entry_line;
+  lq_vec_t                    entry_split;
+  line_addr_t [LqEntries-1:0] entry_line_high;
   lq_vec_t                    entry_clean;
 
   // ENTRIES
@@ -243,6 +248,7 @@ module blsu_lq
     pa_t                                          result_pa;
     logic                                         result_forwarded;
     rob_id_t                                      result_source;
+    load_result_high_t                            result_high;
 
     always_comb begin
       alloc_match      = '0;
@@ -324,6 +330,7 @@ module blsu_lq
       result_pa        = '0;
       result_forwarded = 1'b0;
       result_source    = '0;
+      result_high      = '0;
       for (int unsigned p = 0; p < LoadPipes; p++) begin
         if (result_i[p].valid && result_i[p].index == lq_idx_t'(i)) begin
           result_valid     = 1'b1;
@@ -335,6 +342,7 @@ module blsu_lq
           result_pa        = result_i[p].pa;
           result_forwarded = result_i[p].forwarded;
           result_source    = result_i[p].source_rob_id;
+          result_high      = result_high_i[p];
         end
       end
     end
@@ -375,7 +383,9 @@ module blsu_lq
         .result_pa_i       (result_pa),
         .result_forwarded_i(result_forwarded),
         .result_source_i   (result_source),
+        .result_high_i     (result_high),
         .resolve_i,
+        .resolve_high_i,
         .tlb_wake_i,
         .fill_valid_i,
         .fill_mshr_i,
@@ -397,6 +407,8 @@ module blsu_lq
         .pc_o              (entry_pc[i]),
         .older_o           (entry_older[i]),
         .line_o            (entry_line[i]),
+        .split_o           (entry_split[i]),
+        .line_high_o       (entry_line_high[i]),
         .clean_o           (entry_clean[i]),
         .ready_o           (entry_ready[i]),
         .replay_o          (entry_replay[i]),
@@ -420,6 +432,7 @@ module blsu_lq
     for (int unsigned i = 0; i < LqEntries; i++) begin
       lq_thread_o[i] = entry_thread[i] == thread_t'(1);
       lq_bank_o[i]   = entry_va[i][LineOffW-1:WordOffW];
+      lq_split_o[i]  = crosses_word(entry_size[i], entry_va[i][WordOffW-1:0]);
     end
   end
 
@@ -538,10 +551,12 @@ module blsu_lq
     for (int unsigned i = 0; i < LqEntries; i++) begin
       snoop_exempt[i] = rob_head_valid_i[entry_thread[i]]
           && rob_head_i[entry_thread[i]] == entry_rob_id[i];
-      snoop_line[i] = inval_valid_i && entry_line[i] == inval_i.line;
+      snoop_line[i] = inval_valid_i && (entry_line[i] == inval_i.line
+          || entry_split[i] && entry_line_high[i] == inval_i.line);
       for (int unsigned u = 0; u < NumThreads; u++) begin
         if (csb_write_done_i[u] && entry_thread[i] != thread_t'(u)
-            && entry_line[i] == csb_write_line_i) begin
+            && (entry_line[i] == csb_write_line_i
+            || entry_split[i] && entry_line_high[i] == csb_write_line_i)) begin
           snoop_line[i] = 1'b1;
         end
       end

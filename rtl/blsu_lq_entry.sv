@@ -44,11 +44,13 @@ module blsu_lq_entry
     input pa_t                          result_pa_i,
     input logic                         result_forwarded_i,
     input rob_id_t                      result_source_i,
+    input load_result_high_t            result_high_i,
 
     // VIOLATION SEARCH
     /* verilator lint_off UNUSEDSIGNAL */  // SQ index and store PC are for the queue
     input store_resolve_t resolve_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input store_resolve_high_t resolve_high_i,
 
     // WAKE EVENTS
     input walk_mask_t [NumThreads-1:0] tlb_wake_i,
@@ -76,6 +78,8 @@ module blsu_lq_entry
 
     // SNOOP VIEW
     output line_addr_t line_o,
+    output logic       split_o,
+    output line_addr_t line_high_o,
     output logic       clean_o,
 
     // ISSUE VIEW
@@ -131,6 +135,10 @@ module blsu_lq_entry
   pa_t                          pa_q;
   logic                         forwarded_q;
   rob_id_t                      source_q;
+  logic                         split_q;  // second half recorded below
+  word_addr_t                   word_high_q;
+  logic                         forwarded_high_q;
+  rob_id_t                      source_high_q;
 
   // KILL AND WAKE
   logic                         live;
@@ -288,23 +296,41 @@ module blsu_lq_entry
       pa_q        <= result_pa_i;
       forwarded_q <= result_forwarded_i;
       source_q    <= result_source_i;
+      split_q          <= result_high_i.split;
+      word_high_q      <= result_high_i.word;
+      forwarded_high_q <= result_high_i.forwarded;
+      source_high_q    <= result_high_i.source_rob_id;
     end
   end
 
   // VIOLATION MATCH
   // A load that forwarded from a store younger than the resolving one read the right bytes.
-  logic same_word;
-  logic overlap;
-  logic younger;
-  logic younger_source;
+  // Each half of a split load and each half of a split store are compared on their own.
+  function automatic logic half_overlap(word_addr_t load_word, byte_mask_t load_mask);
+    logic first;
+    logic second;
+    first  = load_word == resolve_i.word && |(load_mask & resolve_i.mask);
+    second = resolve_high_i.valid && load_word == resolve_high_i.word
+        && |(load_mask & resolve_high_i.mask);
+    return first || second;
+  endfunction
 
-  assign same_word = pa_q[PaW-1:WordOffW] == resolve_i.word;
-  assign overlap = |(size_mask(size_q, pa_q[WordOffW-1:0]) & resolve_i.mask);
+  logic       younger;
+  byte_mask_t mask_low;
+  byte_mask_t mask_high;
+  logic       hit_low;
+  logic       hit_high;
+
   assign younger = rob_older(resolve_i.rob_id, rob_id_q);
-  assign younger_source = forwarded_q && rob_older(resolve_i.rob_id, source_q);
+  assign mask_low = size_mask(size_q, pa_q[WordOffW-1:0]);
+  assign mask_high = split_high_mask(size_q, va_q[WordOffW-1:0]);
+  assign hit_low = half_overlap(pa_q[PaW-1:WordOffW], mask_low)
+      && !(forwarded_q && rob_older(resolve_i.rob_id, source_q));
+  assign hit_high = split_q && half_overlap(word_high_q, mask_high)
+      && !(forwarded_high_q && rob_older(resolve_i.rob_id, source_high_q));
 
   assign violation_o = resolve_i.valid && live && state_q == StateDone && clean_q
-      && thread_q == resolve_i.thread && younger && same_word && overlap && !younger_source;
+      && thread_q == resolve_i.thread && younger && (hit_low || hit_high);
 
   // OUTPUTS
   assign valid_o = valid_q;
@@ -321,6 +347,8 @@ module blsu_lq_entry
   assign pc_o = pc_q;
   assign older_o = older_q;
   assign line_o = pa_q[PaW-1:LineOffW];
+  assign split_o = split_q;
+  assign line_high_o = word_high_q[WordAddrW-1:BankW];
   assign clean_o = clean_q;
 
   assign ready_o = ready_q;
@@ -352,6 +380,8 @@ module blsu_lq_entry
   `BLSU_ASSERT(a_alloc_unmarked, alloc_i |-> !mark_q)
   `BLSU_ASSERT(a_pred_index, pred_take |-> pred_sq_index_i < sq_idx_t'(SqEntries))
   `BLSU_ASSERT(a_violation_clean, violation_o |-> !$isunknown({pa_q, forwarded_q, source_q}))
+  `BLSU_ASSERT(a_split_crossing, result_valid_i |-> result_high_i.split == crosses_word(
+                                 size_q, va_q[WordOffW-1:0]))
   `BLSU_ASSERT(a_result_flight, result_valid_i |-> flight_o && !kill)
   `BLSU_ASSERT(a_commit_done, commit_i |-> done_o && !kill)
   `BLSU_ASSERT(

@@ -386,7 +386,8 @@ package blsu_pkg;
   typedef enum logic [1:0] {
     StaTranslated = 2'd0,
     StaFault      = 2'd1,
-    StaTlbMiss    = 2'd2
+    StaTlbMiss    = 2'd2,
+    StaFirstHalf  = 2'd3   // first half of a crossing store translated
   } sta_outcome_e;
 
   typedef struct packed {
@@ -409,6 +410,47 @@ package blsu_pkg;
     byte_mask_t           mask;
     va_t                  pc;
   } store_resolve_t;
+
+  // SPLIT ACCESSES
+
+  // One half of a crossing load in P3, from the high-half pipe to the low-half pipe
+  typedef struct packed {
+    exc_cause_e           cause;
+    va_t                  va;  // first byte of the half
+    logic                 tlb_miss;
+    logic                 done;
+    wait_reason_e         reason;
+    logic [QueueIdxW-1:0] wake_tag;
+    logic                 wake_seen;
+    logic                 cancel;  // snoop
+    logic                 from_sq;
+    logic                 from_csb;
+    logic                 forwarded;
+    rob_id_t              source_rob_id;
+    word_addr_t           word;
+    xdata_t               data;  // source word in byte-lane position
+  } load_half_t;
+
+  // Second half of a split load's result, for the violation search and snoop marks
+  typedef struct packed {
+    logic                 split;
+    word_addr_t           word;
+    logic                 forwarded;
+    rob_id_t              source_rob_id;
+  } load_result_high_t;
+
+  // Second half of a split store's address at S3
+  typedef struct packed {
+    logic                 valid;
+    word_addr_t           word;
+    byte_mask_t           mask;
+  } store_resolve_high_t;
+
+  // Split-store state of the store-address pick
+  typedef struct packed {
+    logic                 second;  // first half already translated
+    word_addr_t           first_word;
+  } sta_split_read_t;
 
   // Predictor training by one violation
   typedef struct packed {
@@ -508,6 +550,16 @@ package blsu_pkg;
     logic [WordOffW:0] last_byte;
     last_byte = {1'b0, offset} + ((WordOffW + 1)'(1) << size) - (WordOffW + 1)'(1);
     return last_byte[WordOffW];
+  endfunction
+
+  // Bytes of a crossing access that fall in the next 8-byte word
+  function automatic byte_mask_t split_high_mask(mem_size_e size, logic [WordOffW-1:0] offset);
+    return byte_mask_t'(({{WordBytes{1'b0}}, size_mask(size, '0)} << offset) >> WordBytes);
+  endfunction
+
+  // First byte of the next 8-byte word
+  function automatic va_t next_word_va(va_t va);
+    return (va | {{(VaW - WordOffW) {1'b0}}, {WordOffW{1'b1}}}) + va_t'(1);
   endfunction
 
   function automatic logic is_sq_op(op_class_e op);

@@ -21,6 +21,7 @@ module blsu_sq
     output sq_vec_t                                             sq_thread_o,
     input  sq_pick_t                                            sta_pick_i,
     output sq_read_t                                            sta_read_o,
+    output sta_split_read_t                                     sta_split_read_o,
     input  sta_write_t                                          sta_write_i,
     input  sq_pick_t                                            sta_done_i,
     input  walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i,
@@ -66,6 +67,12 @@ module blsu_sq
   exc_cause_e [ SqEntries-1:0]           cause;
   pa_t        [ SqEntries-1:0]           pa;
   byte_mask_t [ SqEntries-1:0]           mask;
+  sq_vec_t                               split;
+  sq_vec_t                               first_done;
+  sq_vec_t                               fault_high;
+  pa_t        [ SqEntries-1:0]           pa_high;
+  byte_mask_t [ SqEntries-1:0]           mask_high;
+  sq_vec_t                               first_moved;
   sq_vec_t                               searched;
   sq_vec_t                               completed;
   sq_vec_t                               committed;
@@ -227,7 +234,7 @@ module blsu_sq
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
-      s3_next[entry] = sta_write[entry] && sta_write_i.outcome != StaTlbMiss;
+      s3_next[entry] = sta_write[entry] && !(sta_write_i.outcome inside {StaTlbMiss, StaFirstHalf});
     end
   end
 
@@ -242,6 +249,7 @@ module blsu_sq
   // ENTRIES
   sq_vec_t complete_pick;
   sq_vec_t xfer_move;
+  sq_vec_t xfer_first;
 
   for (genvar entry = 0; entry < SqEntries; entry++) begin : g_entry
     blsu_sq_entry u_entry (
@@ -267,6 +275,7 @@ module blsu_sq
         .tlb_wake_i,
         .complete_i    (complete_pick[entry]),
         .xfer_move_i   (xfer_move[entry]),
+        .xfer_first_i  (xfer_first[entry]),
         .valid_o       (valid[entry]),
         .live_o        (live[entry]),
         .kill_o        (kill[entry]),
@@ -286,6 +295,12 @@ module blsu_sq
         .cause_o       (cause[entry]),
         .pa_o          (pa[entry]),
         .mask_o        (mask[entry]),
+        .split_o       (split[entry]),
+        .first_done_o  (first_done[entry]),
+        .fault_high_o  (fault_high[entry]),
+        .pa_high_o     (pa_high[entry]),
+        .mask_high_o   (mask_high[entry]),
+        .first_moved_o (first_moved[entry]),
         .searched_o    (searched[entry]),
         .completed_o   (completed[entry]),
         .committed_o   (committed[entry]),
@@ -306,6 +321,16 @@ module blsu_sq
         sta_read_o.va     = va[entry];
         sta_read_o.size   = size[entry];
         sta_read_o.pc     = pc[entry];
+      end
+    end
+  end
+
+  always_comb begin
+    sta_split_read_o = '0;
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      if (sta_pick_i.index == sq_idx_t'(entry)) begin
+        sta_split_read_o.second   = first_done[entry];
+        sta_split_read_o.first_word = pa[entry][PaW-1:WordOffW];
       end
     end
   end
@@ -332,6 +357,9 @@ module blsu_sq
         .committed_i (committed),
         .pa_i        (pa),
         .mask_i      (mask),
+        .split_i     (split),
+        .pa_high_i   (pa_high),
+        .mask_high_i (mask_high),
         .data_valid_i(data_valid),
         .atomic_i    (atomic),
         .data_i      (data),
@@ -412,7 +440,7 @@ module blsu_sq
           complete_store_d[t]  = op[entry] == OpStore;
           if (fault[entry]) begin
             complete_d[t].cause = cause[entry];
-            complete_d[t].tval  = va[entry];
+            complete_d[t].tval  = fault_high[entry] ? next_word_va(va[entry]) : va[entry];
           end
         end
       end
@@ -446,8 +474,10 @@ module blsu_sq
 
   // TRANSFER TO THE CSB
   // Committed entries are never killed, so the oldest committed entry of a thread is its next
-  // store in program order.
+  // store in program order. A split store moves in two transfers, its first half and then its
+  // second, and stays in the SQ for forwarding until the second has moved.
   sq_vec_t [NumThreads-1:0] xfer_onehot;
+  logic    [NumThreads-1:0] xfer_high;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_xfer
     sq_vec_t request;
@@ -468,15 +498,28 @@ module blsu_sq
         .index_o (index)
     );
 
+    logic [2*XlenW-1:0] wide_data;
+
     always_comb begin
       xfer_o[t]       = '0;
       xfer_o[t].valid = offered;
+      xfer_high[t]    = 1'b0;
+      wide_data       = '0;
       for (int unsigned entry = 0; entry < SqEntries; entry++) begin
         if (xfer_onehot[t][entry]) begin
-          xfer_o[t].line = pa[entry][PaW-1:LineOffW];
-          xfer_o[t].word = pa[entry][PaW-1:WordOffW];
-          xfer_o[t].mask = mask[entry];
-          xfer_o[t].data = data[entry] << {pa[entry][WordOffW-1:0], 3'b000};
+          wide_data = {{XlenW{1'b0}}, data[entry]} << {pa[entry][WordOffW-1:0], 3'b000};
+          xfer_high[t] = split[entry] && first_moved[entry];
+          if (xfer_high[t]) begin
+            xfer_o[t].line = pa_high[entry][PaW-1:LineOffW];
+            xfer_o[t].word = pa_high[entry][PaW-1:WordOffW];
+            xfer_o[t].mask = mask_high[entry];
+            xfer_o[t].data = wide_data[2*XlenW-1:XlenW];
+          end else begin
+            xfer_o[t].line = pa[entry][PaW-1:LineOffW];
+            xfer_o[t].word = pa[entry][PaW-1:WordOffW];
+            xfer_o[t].mask = mask[entry];
+            xfer_o[t].data = wide_data[XlenW-1:0];
+          end
         end
       end
     end
@@ -485,10 +528,12 @@ module blsu_sq
   end
 
   always_comb begin
-    xfer_move = '0;
+    xfer_move  = '0;
+    xfer_first = '0;
     for (int unsigned t = 0; t < NumThreads; t++) begin
       if (xfer_ready_i[t]) begin
-        xfer_move = xfer_move | xfer_onehot[t];
+        xfer_move  = xfer_move | (xfer_onehot[t] & ~(split & ~first_moved));
+        xfer_first = xfer_first | (xfer_onehot[t] & split & ~first_moved);
       end
     end
   end
@@ -592,6 +637,8 @@ module blsu_sq
   `BLSU_ASSERT(a_release_held, (release_event & ~valid) == '0)
   `BLSU_ASSERT(a_count_bound, int'(sq_count_o[0]) + int'(sq_count_o[1]) <= SqEntries)
   `BLSU_ASSERT(a_xfer_ready_only_offered, (xfer_move & ~committed) == '0)
+  `BLSU_ASSERT(a_xfer_first_split, (xfer_first & ~(committed & split)) == '0)
+  `BLSU_COVER(c_xfer_second_half, |(xfer_move & split))
   `BLSU_ASSERT(a_complete_threads, (complete_onehot[0] & complete_onehot[1]) == '0)
   `BLSU_ASSERT(a_s3_expected, (s3_now_q & ~kill) == sta_done)
   `BLSU_ASSERT_KNOWN(a_complete_valid_known, complete_valid_o)

@@ -34,6 +34,7 @@ module blsu_sq_entry
     // COMPLETION AND TRANSFER
     input logic complete_i,
     input logic xfer_move_i,
+    input logic xfer_first_i,  // first half of a split store moved to the CSB
 
     // STATE
     output logic                  valid_o,
@@ -55,6 +56,12 @@ module blsu_sq_entry
     output exc_cause_e            cause_o,
     output pa_t                   pa_o,
     output byte_mask_t            mask_o,
+    output logic                  split_o,
+    output logic                  first_done_o,
+    output logic                  fault_high_o,
+    output pa_t                   pa_high_o,
+    output byte_mask_t            mask_high_o,
+    output logic                  first_moved_o,
     output logic                  searched_o,
     output logic                  completed_o,
     output logic                  committed_o,
@@ -76,6 +83,9 @@ module blsu_sq_entry
   logic completed_q, completed_d;
   logic committed_q, committed_d;
   logic in_flight_q, in_flight_d;
+  logic first_done_q, first_done_d;  // first half of a crossing store translated
+  logic fault_high_q, fault_high_d;
+  logic first_moved_q, first_moved_d;
   logic tlb_wait_q, tlb_wait_d;
   logic [DrainCountW-1:0] drain_q, drain_d;
   thread_t               thread_q;
@@ -94,6 +104,8 @@ module blsu_sq_entry
   byte_mask_t            mask_q;
   exc_cause_e            cause_q;
   walk_tag_t             walk_tag_q;
+  pa_t                   pa_high_q;
+  byte_mask_t            mask_high_q;
 
   // The sign, ordering bits and AMO function matter to loads and atomics only, and the
   // store-address write is decoded by the queue.
@@ -134,6 +146,9 @@ module blsu_sq_entry
     completed_d  = completed_q;
     committed_d  = committed_q;
     in_flight_d  = in_flight_q;
+    first_done_d = first_done_q;
+    fault_high_d = fault_high_q;
+    first_moved_d = first_moved_q || xfer_first_i;
     tlb_wait_d   = tlb_wait_q;
     drain_d      = drain_q;
     release_o    = 1'b0;
@@ -149,6 +164,9 @@ module blsu_sq_entry
       completed_d  = 1'b0;
       committed_d  = 1'b0;
       in_flight_d  = 1'b0;
+      first_done_d = 1'b0;
+      fault_high_d = 1'b0;
+      first_moved_d = 1'b0;
       tlb_wait_d   = 1'b0;
       drain_d      = '0;
     end else if (killed_q) begin
@@ -194,7 +212,9 @@ module blsu_sq_entry
           StaFault: begin
             translated_d = 1'b1;
             fault_d      = 1'b1;
+            fault_high_d = first_done_q;
           end
+          StaFirstHalf: first_done_d = 1'b1;
           StaTlbMiss:
           tlb_wait_d = !(sta_result_i.wake_seen || tlb_wake_i[thread_q][sta_result_i.walk_tag]);
           default: ;
@@ -229,6 +249,9 @@ module blsu_sq_entry
       completed_q  <= 1'b0;
       committed_q  <= 1'b0;
       in_flight_q  <= 1'b0;
+      first_done_q <= 1'b0;
+      fault_high_q <= 1'b0;
+      first_moved_q <= 1'b0;
       tlb_wait_q   <= 1'b0;
       drain_q      <= '0;
       thread_q     <= '0;
@@ -244,6 +267,9 @@ module blsu_sq_entry
       completed_q  <= completed_d;
       committed_q  <= committed_d;
       in_flight_q  <= in_flight_d;
+      first_done_q <= first_done_d;
+      fault_high_q <= fault_high_d;
+      first_moved_q <= first_moved_d;
       tlb_wait_q   <= tlb_wait_d;
       drain_q      <= drain_d;
       if (alloc_i) begin
@@ -276,6 +302,15 @@ module blsu_sq_entry
       if (sta_write_i) begin
         case (sta_result_i.outcome)
           StaTranslated: begin
+            if (first_done_q) begin
+              pa_high_q   <= sta_result_i.pa;
+              mask_high_q <= split_high_mask(size_q, va_q[WordOffW-1:0]);
+            end else begin
+              pa_q   <= sta_result_i.pa;
+              mask_q <= size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
+            end
+          end
+          StaFirstHalf: begin
             pa_q   <= sta_result_i.pa;
             mask_q <= size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
           end
@@ -307,6 +342,12 @@ module blsu_sq_entry
   assign cause_o = cause_q;
   assign pa_o = pa_q;
   assign mask_o = mask_q;
+  assign split_o = crosses_word(size_q, va_q[WordOffW-1:0]);
+  assign first_done_o = first_done_q;
+  assign fault_high_o = fault_high_q;
+  assign pa_high_o = pa_high_q;
+  assign mask_high_o = mask_high_q;
+  assign first_moved_o = first_moved_q;
   assign searched_o = searched_q;
   assign completed_o = completed_q;
   assign committed_o = committed_q;
@@ -332,8 +373,12 @@ module blsu_sq_entry
   `BLSU_ASSERT(a_done_translated, sta_done_i |-> translated_q && !searched_q)
   `BLSU_ASSERT(a_translated_store, translated_q |-> op_q == OpStore)
   `BLSU_ASSERT(a_fault_cause, live && translated_q && fault_q |-> cause_q != ExcNone)
-  `BLSU_ASSERT(a_no_cross, sta_write_i && sta_result_i.outcome == StaTranslated |-> !crosses_word(
-                           size_q, sta_result_i.pa[WordOffW-1:0]))
+  `BLSU_ASSERT(a_second_half_crossing, sta_write_i && first_done_q |-> split_o)
+  `BLSU_ASSERT(a_first_half_crossing, sta_write_i && sta_result_i.outcome == StaFirstHalf |->
+                                      split_o && !first_done_q)
+  `BLSU_ASSERT(a_split_both_halves, live && translated_q && !fault_q && split_o |-> first_done_q)
+  `BLSU_ASSERT(a_first_move_split, xfer_first_i |-> live && committed_q && split_o
+                                   && !first_moved_q && !xfer_move_i)
   `BLSU_ASSERT(a_complete_once, complete_i |-> live && !completed_q && !kill)
   `BLSU_ASSERT(
       a_commit_store,
@@ -346,5 +391,7 @@ module blsu_sq_entry
   `BLSU_COVER(c_kill_flight, kill && in_flight_q)
   `BLSU_COVER(c_kill_no_data, kill && base_valid_q && !data_valid_q)
   `BLSU_COVER(c_tlb_wake, tlb_wait_q && wake && !sta_write_i)
+  `BLSU_COVER(c_split_translated, sta_write_i && sta_result_i.outcome == StaTranslated
+              && first_done_q)
 
 endmodule

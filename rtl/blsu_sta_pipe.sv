@@ -10,6 +10,7 @@ module blsu_sta_pipe
     input  logic                            rst_ni,
     input  sq_pick_t                        pick_i,
     input  sq_read_t                        read_i,
+    input  sta_split_read_t                 split_i,
     input  logic           [NumThreads-1:0] flush_valid_i,
     input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
     output logic                            tlb_req_valid_o,
@@ -18,7 +19,8 @@ module blsu_sta_pipe
     input  walk_mask_t     [NumThreads-1:0] tlb_wake_i,
     output sta_write_t                      write_o,
     output sq_pick_t                        done_o,
-    output store_resolve_t                  resolve_o
+    output store_resolve_t                  resolve_o,
+    output store_resolve_high_t             resolve_high_o
 );
 
   // STAGE REGISTERS
@@ -29,14 +31,19 @@ module blsu_sta_pipe
   va_t        s1_va_q;
   mem_size_e  s1_size_q;
   va_t        s1_pc_q;
+  logic       s1_second_q;  // second pass of a crossing store
+  word_addr_t s1_first_word_q;
 
   logic       s2_valid_q;
   sq_idx_t    s2_index_q;
   thread_t    s2_thread_q;
   rob_id_t    s2_rob_id_q;
-  logic       s2_misaligned_q;
   mem_size_e  s2_size_q;
   va_t        s2_pc_q;
+  logic       s2_crossing_q;
+  logic       s2_second_q;
+  word_addr_t s2_first_word_q;
+  logic [WordOffW-1:0] s2_offset_q;
 
   logic       s3_valid_q;
   sq_idx_t    s3_index_q;
@@ -46,6 +53,9 @@ module blsu_sta_pipe
   word_addr_t s3_word_q;
   byte_mask_t s3_mask_q;
   va_t        s3_pc_q;
+  logic       s3_split_q;
+  word_addr_t s3_word_high_q;
+  byte_mask_t s3_mask_high_q;
 
   // FLUSH KILL PER STAGE
   logic       s0_kill;
@@ -72,14 +82,16 @@ module blsu_sta_pipe
   assign s1_valid_d = pick_i.valid && !s0_kill;
 
   // S1
-  logic s1_misaligned;
+  // A crossing store takes two passes. The first translates the store's own address and the
+  // second the first byte of the next word.
+  logic s1_crossing;
   logic s2_valid_d;
 
-  assign s1_misaligned = crosses_word(s1_size_q, s1_va_q[WordOffW-1:0]);
+  assign s1_crossing = crosses_word(s1_size_q, s1_va_q[WordOffW-1:0]);
 
-  assign tlb_req_valid_o = s1_valid_q && !s1_kill && !s1_misaligned;
+  assign tlb_req_valid_o = s1_valid_q && !s1_kill;
   assign tlb_req_o.thread = s1_thread_q;
-  assign tlb_req_o.va = s1_va_q;
+  assign tlb_req_o.va = s1_second_q ? next_word_va(s1_va_q) : s1_va_q;
   assign tlb_req_o.access = AccessStore;
 
   assign s2_valid_d = s1_valid_q && !s1_kill;
@@ -92,16 +104,12 @@ module blsu_sta_pipe
   always_comb begin
     s2_outcome = StaFault;
     s2_cause   = ExcNone;
-    if (s2_misaligned_q) begin
-      s2_cause = ExcStoreMisaligned;
-    end else begin
-      unique case (tlb_resp_i.status)
-        TlbHit:         s2_outcome = StaTranslated;
-        TlbMiss:        s2_outcome = StaTlbMiss;
-        TlbPageFault:   s2_cause = ExcStorePage;
-        TlbAccessFault: s2_cause = ExcStoreAccess;
-      endcase
-    end
+    unique case (tlb_resp_i.status)
+      TlbHit:         s2_outcome = (s2_crossing_q && !s2_second_q) ? StaFirstHalf : StaTranslated;
+      TlbMiss:        s2_outcome = StaTlbMiss;
+      TlbPageFault:   s2_cause = ExcStorePage;
+      TlbAccessFault: s2_cause = ExcStoreAccess;
+    endcase
   end
 
   assign write_o.valid = s2_valid_q && !s2_kill;
@@ -112,8 +120,9 @@ module blsu_sta_pipe
   assign write_o.walk_tag = tlb_resp_i.walk_tag;
   assign write_o.wake_seen = tlb_wake_i[s2_thread_q][tlb_resp_i.walk_tag];
 
-  // TLB misses leave the pipe at S2 and come back through the picker
-  assign s3_valid_d = write_o.valid && (s2_outcome != StaTlbMiss);
+  // TLB misses and first halves leave the pipe at S2 and come back through the picker. The
+  // second pass searches both halves, so a store that faults on either half never searches.
+  assign s3_valid_d = write_o.valid && !(s2_outcome inside {StaTlbMiss, StaFirstHalf});
 
   // S3
   assign done_o.valid = s3_valid_q && !s3_kill;
@@ -126,6 +135,10 @@ module blsu_sta_pipe
   assign resolve_o.word = s3_word_q;
   assign resolve_o.mask = s3_mask_q;
   assign resolve_o.pc = s3_pc_q;
+
+  assign resolve_high_o.valid = resolve_o.valid && s3_split_q;
+  assign resolve_high_o.word = s3_word_high_q;
+  assign resolve_high_o.mask = s3_mask_high_q;
 
   // CONTROL FLOPS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,21 +161,34 @@ module blsu_sta_pipe
     s1_va_q <= read_i.va;
     s1_size_q <= read_i.size;
     s1_pc_q <= read_i.pc;
+    s1_second_q <= split_i.second;
+    s1_first_word_q <= split_i.first_word;
 
     s2_index_q <= s1_index_q;
     s2_thread_q <= s1_thread_q;
     s2_rob_id_q <= s1_rob_id_q;
-    s2_misaligned_q <= s1_misaligned;
     s2_size_q <= s1_size_q;
     s2_pc_q <= s1_pc_q;
+    s2_crossing_q <= s1_crossing;
+    s2_second_q <= s1_second_q;
+    s2_first_word_q <= s1_first_word_q;
+    s2_offset_q <= s1_va_q[WordOffW-1:0];
 
     s3_index_q <= s2_index_q;
     s3_thread_q <= s2_thread_q;
     s3_rob_id_q <= s2_rob_id_q;
     s3_translated_q <= s2_outcome == StaTranslated;
-    s3_word_q <= tlb_resp_i.pa[PaW-1:WordOffW];
-    s3_mask_q <= size_mask(s2_size_q, tlb_resp_i.pa[WordOffW-1:0]);
     s3_pc_q <= s2_pc_q;
+    s3_split_q <= s2_crossing_q;
+    s3_word_high_q <= tlb_resp_i.pa[PaW-1:WordOffW];
+    s3_mask_high_q <= split_high_mask(s2_size_q, s2_offset_q);
+    if (s2_crossing_q) begin
+      s3_word_q <= s2_first_word_q;
+      s3_mask_q <= size_mask(s2_size_q, s2_offset_q);
+    end else begin
+      s3_word_q <= tlb_resp_i.pa[PaW-1:WordOffW];
+      s3_mask_q <= size_mask(s2_size_q, tlb_resp_i.pa[WordOffW-1:0]);
+    end
   end
 
   // ASSERTIONS
@@ -173,7 +199,7 @@ module blsu_sta_pipe
   `BLSU_ASSERT(a_pick_known, pick_i.valid |-> !$isunknown({pick_i.index, read_i.thread,
                                                            read_i.rob_id}))
   `BLSU_ASSERT(a_pick_is_store, pick_i.valid |-> read_i.op inside {OpStore, OpSc, OpAmo})
-  `BLSU_ASSERT(a_tlb_resp_known, s2_valid_q && !s2_misaligned_q |-> !$isunknown(tlb_resp_i.status))
+  `BLSU_ASSERT(a_tlb_resp_known, s2_valid_q |-> !$isunknown(tlb_resp_i.status))
 
   // The SQ marks a picked entry in flight, so it cannot be in the pipe twice
   logic pick_in_flight;
@@ -182,9 +208,8 @@ module blsu_sta_pipe
 
   assign pick_in_flight = (s1_valid_q && s1_index_q == pick_i.index)
       || (s2_valid_q && s2_index_q == pick_i.index) || (s3_valid_q && s3_index_q == pick_i.index);
-  assign fault_cause_legal = write_o.cause inside {ExcStoreMisaligned, ExcStoreAccess,
-                                                   ExcStorePage};
-  assign write_resolved = write_o.valid && write_o.outcome != StaTlbMiss;
+  assign fault_cause_legal = write_o.cause inside {ExcStoreAccess, ExcStorePage};
+  assign write_resolved = write_o.valid && !(write_o.outcome inside {StaTlbMiss, StaFirstHalf});
 
   `BLSU_ASSERT(a_pick_not_in_flight, pick_i.valid |-> !pick_in_flight)
   `BLSU_ASSERT(a_no_tlb_req_when_killed, s1_kill |-> !tlb_req_valid_o)
@@ -197,9 +222,13 @@ module blsu_sta_pipe
 
   `BLSU_COVER(c_tlb_miss_wake_seen,
               write_o.valid && write_o.outcome == StaTlbMiss && write_o.wake_seen)
-  `BLSU_COVER(c_misaligned, write_o.valid && write_o.cause == ExcStoreMisaligned)
-  `BLSU_ASSERT(a_resolve_word, resolve_o.valid |-> !crosses_word(
-                               $past(s2_size_q), $past(tlb_resp_i.pa[WordOffW-1:0])))
+  `BLSU_ASSERT(a_second_crossing, s1_valid_q && s1_second_q |-> s1_crossing)
+  `BLSU_ASSERT(a_second_aligned, tlb_req_valid_o && s1_second_q |-> tlb_req_o.va[WordOffW-1:0] == '0)
+  `BLSU_ASSERT(a_resolve_high_mask, resolve_high_o.valid |-> resolve_high_o.mask != '0
+                                    && resolve_o.mask[WordBytes-1])
+  `BLSU_COVER(c_first_half, write_o.valid && write_o.outcome == StaFirstHalf)
+  `BLSU_COVER(c_second_fault, write_o.valid && write_o.outcome == StaFault && s2_second_q)
+  `BLSU_COVER(c_split_resolve, resolve_high_o.valid)
   `BLSU_COVER(c_back_to_back, s1_valid_q && s2_valid_q && s3_valid_q)
   `BLSU_COVER(c_resolve_back_to_back, resolve_o.valid && $past(resolve_o.valid))
 

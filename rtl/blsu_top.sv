@@ -105,6 +105,7 @@ module blsu_top
   lq_vec_t                                              lq_replay;
   lq_vec_t                                              lq_thread;
   logic [LqEntries-1:0][BankW-1:0]                      lq_bank;
+  lq_vec_t                                              lq_split;
   lq_vec_t                                              lq_pending;
   lq_vec_t                                              lq_capped;
   logic [NumThreads-1:0]                                miss_waiting;
@@ -122,15 +123,22 @@ module blsu_top
   lq_pick_t     [LoadPipes-1:0]                         load_pick;
   lq_read_t     [LoadPipes-1:0]                         load_read;
   load_result_t [LoadPipes-1:0]                         load_result;
+  load_result_high_t [LoadPipes-1:0]                    load_result_high;
+  logic                                                 load_split;
+  lq_idx_t      [LoadPipes-1:0]                         p1_index;
+  lq_read_t     [LoadPipes-1:0]                         p1_op;
+  load_half_t   [LoadPipes-1:0]                         load_half;
   sq_search_t   [LoadPipes-1:0]                         sq_search;
   sq_found_t    [LoadPipes-1:0]                         sq_found;
   csb_search_t  [LoadPipes-1:0]                         csb_search;
   csb_found_t   [LoadPipes-1:0]                         csb_found;
   sq_pick_t                                             sta_pick;
   sq_read_t                                             sta_read;
+  sta_split_read_t                                      sta_split_read;
   sta_write_t                                           sta_write;
   sq_pick_t                                             sta_done;
   store_resolve_t                                       sta_resolve;
+  store_resolve_high_t                                  sta_resolve_high;
 
   // STORE-SET PREDICTION
   logic         [NumThreads-1:0][LanesPerThread-1:0]    ssit_hit;
@@ -214,6 +222,7 @@ module blsu_top
     .lq_replay_i    (lq_replay),
     .lq_thread_i    (lq_thread),
     .lq_bank_i      (lq_bank),
+    .lq_split_i     (lq_split),
     .lq_pending_i   (lq_pending),
     .lq_capped_i    (lq_capped),
     .miss_waiting_i (miss_waiting),
@@ -221,6 +230,7 @@ module blsu_top
     .sq_thread_i    (sq_thread),
     .load_result_i  (load_result),
     .load_pick_o    (load_pick),
+    .load_split_o   (load_split),
     .sta_pick_o     (sta_pick),
     .lq_older_o     (lq_older),
     .sq_older_o     (sq_older)
@@ -252,14 +262,17 @@ module blsu_top
     .lq_replay_o      (lq_replay),
     .lq_thread_o      (lq_thread),
     .lq_bank_o        (lq_bank),
+    .lq_split_o       (lq_split),
     .lq_pending_o     (lq_pending),
     .lq_capped_o      (lq_capped),
     .miss_waiting_o   (miss_waiting),
     .pick_i           (load_pick),
     .read_o           (load_read),
     .result_i         (load_result),
+    .result_high_i    (load_result_high),
     .load_wb_i        (load_wb_o),
     .resolve_i        (sta_resolve),
+    .resolve_high_i   (sta_resolve_high),
     .tlb_wake_i,
     .fill_valid_i,
     .fill_mshr_i,
@@ -299,6 +312,7 @@ module blsu_top
     .sq_thread_o      (sq_thread),
     .sta_pick_i       (sta_pick),
     .sta_read_o       (sta_read),
+    .sta_split_read_o (sta_split_read),
     .sta_write_i      (sta_write),
     .sta_done_i       (sta_done),
     .tlb_wake_i,
@@ -319,7 +333,10 @@ module blsu_top
   );
 
   // LOAD PIPES
+  // A crossing load runs its first half on pipe 0 and its second half on pipe 1
   for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_load_pipe
+    localparam int unsigned Partner = LoadPipes - 1 - pipe;
+
     blsu_load_pipe #(
       .PipeIndex (pipe)
     ) u_load_pipe (
@@ -328,6 +345,14 @@ module blsu_top
       .strict_i        (config_q.strict),
       .pick_i          (load_pick[pipe]),
       .read_i          (load_read[pipe]),
+      .high_i          (pipe == 1 && load_split),
+      .p1_index_o      (p1_index[pipe]),
+      .p1_op_o         (p1_op[pipe]),
+      .partner_index_i (p1_index[Partner]),
+      .partner_op_i    (p1_op[Partner]),
+      .partner_tlb_hit_i (tlb_resp_i[Partner].status == TlbHit),
+      .half_o          (load_half[pipe]),
+      .partner_i       (load_half[Partner]),
       .flush_valid_i,
       .flush_rob_id_i,
       .sq_release_i    (sq_release),
@@ -353,6 +378,7 @@ module blsu_top
       .load_wb_valid_o (load_wb_valid_o[pipe]),
       .load_wb_o       (load_wb_o[pipe]),
       .result_o        (load_result[pipe]),
+      .result_high_o   (load_result_high[pipe]),
       .events_o        (events[EventPipe0+pipe])
     );
   end
@@ -363,6 +389,7 @@ module blsu_top
     .rst_ni,
     .pick_i          (sta_pick),
     .read_i          (sta_read),
+    .split_i         (sta_split_read),
     .flush_valid_i,
     .flush_rob_id_i,
     .tlb_req_valid_o (tlb_req_valid_o[TlbStaPort]),
@@ -371,7 +398,8 @@ module blsu_top
     .tlb_wake_i,
     .write_o         (sta_write),
     .done_o          (sta_done),
-    .resolve_o       (sta_resolve)
+    .resolve_o       (sta_resolve),
+    .resolve_high_o  (sta_resolve_high)
   );
 
   // STORE-SET PREDICTOR

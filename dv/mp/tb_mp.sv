@@ -490,7 +490,7 @@ module tb_mp;
     void'($value$plusargs("verbose=%d", verbose));
     rng = new(longint'(seed));
     knobs.read_plusargs();
-    blsu_ref_reset(0);
+    blsu_ref_reset(1);
     directory = new();
     directory.read_plusargs();
     for (int lsu = 0; lsu < Lsus; lsu++) env[lsu] = new(directory, lsu);

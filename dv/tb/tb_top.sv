@@ -377,7 +377,7 @@ module tb_top;
     void'($value$plusargs("verbose=%d", verbose));
     rng = new(longint'(seed));
     knobs.read_plusargs();
-    blsu_ref_reset(0);
+    blsu_ref_reset(1);
     env = new();
     void'($value$plusargs("max_cycles=%d", env.max_cycles));
     $display("test %0s seed %0d", test_name, seed);
