@@ -128,8 +128,9 @@ pickers.
 Pipe 0 takes the oldest ready load. Pipe 1 takes the oldest ready load on a bank
 (VA[5:3]) other than pipe 0's pick. To keep the second pick short, the oldest
 ready load of each bank is found in parallel and pipe 1 chooses among the seven
-bank winners not on pipe 0's bank. The store-address picker takes the oldest
-ready store.
+bank winners not on pipe 0's bank. A load that crosses its 8-byte word is
+picked on pipe 0 only, and it takes pipe 1 for its second half in the same pick
+(see Split accesses). The store-address picker takes the oldest ready store.
 
 The replay cap counts a thread's waiting plus in-flight loads. A thread at its
 cap gets no first-time picks, while its woken replays still issue. The oldest
@@ -194,7 +195,7 @@ Cycle  Stage    Work
 =====  =======  =====================================================================
 t      capture  operand written to the LQ entry, VA = base + immediate, entry ready
 t+1    P0       pick, LQ read
-t+2    P1       TLB request, word-crossing check
+t+2    P1       TLB request
 t+3    P2       TLB answer, cache read with the physical address, fault capture
 t+4    P3       SQ and CSB search, byte merge, align, sign-extend, writeback or wait
 =====  =======  =====================================================================
@@ -214,8 +215,8 @@ cycle, so an entry allocated by the other pipe one cycle earlier is found.
 
 P3 decides the outcome:
 
-1. An exception (page fault, access fault, or an access crossing its 8-byte word)
-   is written back with its cause and value. It makes no cache access.
+1. An exception (page fault or access fault) is written back with its cause and
+   value. It makes no cache access.
 2. A TLB miss waits on its walk tag.
 3. If an older SQ store of the same thread overlaps the load, the youngest of
    them is the source. It forwards when it holds every byte of the load and its
@@ -293,7 +294,7 @@ cache access of a cycle belongs to its owner:
 Cycle  Stage    Work in strict mode
 =====  =======  ==================================================================
 t+1    P0       pick, in the cycle before a slot of the load's thread
-t+2    P1       TLB request in the thread's slot, word-crossing check
+t+2    P1       TLB request in the thread's slot
 t+3    P2       TLB answer and fault capture into the hold stage
 t+4    hold     cache read with the held physical address, in the thread's slot
 t+5    P3       as in shared mode
@@ -525,13 +526,12 @@ were written, so the slack of the new paths is not yet known.
 Store-address pipeline
 ----------------------
 
-S0 picks the oldest ready store and reads it. S1 sends the TLB request and checks
-for a word-crossing access. S2 receives the physical address and writes it, a
-fault or a TLB wait into the SQ entry. S3 registers the word, byte mask, ROB ID
-and PC and presents them to the LQ's violation search, and the store may
-complete from the cycle after S3. A word-crossing store still raises
-address-misaligned and resolves no address. Store data is written into
-the SQ whenever it arrives.
+S0 picks the oldest ready store and reads it. S1 sends the TLB request. S2
+receives the physical address and writes it, a fault or a TLB wait into the SQ
+entry. S3 registers the word, byte mask, ROB ID and PC and presents them to the
+LQ's violation search, and the store may complete from the cycle after S3. A
+store that crosses its 8-byte word takes two passes (see Split accesses). Store
+data is written into the SQ whenever it arrives.
 
 Store queue and completion
 --------------------------
@@ -575,6 +575,136 @@ invalidation port's ready is held low until the head has tried its write once,
 at most 4 cycles after the fill, so the line cannot be taken away between the
 fill and the retry. The hold covers the fill cycle itself because an
 invalidation accepted with the fill would remove the line before the retry.
+
+Split accesses
+--------------
+
+A plain load or store whose bytes run past the end of its 8-byte word is split
+in two aligned halves. The first half holds the bytes from the access's own
+address to the end of its word, and the second half holds the rest, from byte 0
+of the next word. The two halves may lie on different pages, so each is
+translated on its own. A load or store that stays inside its word is not split,
+misaligned or not. Atomics are never split.
+
+Loads
+~~~~~
+
+A split load takes both load pipes in one pick. The LQ shows a crossing flag per
+entry, formed from the entry's size and address bits 2:0, both flops. Pipe 1
+never picks a crossing load, and when pipe 0 picks one, pipe 1 picks nothing of
+its own. Pipe 1 then carries the second half, which it takes in P1 from pipe 0's
+P1 registers, so the pick and the LQ read are the same as for any pick. The two
+halves move through the pipes in step:
+
+=====  ==========================================================================
+Stage  Split load
+=====  ==========================================================================
+P0     one pick on pipe 0, pipe 1 held for the second half
+P1     two TLB requests, the load's address on port 0 and the next word on port 1
+P2     a half reads the cache only when both halves hit in the TLB
+P3     each pipe searches the SQ and the CSB and looks up the miss table for its
+       own half, pipe 0 merges the halves and writes back once
+=====  ==========================================================================
+
+Each pipe decides its half as for a whole load. Pipe 1 hands its outcome,
+source word, physical address and forwarding source to pipe 0 and writes back
+nothing. Pipe 0 merges in this order:
+
+1. A fault of the first half, with the load's address in ``tval``.
+2. A fault of the second half, with the first byte of the next word in ``tval``.
+3. A TLB miss, the first half's before the second's.
+4. A wait of the first half, then a wait of the second half.
+5. Otherwise the load writes back, and a snoop cancel of either half cancels it.
+
+The load waits as a whole on the one event that was chosen, and both halves run
+again when it is picked. A half that could go on is not kept, so a load whose
+halves wait on two different events waits twice. We chose this over per-half
+wait states because the LQ entry keeps one reason and one tag and every wake-up
+path stays as it is.
+
+Both halves read the cache in the same cycles, so a split load is written back
+no later than a single load with the slower of the two outcomes. A split load
+that hits on both halves is written back in t+4, like any hit.
+
+A fault on either half stops both halves before the cache. The TLB status of the
+other pipe's half enters the read enable in P2, so neither half reads the cache,
+searches the SQ or CSB or requests an MSHR when the other faults or misses in the
+TLB. In strict mode this pair bit is registered into the hold stage with the TLB
+answer. The miss table can get two requests from one split load, one from each
+pipe, and merges them when the halves share a line.
+
+The merge does not lengthen P3. Pipe 0 shifts its own source word and pipe 1's
+source word as one 16-byte value by the load's byte offset, which is as deep as
+the 8-byte shift it replaces. For a load that does not cross, the bytes from
+pipe 1 fall outside the load's size and are dropped by the extension. Pipe 1's
+source word comes from its own SQ, CSB and cache select, which runs in parallel
+with pipe 0's. The writeback valid gains one AND with pipe 1's outcome.
+
+For the violation search and the snoop marks the LQ entry records the second
+half's word, whether that half forwarded from an uncommitted store, and that
+store's ROB ID. A resolving store violates when either half of the load overlaps
+either half of the store, and each load half is excused on its own when its
+bytes came from a store younger than the resolving one. A notice or the other
+thread's write on the line of either half marks the load.
+
+In strict mode both halves and their TLB requests, cache reads and miss
+requests fall in the thread's slots, because both pipes pick the slot's thread
+and run in step through the hold stage.
+
+Stores
+~~~~~~
+
+A split store takes two store-address passes. The first translates the store's
+own address and writes the physical address of the first half into the SQ
+entry, with the outcome ``StaFirstHalf``. The entry then stays ready for the
+store-address pipe and is picked again. The second pass translates the first
+byte of the next word and writes the second half's address. A TLB miss on
+either pass waits on its walk tag and repeats that pass. A fault on the first
+pass ends the store with the store's address in ``tval``, and a fault on the
+second pass with the next word's.
+
+The store becomes a forwarding source, and its address counts as resolved for
+the store-set wait, only when the second pass is written. The S3 of that pass
+presents both halves to the violation search (``resolve_high_o``), so a store
+that faults on either half never searches and never trains the predictor. The
+first pass has no S3.
+
+=======================  ==============================================================
+SQ entry field           Use
+=======================  ==============================================================
+``pa``, ``mask``         first half, written by the first pass
+``pa_high``,             second half, written by the second pass
+``mask_high``
+``first_done``           the first pass is written, the next pick is the second pass
+``fault_high``           the fault came from the second pass, ``tval`` is the next word
+``first_moved``          the first half has moved to the CSB
+=======================  ==============================================================
+
+The forwarding search compares both halves of each entry with the load's word.
+A load word can overlap only one of them, and the store data is shifted as one
+16-byte value whose upper word is the second half.
+
+A committed split store moves to its thread's CSB in two transfers, the first
+half and then the second, each an ordinary aligned store to the CSB. The SQ
+entry is freed with the second, so a younger load finds the whole store in the
+SQ until then. The CSB coalesces the two transfers into one line entry when both
+halves fall in one line and that entry has not yet been granted the write port,
+and writes two lines otherwise. The CSB itself is unchanged.
+
+Verification
+~~~~~~~~~~~~
+
+The top-level testbench and the reference model run in split mode, so the
+crossing loads and stores of the random mix are checked against the model's
+split values and faults. The LQ unit testbench gives every crossing load a
+second half, a third of them on another page, drives split stores in a quarter
+of the random resolves and models each pair of halves in the violation search
+and the snoop marks. Its directed case covers a store on either half, a split
+store on either half and on both, the other thread, a second half forwarded
+from a younger and from an older store, and a notice on the second half's line.
+The SQ unit testbench models the two passes, the second-half fault value,
+forwarding from either half and the two transfers, in a directed case and in
+the random phase.
 
 Miss tracking
 -------------

@@ -120,7 +120,8 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 
 A load is written back exactly once per allocation, on either pipe, unless a
-flush kills it first. Data is the loaded value sign- or zero-extended to 64 bits
+flush kills it first. A load split in two halves (see Exceptions) is written
+back on pipe 0, and pipe 1 writes nothing back in that cycle. Data is the loaded value sign- or zero-extended to 64 bits
 as ``sign`` and ``size`` say. On an exception ``cause`` is not ``ExcNone``,
 ``tval`` holds the faulting virtual address, and ``data`` is zero.
 
@@ -232,7 +233,9 @@ Port                   Dir    Content
 ``tlb_wake_i``         in     [thread] mask of the thread's walk tags that finished
 =====================  =====  ===============================================================
 
-The TLB answers every request in the next cycle, with no backpressure. A miss
+A split load sends both of its TLB requests in one cycle, the first half on
+port 0 and the second half on port 1. A split store sends one request per pass
+on port 2. The TLB answers every request in the next cycle, with no backpressure. A miss
 gives a walk tag of the request's thread (4 per thread). The TLB sets that tag's
 bit in ``tlb_wake_i`` for one cycle when the walk finishes, in the cycle of the
 miss answer or later, and the block then repeats the request. A wake-up is never
@@ -442,6 +445,7 @@ Event                                             Timing
 Load base presented (dispatch or late port)       cycle t
 Load value on ``load_wb_o``, cache hit            t+4
 Load value on ``load_wb_o``, full forward         t+4
+Split load value, both halves hit                 t+4
 Load value, PC hit in the SSIT, no store to wait  t+5
 TLB request of that load                          t+2
 Cache read of that load                           t+3
@@ -450,6 +454,7 @@ Load value on ``load_wb_o``, cache hit, strict    t+5
 Store base presented                              cycle s
 Store TLB request                                 s+2
 Earliest store completion (data present)          no earlier than s+5
+Split store completion                            after the S3 of its second pass
 Replay request caused by that store               no earlier than s+5
 Snoop replay request, notice accepted in cycle c  c+1
 Credit after the free that enabled it             within 2 cycles
@@ -526,7 +531,15 @@ store/AMO page fault        15     TLB page fault on a store, SC or AMO
 crosses an 8-byte boundary is split in two aligned halves, each translated on
 its own. A fault on the second half reports the second half's address, which is
 the first byte of the next 8-byte word. When both halves fault, the first half's
-fault is reported.
+fault is reported. A fault on either half makes no cache access for either
+half, and the op does not forward or search for violations. An access that is
+misaligned within one 8-byte word is not split and executes normally.
+
+A split load takes both load pipes in one pick and is written back once, with
+the two halves merged. It waits on a TLB miss, a cache miss or a store of either
+half and runs both halves again. A split store resolves its halves in two
+store-address passes and completes after the S3 of the second pass. Forwarding,
+the violation search and snoop replay apply to each half.
 
 Meeting requests
 ----------------
@@ -642,6 +655,29 @@ outcome.
        between threads is free.
    * - Miss request held and a fill done
      - Independent. A fill done never names a request that is still held.
+   * - Split load, one half misses in the TLB or faults and the other hits
+     - Neither half reads the cache. A fault is written back at once, the
+       first half's when both fault. A TLB miss makes the load wait for that
+       half's walk, and both halves run again.
+   * - Split load, both halves translated, one half waits (cache miss, busy
+       bank, store data, partial overlap) and the other could write back
+     - The load is not written back. It waits for the first half's event when
+       that half waits, otherwise for the second half's, and both halves run
+       again.
+   * - Split load with its halves on one line, both missing
+     - One MSHR, one miss request, as for two loads on one line.
+   * - Invalidation or the other thread's write on the line of either half
+       of a split load
+     - As for a load on that line. The load is cancelled in P2 or P3, or
+       named by a replay request once written back.
+   * - Split store resolving (S3 of its second pass in cycle s), younger
+       same-thread load overlapping either half
+     - As for a store resolving in s. Each half of a split load is compared
+       with each half of the store, and a load half is not a violation when
+       its bytes came from an SQ store younger than the resolving store.
+   * - Split store faulting on its second pass after the first was written
+     - The store completes with the fault and the next word's address. It never
+       forwards, searches for violations or trains the predictor.
 
 Partition modes
 ---------------
@@ -709,7 +745,4 @@ issues:
 
 * AMO, LR and SC are not built. Dispatching one is a protocol error in this
   build. ``atomic_busy_o`` stays low.
-* An access that crosses an 8-byte boundary is not split. It raises
-  address-misaligned (cause 4 for a load, 6 for a store) with ``tval`` the
-  virtual address. An access that is misaligned within one 8-byte word
-  executes normally.
+

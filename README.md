@@ -61,7 +61,11 @@ independent of the other's.
   (five in strict mode, and five for a load whose PC hits the SSIT),
   byte-masked forwarding from the youngest older store of the same thread (SQ,
   then the thread's CSB), partial-overlap and missing-data waits, and precise
-  page, access and word-crossing faults.
+  page and access faults.
+- Split accesses. A load that crosses an 8-byte boundary takes both load pipes
+  in one pick and writes back once, and a crossing store resolves its halves in
+  two store-address passes and drains as two aligned stores. A fault on the
+  second half reports the next word's address.
 - Store completion no earlier than the cycle after the store's S3, FENCE at the
   ROB head with the W-before-R drain rule, FENCE.TSO.
 - The CSB with 8 line entries per thread, coalescing, in-order drain per
@@ -80,9 +84,7 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- AMO, LR and SC and the splitting of accesses that cross an 8-byte boundary
-  are not built. Dispatching an atomic is a protocol error, and a crossing
-  access raises address-misaligned.
+- AMO, LR and SC are not built. Dispatching an atomic is a protocol error.
 - Review findings not yet fixed: strict-mode couplings through a load's wait
   for an MSHR, the shared invalidation port, the cache's partition rules and
   the miss-request choice; fair-share cases with byte or same-bank streams and
