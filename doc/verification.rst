@@ -228,9 +228,10 @@ Reference model
 and executes each hart's ops in program order: loads with sign or zero
 extension, stores, fences, and already AMOs, LR and SC for the build that has
 them. It reports the exception of an op with the RISC-V priority (misaligned,
-then page fault, then access fault) and its value, and in this build it raises
-address-misaligned for an access that crosses an 8-byte word. The full rule,
-two halves translated apart, is a mode of the model.
+then page fault, then access fault) and its value. The testbench runs it in
+split mode, in which an access that crosses an 8-byte word is two halves
+translated apart and a fault on the second half reports the next word's
+address.
 
 The testbench calls the model at commit and when it takes an exception, so the
 model sees exactly the architectural op stream. The threads of a test use
@@ -1166,8 +1167,9 @@ These need parts that are not built yet, or are not written yet:
   ``atomic_busy_o`` stays high until the block receives the atomic's commit,
   with an interrupt offered in every cycle from the completion to the commit:
   the ROB must commit the atomic first and the atomic must never run twice.
-* Split accesses crossing an 8-byte word, each half translated on its own,
-  with a fault on either half and on both (the reference model has the mode).
+* Directed split accesses: halves on two pages, a fault on either half and on
+  both, and a split load waiting on each half. The random mix crosses words
+  only inside a page.
 * The RVWMO checker run over the two-LSU testbench, whose harts 0 to 3 already
   feed the records it reads.
 * Fairness at the write port: a thread with a ready write granted within two

@@ -38,6 +38,9 @@ module tb_blsu_lq;
   lq_pick_t       [   LoadPipes-1:0]                     pick;
   lq_read_t       [   LoadPipes-1:0]                     read;
   load_result_t   [   LoadPipes-1:0]                     result;
+  load_result_high_t [LoadPipes-1:0]                     result_high;
+  lq_vec_t                                               lq_split;
+  store_resolve_high_t                                   resolve_high;
   load_wb_t       [   LoadPipes-1:0]                     load_wb;
   store_resolve_t                                        resolve;
   ss_train_t                                             train;
@@ -82,14 +85,17 @@ module tb_blsu_lq;
       .lq_replay_o     (lq_replay),
       .lq_thread_o     (lq_thread),
       .lq_bank_o       (lq_bank),
+      .lq_split_o      (lq_split),
       .lq_pending_o    (lq_pending),
       .lq_capped_o     (lq_capped),
       .miss_waiting_o  (miss_waiting),
       .pick_i          (pick),
       .read_o          (read),
       .result_i        (result),
+      .result_high_i   (result_high),
       .load_wb_i       (load_wb),
       .resolve_i       (resolve),
+      .resolve_high_i  (resolve_high),
       .tlb_wake_i      (tlb_wake),
       .fill_valid_i    (fill_valid),
       .fill_mshr_i     (fill_mshr),
@@ -178,6 +184,10 @@ module tb_blsu_lq;
   pa_t                 mpa                                     [ LqEntries];
   bit                  mfwd                                    [ LqEntries];
   rob_id_t             msource                                 [ LqEntries];
+  bit                  msplit                                  [ LqEntries];
+  word_addr_t          mword_high                              [ LqEntries];
+  bit                  mfwd_high                               [ LqEntries];
+  rob_id_t             msource_high                            [ LqEntries];
   longint              mseq                                    [ LqEntries];
   longint              m_next_seq;
   longint              mrelease_at                             [ LqEntries];
@@ -226,6 +236,11 @@ module tb_blsu_lq;
   int                  cov_viol_wins;
   int                  cov_snoop_write;
   int                  cov_snoop_cancel;
+  int                  cov_split_viol_low;
+  int                  cov_split_viol_high;
+  int                  cov_split_viol_store_high;
+  int                  cov_split_fwd_high_younger;
+  int                  cov_split_snoop_high;
 
   function automatic void model_reset();
     for (int i = 0; i < LqEntries; i++) begin
@@ -273,6 +288,31 @@ module tb_blsu_lq;
     return load_first < store_first + store_bytes && store_first < load_first + load_bytes;
   endfunction
 
+  // Bytes of a load in the word at its address and, for a crossing load, in the next word
+  function automatic byte_mask_t m_mask_first(int offset, mem_size_e size);
+    byte_mask_t mask;
+    mask = '0;
+    for (int b = offset; b < offset + (1 << int'(size)) && b < 8; b++) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic byte_mask_t m_mask_second(int offset, mem_size_e size);
+    byte_mask_t mask;
+    mask = '0;
+    for (int b = 8; b < offset + (1 << int'(size)); b++) mask[b-8] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic bit m_crosses(int i);
+    return int'(mva[i][2:0]) + (1 << int'(msize[i])) > 8;
+  endfunction
+
+  // A load word overlaps either half of the resolving store
+  function automatic bit m_store_hit(word_addr_t word, byte_mask_t mask, output bit by_high);
+    by_high = resolve_high.valid && resolve_high.word == word && (resolve_high.mask & mask) != 0;
+    return (resolve.word == word && (resolve.mask & mask) != 0) || by_high;
+  endfunction
+
   function automatic int mask_first(byte_mask_t mask);
     for (int b = 0; b < 8; b++) if (mask[b]) return b;
     return 8;
@@ -293,13 +333,32 @@ module tb_blsu_lq;
     for (int e = 0; e < LqEntries; e++) begin
       if (ms[e] == MDone && mclean[e] && mthread[e] == int'(resolve.thread) && m_older(
               resolve.rob_id, mrob[e]
-          ) && m_overlap(
-              mpa[e], msize[e], resolve.word, mask_first(resolve.mask), mask_bytes(resolve.mask)
           )) begin
-        if (mfwd[e] && m_older(resolve.rob_id, msource[e])) begin
+        bit first_hit;
+        bit second_hit;
+        bit first_by_high;
+        bit second_by_high;
+        first_hit = m_overlap(
+            mpa[e], msize[e], resolve.word, mask_first(resolve.mask), mask_bytes(resolve.mask)
+        ) || (resolve_high.valid && m_store_hit(
+            mpa[e][PaW-1:3], m_mask_first(int'(mpa[e][2:0]), msize[e]), first_by_high
+        ));
+        second_hit = msplit[e] && m_store_hit(
+            mword_high[e], m_mask_second(int'(mva[e][2:0]), msize[e]), second_by_high
+        );
+        if (first_hit && mfwd[e] && m_older(resolve.rob_id, msource[e])) begin
           cov_fwd_younger++;
-        end else begin
+          first_hit = 1'b0;
+        end
+        if (second_hit && mfwd_high[e] && m_older(resolve.rob_id, msource_high[e])) begin
+          cov_split_fwd_high_younger++;
+          second_hit = 1'b0;
+        end
+        if (first_hit || second_hit) begin
           if (mfwd[e]) cov_fwd_older++;
+          if (msplit[e] && first_hit) cov_split_viol_low++;
+          if (second_hit) cov_split_viol_high++;
+          if (resolve_high.valid) cov_split_viol_store_high++;
           count++;
           if (found < 0 || mseq[e] < mseq[found]) found = e;
         end
@@ -323,12 +382,23 @@ module tb_blsu_lq;
   // A notice names the line for both threads, a cache write only for the other thread
   function automatic bit m_snoop_line(int i, output bit by_write);
     line_addr_t line;
+    line_addr_t second;
+    bit hit;
     line = mpa[i][PaW-1:LineOffW];
+    second = line_addr_t'(mword_high[i] >> (LineOffW - 3));
     by_write = 1'b0;
     for (int u = 0; u < NumThreads; u++) begin
-      if (csb_write_done[u] && u != mthread[i] && csb_write_line == line) by_write = 1'b1;
+      if (csb_write_done[u] && u != mthread[i] && (csb_write_line == line
+          || msplit[i] && csb_write_line == second)) begin
+        by_write = 1'b1;
+      end
     end
-    return (inval_valid && inval.line == line) || by_write;
+    hit = (inval_valid && (inval.line == line || msplit[i] && inval.line == second)) || by_write;
+    if (hit && msplit[i] && !(inval_valid && inval.line == line) && !(by_write
+        && csb_write_line == line)) begin
+      cov_split_snoop_high++;
+    end
+    return hit;
   endfunction
 
   function automatic bit m_exempt(int i);
@@ -533,6 +603,10 @@ module tb_blsu_lq;
           mpa[e]     = result[port].pa;
           mfwd[e]    = result[port].forwarded;
           msource[e] = result[port].source_rob_id;
+          msplit[e] = result_high[port].split;
+          mword_high[e] = result_high[port].word;
+          mfwd_high[e] = result_high[port].forwarded;
+          msource_high[e] = result_high[port].source_rob_id;
           if (result[port].outcome == LoadDone) begin
             ms[e] = MDone;
           end else if (result[port].wake_seen) begin
@@ -632,6 +706,11 @@ module tb_blsu_lq;
     check(lq_capped === exp_capped, $sformatf("capped %h expected %h", lq_capped, exp_capped));
     check(miss_waiting === exp_miss, $sformatf("miss_waiting %b expected %b", miss_waiting, exp_miss
           ));
+    for (int i = 0; i < LqEntries; i++) begin
+      if (ms[i] inside {MReady, MFlight, MWait, MDone} && lq_split[i] !== m_crosses(i)) begin
+        bank_ok = 1'b0;
+      end
+    end
     check(thread_ok, "thread vector");
     check(bank_ok, "bank vector");
     check(lq_release === m_release, $sformatf("release %h expected %h", lq_release, m_release));
@@ -761,8 +840,10 @@ module tb_blsu_lq;
     sq_data_arrive = '0;
     pick = '0;
     result = '0;
+    result_high = '0;
     load_wb = '0;
     resolve = '0;
+    resolve_high = '0;
     ssit_hit = '0;
     pred = '0;
     tlb_wake = '0;
@@ -850,6 +931,9 @@ module tb_blsu_lq;
     result[p].pa = PaW'(64'h1000 + 64'(index * 8));
     result[p].forwarded = 1'b0;
     result[p].source_rob_id = '0;
+    result_high[p] = '0;
+    result_high[p].split = m_crosses(index);
+    result_high[p].word = result[p].pa[PaW-1:3] + 1;
     load_wb[p] = '0;
     load_wb[p].lq_index = lq_idx_t'(index);
     load_wb[p].cause = ExcNone;
@@ -862,7 +946,15 @@ module tb_blsu_lq;
     result[p].pa = pa;
     result[p].forwarded = forwarded;
     result[p].source_rob_id = source;
+    result_high[p].word = pa[PaW-1:3] + 1;
     load_wb[p].cause = clean ? ExcNone : ExcLoadPage;
+  endtask
+
+  // Second half of a split store
+  task automatic put_resolve_high(word_addr_t word, byte_mask_t mask);
+    resolve_high.valid = 1'b1;
+    resolve_high.word  = word;
+    resolve_high.mask  = mask;
   endtask
 
   task automatic put_resolve(int t, int sq_index, rob_id_t rob, word_addr_t word, mem_size_e size,
@@ -1345,6 +1437,115 @@ module tb_blsu_lq;
     expect_request(1, 1'b0, '0, "store of the other thread");
     commit_all(0, indices);
     check(lq_count[0] == 0, "pair loads committed");
+  endtask
+
+  // DIRECTED: SPLIT LOADS AND STORES
+  // A load word at offset 6 has bytes 6 and 7 in one word and bytes 0 and 1 in a word of
+  // another page. Each half is searched against each half of a resolving store.
+  task automatic split_done(int index, rob_id_t rob, pa_t pa, word_addr_t second,
+                            bit forwarded = 1'b0, rob_id_t source = '0);
+    clear_inputs();
+    put_load(0, 0, index, rob, 1'b1, 64'(pa), 12'h0, SizeWord);
+    tick();
+    clear_inputs();
+    put_pick(0, index);
+    tick();
+    idle(2);
+    clear_inputs();
+    put_done(0, index, pa);
+    result_high[0].word = second;
+    result_high[0].forwarded = forwarded;
+    result_high[0].source_rob_id = source;
+    tick();
+  endtask
+
+  task automatic test_split();
+    pa_t        first;
+    word_addr_t second;
+    word_addr_t lower;
+    $display("directed: split loads and stores");
+    first  = PaW'(64'hA006);
+    second = word_addr_t'(64'hB000 >> 3);
+    lower  = word_addr_t'(64'h9FF8 >> 3);
+    split_done(3, 8'd10, first, second);
+    #1;
+    check(lq_split[3] === 1'b1 && lq_split[4] === 1'b0, "crossing load flagged");
+
+    clear_inputs();
+    put_resolve(0, 5, 8'd8, second, SizeDouble, 0);
+    tick();
+    expect_request(0, 1'b1, 8'd10, "store on the second half");
+    clear_inputs();
+    put_resolve(0, 5, 8'd8, second, SizeByte, 2);
+    tick();
+    expect_request(0, 1'b0, '0, "store past the second half");
+    clear_inputs();
+    put_resolve(0, 5, 8'd8, first[PaW-1:3], SizeWord, 2);
+    tick();
+    expect_request(0, 1'b0, '0, "store before the first half");
+    clear_inputs();
+    put_resolve(0, 5, 8'd8, first[PaW-1:3], SizeByte, 7);
+    tick();
+    expect_request(0, 1'b1, 8'd10, "store on the first half");
+
+    // split stores
+    clear_inputs();
+    put_resolve(0, 5, 8'd8, lower, SizeDouble, 4);
+    resolve.mask = 8'hF0;
+    put_resolve_high(first[PaW-1:3], 8'h0F);
+    tick();
+    expect_request(0, 1'b0, '0, "split store ending below the load");
+    clear_inputs();
+    put_resolve(0, 5, 8'd8, lower, SizeDouble, 7);
+    resolve.mask = 8'h80;
+    put_resolve_high(first[PaW-1:3], 8'h7F);
+    tick();
+    expect_request(0, 1'b1, 8'd10, "second half of a split store on the first half");
+    clear_inputs();
+    put_resolve(0, 5, 8'd8, first[PaW-1:3], SizeWord, 7);
+    resolve.mask = 8'h80;
+    put_resolve_high(second, 8'h07);
+    tick();
+    expect_request(0, 1'b1, 8'd10, "split store on both halves");
+    clear_inputs();
+    put_resolve(1, 5, 8'd8, first[PaW-1:3], SizeWord, 7);
+    resolve.mask = 8'h80;
+    put_resolve_high(second, 8'h07);
+    tick();
+    expect_request(1, 1'b0, '0, "split store of the other thread");
+
+    // the second half took its bytes from a store younger than the resolving one
+    clear_inputs();
+    put_flush(0, 8'd10);
+    tick();
+    idle(1);
+    split_done(4, 8'd20, first, second, 1'b1, 8'd18);
+    clear_inputs();
+    put_resolve(0, 6, 8'd17, second, SizeDouble, 0);
+    tick();
+    expect_request(0, 1'b0, '0, "second half forwarded from a younger store");
+    clear_inputs();
+    put_resolve(0, 6, 8'd19, second, SizeDouble, 0);
+    tick();
+    expect_request(0, 1'b1, 8'd20, "second half forwarded from an older store");
+    clear_inputs();
+    put_resolve(0, 6, 8'd17, first[PaW-1:3], SizeByte, 6);
+    tick();
+    expect_request(0, 1'b1, 8'd20, "first half read the cache");
+
+    // a notice on the line of the second half names the load
+    clear_inputs();
+    put_inval(line_addr_t'(second >> (LineOffW - 3)));
+    put_head(0, 8'd1);
+    tick();
+    clear_inputs();
+    expect_replay(0, 1'b1, 8'd20, ReplaySnoop, "notice on the second half's line");
+    tick();
+    clear_inputs();
+    put_flush(0, 8'd10);
+    tick();
+    idle(2);
+    check(lq_count[0] == 0, "split loads flushed");
   endtask
 
   task automatic test_search_rules();
@@ -2059,6 +2260,14 @@ module tb_blsu_lq;
         if (chance(45)) begin
           put_done(p, i, random_pa(msize[i]), chance(92), chance(30), mrob[i] - rob_id_t'(1 + below(
                    12)));
+          // a crossing load keeps its offset, and its second half may sit on another page
+          if (m_crosses(i)) begin
+            result[p].pa = PaW'(64'h2000 + 64'(below(3) * 8) + 64'(mva[i][2:0]));
+            result_high[p].word = chance(70) ? result[p].pa[PaW-1:3] + 1
+                : word_addr_t'((64'h2000 >> 3) + 64'(below(4)));
+            result_high[p].forwarded = chance(30);
+            result_high[p].source_rob_id = mrob[i] - rob_id_t'(1 + below(12));
+          end
         end else begin
           wait_reason_e reason;
           int tag;
@@ -2134,6 +2343,14 @@ module tb_blsu_lq;
         size = mem_size_e'(below(4));
         pa = random_pa(size);
         put_resolve(t, store.index, store.rob, pa[PaW-1:3], size, int'(pa[2:0]), {rnd(), rnd()});
+        // a split store: its first half ends the word, its second starts another one
+        if (size != SizeByte && chance(25)) begin
+          int offset;
+          offset = 7 - int'(below((1 << int'(size)) - 1));
+          resolve.mask = m_mask_first(offset, size);
+          put_resolve_high(chance(70) ? pa[PaW-1:3] + 1 : word_addr_t'((64'h2000 >> 3) + 64'(below(
+                           4))), m_mask_second(offset, size));
+        end
         sq_addr_ready[store.index] = 1'b1;
         sqs_ready[store.index] = 1'b1;
         sqs_resolved_at[store.index] = cycle;
@@ -2349,6 +2566,7 @@ module tb_blsu_lq;
     test_search_rules();
     test_storeset();
     test_snoop();
+    test_split();
     $display("directed: %0d passed, %0d failed", passed, failed);
 
     $display("random: %0d cycles", random_cycles);
@@ -2398,6 +2616,12 @@ module tb_blsu_lq;
     $display("snoop requests %0d, skipped commits %0d, beat a violation %0d, lost to one %0d",
              cov_snoop_request, cov_snoop_commit_next, cov_snoop_wins, cov_viol_wins);
     $display("snoop cancels %0d", cov_snoop_cancel);
+    $display("split loads: violations on the first half %0d, on the second %0d, by split stores %0d",
+             cov_split_viol_low, cov_split_viol_high, cov_split_viol_store_high);
+    $display("split loads: second half from a younger store %0d, snoops on the second line %0d",
+             cov_split_fwd_high_younger, cov_split_snoop_high);
+    check(cov_split_viol_low > 0 && cov_split_viol_high > 0 && cov_split_viol_store_high > 0
+          && cov_split_fwd_high_younger > 0 && cov_split_snoop_high > 0, "coverage: split halves");
     check(cov_snoop_mark > 0 && cov_snoop_write > 0 && cov_snoop_exempt > 0
           && cov_snoop_commit_now > 0 && cov_snoop_killed > 0, "coverage: snoop marks");
     check(cov_snoop_request > 0 && cov_snoop_commit_next > 0 && cov_snoop_wins > 0
