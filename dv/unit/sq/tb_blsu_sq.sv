@@ -34,6 +34,7 @@ module tb_blsu_sq;
   sq_vec_t                                             sq_thread_o;
   sq_pick_t                                            sta_pick_i;
   sq_read_t                                            sta_read_o;
+  sta_split_read_t                                     sta_split_read_o;
   sta_write_t                                          sta_write_i;
   sq_pick_t                                            sta_done_i;
   walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i;
@@ -72,6 +73,7 @@ module tb_blsu_sq;
       .sq_thread_o,
       .sta_pick_i,
       .sta_read_o,
+      .sta_split_read_o,
       .sta_write_i,
       .sta_done_i,
       .tlb_wake_i,
@@ -107,6 +109,10 @@ module tb_blsu_sq;
     SeenBackpressure,
     SeenTwoCompletions,
     SeenKilledReady,
+    SeenSplitFirstHalf,
+    SeenSplitSecondFault,
+    SeenSplitForwardSecond,
+    SeenSplitXfer,
     SeenKinds
   } seen_e;
 
@@ -151,6 +157,10 @@ module tb_blsu_sq;
     bit         gen;
     bit         fence_wr;
     longint     s3_cycle;
+    bit         first_done;  // first half of a crossing store translated
+    bit         fault_high;
+    pa_t        pa_high;
+    bit         first_moved;
   } entry_t;
 
   entry_t      m                  [ SqEntries];
@@ -272,6 +282,7 @@ module tb_blsu_sq;
   dispatch_req_t            alloc_req        [ SqEntries];
   bit                       moved            [NumThreads];
   int                       moved_index      [NumThreads];
+  int                       first_moved_now  [NumThreads];  // entry whose first half moves, or -1
   sq_found_t                last_found       [ LoadPipes];
   bit                       last_search_valid[ LoadPipes];
 
@@ -316,6 +327,22 @@ module tb_blsu_sq;
     return value << (8 * offset);
   endfunction
 
+  // The second half of a crossing store: its bytes and data from byte 0 of the next word
+  function automatic bit crossing(int j);
+    return m[j].op == OpStore && int'(m[j].va[2:0]) + (1 << int'(m[j].size)) > 8;
+  endfunction
+
+  function automatic byte_mask_t mask_high_of(mem_size_e size, logic [2:0] offset);
+    byte_mask_t bytes;
+    bytes = '0;
+    for (int b = 8; b < int'(offset) + (1 << int'(size)); b++) bytes[b-8] = 1'b1;
+    return bytes;
+  endfunction
+
+  function automatic xdata_t lane_data_high(xdata_t value, logic [2:0] offset);
+    return value >> (8 * (8 - int'(offset)));
+  endfunction
+
   // EMPTY RECORDS
   function automatic entry_t empty_entry();
     entry_t entry;
@@ -343,6 +370,10 @@ module tb_blsu_sq;
     entry.gen = 1'b0;
     entry.fence_wr = 1'b0;
     entry.s3_cycle = -1;
+    entry.first_done = 1'b0;
+    entry.fault_high = 1'b0;
+    entry.pa_high = '0;
+    entry.first_moved = 1'b0;
     return entry;
   endfunction
 
@@ -848,17 +879,24 @@ module tb_blsu_sq;
       j = stage0.index;
       stage0.thread = m[j].thread;
       stage0.rob = m[j].rob;
-      if (crosses_word(m[j].size, m[j].va[2:0])) begin
-        stage0.outcome = StaFault;
-        stage0.cause   = ExcStoreMisaligned;
-      end
       stage0.pa[2:0] = m[j].va[2:0];
+      // a crossing store takes a first pass for its own word and a second for the next one
+      if (crossing(j)) begin
+        if (!m[j].first_done) begin
+          if (stage0.outcome == StaTranslated) stage0.outcome = StaFirstHalf;
+        end else begin
+          if (random_mode && ($urandom_range(99) < 70 || word_of(stage0.pa) == word_of(m[j].pa))) begin
+            stage0.pa = m[j].pa + 48'd8;
+          end
+          stage0.pa[2:0] = '0;
+        end
+      end
       sta_pick_i = '{valid: 1'b1, index: sq_idx_t'(j)};
     end
   endtask
 
   task automatic advance_sta();
-    if (stage2.valid && !sta_killed(stage2) && stage2.outcome != StaTlbMiss) begin
+    if (stage2.valid && !sta_killed(stage2) && !(stage2.outcome inside {StaTlbMiss, StaFirstHalf})) begin
       stage3 = stage2;
     end else begin
       stage3 = empty_sta();
@@ -931,6 +969,7 @@ module tb_blsu_sq;
     for (int t = 0; t < NumThreads; t++) begin
       dropped[t] = 0;
       moved[t]   = 1'b0;
+      first_moved_now[t] = -1;
     end
 
     drive_older();
@@ -963,25 +1002,30 @@ module tb_blsu_sq;
     expected = '0;
     source   = -1;
     for (int j = 0; j < SqEntries; j++) begin
-      if (live(
-              j
-          ) && search_i[pipe].older_stores[j] && m[j].thread == search_i[pipe].thread &&
-              m[j].translated && !m[j].fault && word_of(
-              m[j].pa
-          ) == search_i[pipe].word && (mask_of(
-              m[j].size, m[j].pa[2:0]
-          ) & search_i[pipe].mask) != 0) begin
+      bit first;
+      bit second;
+      first = word_of(m[j].pa) == search_i[pipe].word
+          && (mask_of(m[j].size, m[j].pa[2:0]) & search_i[pipe].mask) != 0;
+      second = crossing(j) && word_of(m[j].pa_high) == search_i[pipe].word
+          && (mask_high_of(m[j].size, m[j].va[2:0]) & search_i[pipe].mask) != 0;
+      if (live(j) && search_i[pipe].older_stores[j] && m[j].thread == search_i[pipe].thread &&
+          m[j].translated && !m[j].fault && (first || second)) begin
         if (source < 0 || seq_of[j] > seq_of[source]) source = j;
       end
     end
     if (source >= 0) begin
       byte_mask_t store_mask;
-      store_mask = mask_of(m[source].size, m[source].pa[2:0]);
+      bit         on_second;
+      on_second = crossing(source) && word_of(m[source].pa_high) == search_i[pipe].word;
+      store_mask = on_second ? mask_high_of(m[source].size, m[source].va[2:0])
+          : mask_of(m[source].size, m[source].pa[2:0]);
       expected.hit = 1'b1;
       expected.covers = (store_mask & search_i[pipe].mask) == search_i[pipe].mask;
       expected.data_valid = m[source].data_valid;
       expected.index = sq_idx_t'(source);
-      expected.data = lane_data(m[source].data, m[source].pa[2:0]);
+      expected.data = on_second ? lane_data_high(m[source].data, m[source].pa[2:0])
+          : lane_data(m[source].data, m[source].pa[2:0]);
+      if (on_second) seen[SeenSplitForwardSecond]++;
     end
     return expected;
   endfunction
@@ -1015,6 +1059,9 @@ module tb_blsu_sq;
             sta_read_o.op == m[j].op && sta_read_o.va == m[j].va && sta_read_o.size == m[j].size
             && sta_read_o.pc == m[j].pc,
           $sformatf("sta_read of entry %0d", j));
+      check(sta_split_read_o.second == m[j].first_done && (!m[j].first_done
+            || sta_split_read_o.first_word == word_of(m[j].pa)), $sformatf(
+            "split read of entry %0d", j));
     end
 
     // forwarding searches
@@ -1077,11 +1124,23 @@ module tb_blsu_sq;
         end
       end
       check(xfer_o[t].valid == (oldest >= 0), $sformatf("xfer[%0d] valid", t));
-      if (oldest >= 0 && xfer_o[t].valid) begin
+      if (oldest >= 0 && xfer_o[t].valid && crossing(oldest) && m[oldest].first_moved) begin
+        check(xfer_o[t].line == m[oldest].pa_high[PaW-1:LineOffW] && xfer_o[t].word == word_of(
+              m[oldest].pa_high) && xfer_o[t].mask == mask_high_of(
+              m[oldest].size, m[oldest].va[2:0]) && xfer_o[t].data == lane_data_high(
+              m[oldest].data, m[oldest].pa[2:0]), $sformatf(
+              "xfer[%0d] second half of entry %0d", t, oldest));
+        if (xfer_ready_i[t]) seen[SeenSplitXfer]++;
+      end else if (oldest >= 0 && xfer_o[t].valid) begin
         check(xfer_o[t].line == m[oldest].pa[PaW-1:LineOffW] && xfer_o[t].word == word_of(
               m[oldest].pa) && xfer_o[t].mask == mask_of(m[oldest].size, m[oldest].pa[2:0]
               ) && xfer_o[t].data == lane_data(m[oldest].data, m[oldest].pa[2:0]), $sformatf(
               "xfer[%0d] payload of entry %0d", t, oldest));
+      end
+      // the first half of a crossing store moves alone and the entry stays
+      if (oldest >= 0 && xfer_o[t].valid && crossing(oldest) && !m[oldest].first_moved) begin
+        if (xfer_ready_i[t]) first_moved_now[t] = oldest;
+      end else if (oldest >= 0 && xfer_o[t].valid) begin
         if (!xfer_ready_i[t]) seen[SeenBackpressure]++;
         if (xfer_ready_i[t]) begin
           moved[t] = 1'b1;
@@ -1209,7 +1268,8 @@ module tb_blsu_sq;
         exp_completion_next[t].rob_id = m[j].rob;
         exp_completion_next[t].sq_index = sq_idx_t'(j);
         exp_completion_next[t].cause = m[j].fault ? m[j].cause : ExcNone;
-        exp_completion_next[t].tval = m[j].fault ? m[j].va : '0;
+        exp_completion_next[t].tval = !m[j].fault ? '0 : m[j].fault_high ? (m[j].va | 64'h7) + 1
+            : m[j].va;
         exp_store_next[t] = m[j].op == OpStore;
       end
     end
@@ -1270,12 +1330,21 @@ module tb_blsu_sq;
           case (sta_write_i.outcome)
             StaTranslated: begin
               m[j].translated = 1'b1;
+              if (m[j].first_done) m[j].pa_high = sta_write_i.pa;
+              else m[j].pa = sta_write_i.pa;
+            end
+            StaFirstHalf: begin
+              check(crossing(j) && !m[j].first_done, $sformatf("first half of entry %0d", j));
+              seen[SeenSplitFirstHalf]++;
+              m[j].first_done = 1'b1;
               m[j].pa = sta_write_i.pa;
             end
             StaFault: begin
               m[j].translated = 1'b1;
               m[j].fault = 1'b1;
               m[j].cause = sta_write_i.cause;
+              m[j].fault_high = m[j].first_done;
+              if (m[j].first_done) seen[SeenSplitSecondFault]++;
             end
             default: begin
               seen[SeenTlbMiss]++;
@@ -1297,6 +1366,7 @@ module tb_blsu_sq;
             release_next[j] = 1'b1;
           end
         end
+        if (first_moved_now[m[j].thread] == j) m[j].first_moved = 1'b1;
         if (moved[m[j].thread] && moved_index[m[j].thread] == j) begin
           m[j].valid = 1'b0;
           release_next[j] = 1'b1;
@@ -1462,6 +1532,18 @@ module tb_blsu_sq;
       waited++;
     end
     check(waited < limit, "directed case did not drain");
+    if (waited >= limit) begin
+      $display("  left: dispatch %0d, operands %0d, address %0d, pipe %b%b%b, ROB %0d %0d",
+               directed_dispatch.size(), directed_operand.size(), directed_sta.size(),
+               stage1.valid, stage2.valid, stage3.valid, rob_list[0].size(), rob_list[1].size());
+      for (int j = 0; j < SqEntries; j++) begin
+        if (m[j].valid) begin
+          $display("  entry %0d: translated %0d first %0d fault %0d completed %0d committed %0d",
+                   j, m[j].translated, m[j].first_done, m[j].fault, m[j].completed,
+                   m[j].committed);
+        end
+      end
+    end
   endtask
 
   // DIRECTED: FORWARDING SOURCE CHOICE
@@ -1538,6 +1620,47 @@ module tb_blsu_sq;
   endtask
 
   // DIRECTED: COMPLETION TIMING
+  // DIRECTED: CROSSING STORES
+  // An 8-byte store at offset 5 has bytes 5 to 7 in its own word and bytes 0 to 4 in the
+  // first word of another page. It takes two address passes and moves to the CSB in two steps.
+  task automatic case_split();
+    localparam pa_t Word = LineA + 48'd32;
+    xdata_t data_a;
+    data_a = 64'h0102_0304_0506_0708;
+    knobs_directed();
+    p_commit = 0;
+
+    store(6, 1'b0, SizeDouble, Word + 5, 1'b1, 1'b1, data_a);
+    store(7, 1'b0, SizeWord, Word + 6, 1'b1, 1'b1, data_a);
+    step();
+    translate(6, Word + 5);
+    step(6);
+    search(0, 1'b0, Word, 8'he0, bits(6));
+    step();
+    expect_found(0, 1'b0, 0, 1'b0, 1'b0, '0, "first half alone is no source");
+    translate(6, LineB);
+    translate(7, Word + 6);
+    sta_fault(7, ExcStorePage);
+    step(10);
+
+    search(0, 1'b0, LineB, 8'h1f, bits(6));
+    search(1, 1'b0, Word, 8'he0, bits(6));
+    step();
+    expect_found(0, 1'b1, 6, 1'b1, 1'b1, data_a >> 24, "second half forwards from byte 0");
+    expect_found(1, 1'b1, 6, 1'b1, 1'b1, data_a << 40, "first half forwards from byte 5");
+    search(0, 1'b0, LineB, 8'h30, bits(6));
+    search(1, 1'b0, LineB, 8'h20, bits(6));
+    step();
+    expect_found(0, 1'b1, 6, 1'b0, 1'b1, data_a >> 24, "load past the second half is partial");
+    expect_found(1, 1'b0, 0, 1'b0, 1'b0, '0, "byte 5 of the next word is not written");
+    search(0, 1'b0, Word, 8'hff, bits(6, 7));
+    step();
+    expect_found(0, 1'b1, 6, 1'b0, 1'b1, data_a << 40, "store faulting on its second half is skipped");
+
+    p_commit = 100;
+    wait_idle();
+  endtask
+
   task automatic case_completion();
     localparam pa_t Word = LineB;
     longint s3;
@@ -1739,8 +1862,11 @@ module tb_blsu_sq;
     operand(41, OperandData, 64'd1);
     operand(45, OperandData, 64'd2);
     step();
+    // the late base puts both stores across a word, so each takes a second pass
     translate(41, LineB);
     translate(45, LineB);
+    translate(41, LineB + 48'd8);
+    translate(45, LineB + 48'd8);
     p_commit = 100;
     p_xfer_ready = 100;
     wait_idle();
@@ -1888,6 +2014,7 @@ module tb_blsu_sq;
     case_flush();
     case_flush_ready();
     case_rob_distance();
+    case_split();
     run_random(RandomCycles);
     final_checks();
 
