@@ -248,9 +248,10 @@ Reference model
 and executes each hart's ops in program order: loads with sign or zero
 extension, stores, fences, and already AMOs, LR and SC for the build that has
 them. It reports the exception of an op with the RISC-V priority (misaligned,
-then page fault, then access fault) and its value, and in this build it raises
-address-misaligned for an access that crosses an 8-byte word. The full rule,
-two halves translated apart, is a mode of the model.
+then page fault, then access fault) and its value. The testbench runs it in
+split mode, in which an access that crosses an 8-byte word is two halves
+translated apart and a fault on the second half reports the next word's
+address.
 
 The testbench calls the model at commit and when it takes an exception, so the
 model sees exactly the architectural op stream. The threads of a test use
@@ -1244,8 +1245,9 @@ These need parts that are not built yet, or are not written yet:
 
 * Store-set predictor clear by the register bit and by the clear interval,
   and a predicted store that is flushed before it resolves.
-* Split accesses crossing an 8-byte word, each half translated on its own,
-  with a fault on either half and on both (the reference model has the mode).
+* Directed split accesses: halves on two pages, a fault on either half and on
+  both, and a split load waiting on each half. The random mix crosses words
+  only inside a page.
 * The RVWMO checker run over the two-LSU testbench, whose harts 0 to 3 already
   feed the records it reads.
 * Fairness at the write port: a thread with a ready write granted within two

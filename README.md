@@ -61,7 +61,11 @@ independent of the other's.
   (five in strict mode, and five for a load whose PC hits the SSIT),
   byte-masked forwarding from the youngest older store of the same thread (SQ,
   then the thread's CSB), partial-overlap and missing-data waits, and precise
-  page, access and word-crossing faults.
+  page and access faults.
+- Split accesses. A load that crosses an 8-byte boundary takes both load pipes
+  in one pick and writes back once, and a crossing store resolves its halves in
+  two store-address passes and drains as two aligned stores. A fault on the
+  second half reports the next word's address.
 - Store completion no earlier than the cycle after the store's S3, FENCE at the
   ROB head with the W-before-R drain rule, FENCE.TSO.
 - AMO, LR and SC in word and double size at the ROB head after the thread's
@@ -86,8 +90,6 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- The splitting of accesses that cross an 8-byte boundary is not built. A
-  crossing access raises address-misaligned.
 - AMO, LR and SC are checked by their unit testbench only. The top-level
   testbench has no atomic test yet.
 - Review findings not yet fixed: strict-mode couplings through a load's wait
