@@ -213,6 +213,36 @@ module blsu_lq
   line_addr_t [LqEntries-1:0] entry_line;
   lq_vec_t                    entry_clean;
 
+  // STORE-SET PREDICTION
+  // The prediction is registered before the entries take it, to keep the predictor's LFST
+  // read and the entry's store check in different cycles. The entries hold an SSIT hit one
+  // cycle longer for it. The predictions taken are kept one more cycle for the event count.
+  ss_pred_t [NumThreads-1:0][LanesPerThread-1:0] pred_q;
+  logic     [NumThreads-1:0][LanesPerThread-1:0] pred_past_valid_q;
+  lq_idx_t  [NumThreads-1:0][LanesPerThread-1:0] pred_past_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pred_q            <= '0;
+      pred_past_valid_q <= '0;
+    end else begin
+      pred_q <= pred_i;
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        for (int unsigned l = 0; l < LanesPerThread; l++) begin
+          pred_past_valid_q[t][l] <= pred_q[t][l].valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned l = 0; l < LanesPerThread; l++) begin
+        pred_past_index_q[t][l] <= pred_q[t][l].lq_index;
+      end
+    end
+  end
+
   // ENTRIES
   for (genvar i = 0; i < LqEntries; i++) begin : g_entry
     logic         [NumThreads*LanesPerThread-1:0] alloc_match;
@@ -281,10 +311,10 @@ module blsu_lq
       pred_sq_index = '0;
       for (int unsigned t = 0; t < NumThreads; t++) begin
         for (int unsigned l = 0; l < LanesPerThread; l++) begin
-          if (pred_i[t][l].valid && pred_i[t][l].lq_index == lq_idx_t'(i)) begin
+          if (pred_q[t][l].valid && pred_q[t][l].lq_index == lq_idx_t'(i)) begin
             pred_valid    = 1'b1;
-            pred_wait     = pred_i[t][l].wait_store;
-            pred_sq_index = pred_i[t][l].sq_index;
+            pred_wait     = pred_q[t][l].wait_store;
+            pred_sq_index = pred_q[t][l].sq_index;
           end
         end
       end
@@ -648,7 +678,7 @@ module blsu_lq
       events_d[t].violation = violation_request[t] && !snoop_first[t];
       events_d[t].snoop_replay = snoop_first[t];
       for (int unsigned l = 0; l < LanesPerThread; l++) begin
-        if (pred_i[t][l].valid && entry_storeset_wait[pred_i[t][l].lq_index]) begin
+        if (pred_past_valid_q[t][l] && entry_storeset_wait[pred_past_index_q[t][l]]) begin
           events_d[t].storeset_wait = events_d[t].storeset_wait + 2'd1;
         end
       end
@@ -691,6 +721,8 @@ module blsu_lq
                    && entry_thread[commit_tag_i[t][c].index[LqIdxW-1:0]] == thread_t'(t))
     end
     `BLSU_ASSERT(a_rq_within_lq, rq_count_o[t] <= lq_count_o[t])
+    `BLSU_ASSERT(a_storeset_waits_counted,
+                 $countones(entry_storeset_wait & of_thread[t]) == int'(events_d[t].storeset_wait))
   end
 
   for (genvar p = 0; p < LoadPipes; p++) begin : g_pipe_assert

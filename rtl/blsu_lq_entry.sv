@@ -109,8 +109,10 @@ module blsu_lq_entry
   logic issued_q, issued_d;  // picked at least once
   logic mark_q;  // picked in the previous cycle
   logic ready_q, ready_d;
-  logic hold_q, hold_d;  // SSIT hit, prediction due
+  logic hold_q, hold_d;  // SSIT hit, prediction on its way
+  logic pred_due_q, pred_due_d;  // registered prediction present
   logic store_wait_q, store_wait_d;  // predicted store unresolved
+  logic wait_start_q;  // store-set wait started in the previous cycle
   entry_state_e state_q, state_d;
   logic [DrainCountW-1:0] drain_q, drain_d;
 
@@ -157,12 +159,14 @@ module blsu_lq_entry
 
   // STORE-SET WAIT
   // Both checks read the SQ's registered address-ready vector into the ready flop, so a store
-  // that writes its address in S2 lets the load be picked from the cycle after S3.
+  // that writes its address in S2 lets the load be picked from the cycle after S3. The
+  // prediction comes from the LQ's register two cycles after the allocation, and a store
+  // released in between has already left the older-store mask.
   logic store_resolved;
   logic pred_take;
 
   assign store_resolved = sq_addr_ready_i[store_index_q] || sq_release_i[store_index_q];
-  assign pred_take = hold_q && pred_valid_i && pred_wait_i && live && !kill
+  assign pred_take = pred_due_q && pred_valid_i && pred_wait_i && live && !kill
       && older_q[pred_sq_index_i] && !sq_release_i[pred_sq_index_i]
       && !sq_addr_ready_i[pred_sq_index_i];
 
@@ -173,6 +177,7 @@ module blsu_lq_entry
     base_valid_d = base_valid_q;
     issued_d     = issued_q || pick_i;
     hold_d       = 1'b0;
+    pred_due_d   = hold_q;
     store_wait_d = (store_wait_q && !store_resolved) || pred_take;
     state_d      = state_q;
     drain_d      = drain_q;
@@ -184,6 +189,7 @@ module blsu_lq_entry
       base_valid_d = alloc_base_valid_i;
       issued_d     = 1'b0;
       hold_d       = alloc_ssit_hit_i;
+      pred_due_d   = 1'b0;
       store_wait_d = 1'b0;
       state_d      = alloc_base_valid_i ? StateReady : StateOperand;
       drain_d      = '0;
@@ -228,8 +234,8 @@ module blsu_lq_entry
   end
 
   // The pick only clears the ready flop and sets the mark, which moves the state next cycle.
-  assign ready_d = valid_d && !killed_d && state_d == StateReady && !hold_d && !store_wait_d
-      && !pick_i;
+  assign ready_d = valid_d && !killed_d && state_d == StateReady && !hold_d && !pred_due_d
+      && !store_wait_d && !pick_i;
 
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,7 +247,9 @@ module blsu_lq_entry
       mark_q       <= 1'b0;
       ready_q      <= 1'b0;
       hold_q       <= 1'b0;
+      pred_due_q   <= 1'b0;
       store_wait_q <= 1'b0;
+      wait_start_q <= 1'b0;
       state_q      <= StateOperand;
       drain_q      <= '0;
     end else begin
@@ -252,7 +260,9 @@ module blsu_lq_entry
       mark_q       <= pick_i;
       ready_q      <= ready_d;
       hold_q       <= hold_d;
+      pred_due_q   <= pred_due_d;
       store_wait_q <= store_wait_d;
+      wait_start_q <= pred_take;
       state_q      <= state_d;
       drain_q      <= drain_d;
     end
@@ -331,7 +341,7 @@ module blsu_lq_entry
   assign waiting_o = live && state_q == StateWait;
   assign done_o = live && state_q == StateDone;
   assign miss_wait_o = waiting_o && reason_q inside {WaitMiss, WaitNoMshr};
-  assign storeset_wait_o = pred_take;
+  assign storeset_wait_o = wait_start_q;
 
   // ASSERTIONS
   // The assertions are disabled by the asynchronous reset, which Verilator reports as a
@@ -348,7 +358,8 @@ module blsu_lq_entry
   `BLSU_ASSERT(a_pick_ready, pick_i |-> ready_o)
   `BLSU_ASSERT(a_mark_not_ready, mark_q |-> !ready_o)
   `BLSU_ASSERT(a_mark_state, mark_q && live |-> state_q == StateReady)
-  `BLSU_ASSERT(a_ready_state, ready_o |-> live && state_q == StateReady && !hold_q && !store_wait_q)
+  `BLSU_ASSERT(a_ready_state,
+               ready_o |-> live && state_q == StateReady && !hold_q && !pred_due_q && !store_wait_q)
   `BLSU_ASSERT(a_alloc_unmarked, alloc_i |-> !mark_q)
   `BLSU_ASSERT(a_pred_index, pred_take |-> pred_sq_index_i < sq_idx_t'(SqEntries))
   `BLSU_ASSERT(a_violation_clean, violation_o |-> !$isunknown({pa_q, forwarded_q, source_q}))

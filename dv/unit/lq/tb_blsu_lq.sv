@@ -172,6 +172,7 @@ module tb_blsu_lq;
   int                  mtag                                    [ LqEntries];
   va_t                 mpc                                     [ LqEntries];
   bit                  mhold                                   [ LqEntries];
+  bit                  mpred_due                               [ LqEntries];
   bit                  mswait                                  [ LqEntries];
   int                  mswidx                                  [ LqEntries];
   bit                  mclean                                  [ LqEntries];
@@ -184,6 +185,8 @@ module tb_blsu_lq;
   lq_vec_t             m_release;  // pulses visible this cycle
   int                  m_drop                                  [NumThreads];
   int                  m_ss_count                              [NumThreads];
+  int                  m_ss_started                            [NumThreads];
+  ss_pred_t            [NumThreads-1:0][LanesPerThread-1:0]    mpred_q;  // registered predictions
   bit                  m_viol_event                            [NumThreads];
   bit                  m_snoop_event                           [NumThreads];
   bit                  msnoop                                  [ LqEntries];  // marked last cycle
@@ -235,6 +238,8 @@ module tb_blsu_lq;
     m_release = '0;
     m_drop = '{0, 0};
     m_ss_count = '{0, 0};
+    m_ss_started = '{0, 0};
+    mpred_q = '0;
     m_viol_event = '{0, 0};
     m_snoop_event = '{0, 0};
     for (int i = 0; i < LqEntries; i++) msnoop[i] = 1'b0;
@@ -259,7 +264,7 @@ module tb_blsu_lq;
 
   // Ready is registered, so it reflects the store-set state left by the previous cycle.
   function automatic bit m_ready(int i);
-    return ms[i] == MReady && !mhold[i] && !mswait[i];
+    return ms[i] == MReady && !mhold[i] && !mpred_due[i] && !mswait[i];
   endfunction
 
   // Byte ranges of the load and the store overlap on one 8-byte word
@@ -432,20 +437,22 @@ module tb_blsu_lq;
       if (result[p].valid && result[p].reason == WaitSnoop) cov_snoop_cancel++;
     end
 
-    // store-set predictions and waits
-    m_ss_count = '{0, 0};
+    // store-set predictions, registered for a cycle, then waits counted a cycle later
+    m_ss_count = m_ss_started;
+    m_ss_started = '{0, 0};
     for (int e = 0; e < LqEntries; e++) begin
       bit take;
       take = 1'b0;
-      if (mhold[e] && m_live(e) && !m_kill(e)) begin
+      if (mpred_due[e] && m_live(e) && !m_kill(e)) begin
         for (int t = 0; t < NumThreads; t++) begin
           for (int l = 0; l < LanesPerThread; l++) begin
-            if (pred[t][l].valid && int'(pred[t][l].lq_index) == e && pred[t][l].wait_store) begin
+            if (mpred_q[t][l].valid && int'(mpred_q[t][l].lq_index) == e
+                && mpred_q[t][l].wait_store) begin
               int j;
-              j = int'(pred[t][l].sq_index);
+              j = int'(mpred_q[t][l].sq_index);
               if (molder[e][j] && !sq_release[j] && !sq_addr_ready[j]) begin
                 take = 1'b1;
-                m_ss_count[t]++;
+                m_ss_started[t]++;
                 mswidx[e] = j;
                 cov_ss_wait++;
               end
@@ -459,8 +466,10 @@ module tb_blsu_lq;
         else cov_ss_resolved++;
       end
       if (take) mswait[e] = 1'b1;
+      mpred_due[e] = mhold[e];
       mhold[e] = 1'b0;
     end
+    mpred_q = pred;
 
     // late operands against the state at the start of the cycle
     for (int p = 0; p < OperandPorts; p++) begin
@@ -570,6 +579,7 @@ module tb_blsu_lq;
           mpicked[i] = 1'b0;
           mpc[i] = dispatch_op[t][l].pc;
           mhold[i] = ssit_hit[t][l];
+          mpred_due[i] = 1'b0;
           mswait[i] = 1'b0;
           mseq[i] = m_next_seq++;
           for (int j = 0; j < LqEntries; j++) begin
@@ -1456,15 +1466,19 @@ module tb_blsu_lq;
     put_load(0, 1, 21, 8'd41, 1'b1, 64'h3008, 12'h0);
     ssit_hit[0][0] = 1'b1;
     tick();
-    check(!lq_ready[20] && lq_ready[21], "SSIT hit holds the load one cycle");
+    check(!lq_ready[20] && lq_ready[21], "SSIT hit holds the load");
     clear_inputs();
     put_pred(0, 0, 20, 1'b1, 4);
     tick();
+    check(!lq_ready[20], "held while the registered prediction is taken");
+    idle(1);
     check(!lq_ready[20], "waits on the predicted store");
+    check(events[0].storeset_wait == 2'd0, "wait counted from a register");
+    idle(1);
     check(events[0].storeset_wait == 2'd1, "one store-set wait counted");
     idle(1);
     check(events[0].storeset_wait == 2'd0, "counted once");
-    idle(3);
+    idle(2);
     check(!lq_ready[20] && lq_pending[20], "still waiting");
     sq_addr_ready[6] = 1'b1;
     idle(1);
@@ -1509,7 +1523,10 @@ module tb_blsu_lq;
     put_pred(0, 1, 24, 1'b1, 8);
     put_pred(1, 0, 25, 1'b1, 6);
     tick();
-    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "ready one cycle late without a wait");
+    check(!lq_ready[23] && !lq_ready[24] && !lq_ready[25], "held a second cycle");
+    idle(1);
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "ready two cycles late without a wait");
+    idle(1);
     check(events[0].storeset_wait == 2'd0 && events[1].storeset_wait == 2'd0,
           "nothing counted without a wait");
     run_to_commit(23, 0);
@@ -1526,7 +1543,40 @@ module tb_blsu_lq;
     put_flush(0, 8'd45);
     tick();
     check(lq_release[26] && !lq_ready[26], "killed entry released, prediction ignored");
+    idle(2);
     check(events[0].storeset_wait == 2'd0, "prediction for a killed entry not counted");
+
+    // a flush in the cycle that takes the registered prediction
+    clear_inputs();
+    put_load(0, 0, 29, 8'd45, 1'b1, 64'h3030, 12'h0);
+    ssit_hit[0][0] = 1'b1;
+    tick();
+    clear_inputs();
+    put_pred(0, 0, 29, 1'b1, 6);
+    tick();
+    clear_inputs();
+    put_flush(0, 8'd45);
+    tick();
+    check(lq_release[29] && !lq_ready[29], "entry killed as it takes the prediction");
+    idle(1);
+    check(events[0].storeset_wait == 2'd0, "wait of a killed entry not counted");
+
+    // the named store leaves the SQ while the prediction is in the register
+    clear_inputs();
+    put_load(0, 0, 30, 8'd46, 1'b1, 64'h3038, 12'h0);
+    ssit_hit[0][0] = 1'b1;
+    tick();
+    clear_inputs();
+    put_pred(0, 0, 30, 1'b1, 6);
+    sq_release[6] = 1'b1;
+    tick();
+    sq_valid[6] = 1'b0;
+    check(!lq_ready[30], "held while the prediction is taken");
+    idle(1);
+    check(lq_ready[30], "released store is not waited on");
+    idle(1);
+    check(events[0].storeset_wait == 2'd0, "no wait counted for a released store");
+    run_to_commit(30, 0);
 
     // the pick mark: gone from ready for good on both pipes, never picked twice
     $display("directed: pick mark");
@@ -2324,6 +2374,7 @@ module tb_blsu_lq;
     end
     for (int i = 0; i < LqEntries; i++) begin
       mhold[i]  = 1'b0;
+      mpred_due[i] = 1'b0;
       mswait[i] = 1'b0;
       mseq[i]   = -1;
     end
