@@ -165,7 +165,6 @@ module blsu_storeset
   // LFST STATE
   logic [NumThreads-1:0][StoreSets-1:0] lfst_released;
   logic [NumThreads-1:0][StoreSets-1:0] lfst_killed;
-  logic [NumThreads-1:0][StoreSets-1:0] lfst_live;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
@@ -173,27 +172,30 @@ module blsu_storeset
         lfst_released[thread][set] = sq_release_i[lfst_q[thread][set].sq_index];
         lfst_killed[thread][set] = flush_valid_i[thread] &&
             rob_killed(lfst_q[thread][set].rob_id, flush_rob_id_i[thread]);
-        lfst_live[thread][set] = lfst_valid_q[thread][set] && !lfst_released[thread][set];
       end
     end
   end
 
   // PREDICTIONS
   // An older store of the same group takes the place of the LFST entry. A store released in
-  // this cycle is not named, because the load would then wait on a free SQ entry.
+  // this cycle is not named, because the load would then wait on a free SQ entry. The entry is
+  // selected by set before its release bit is read, which keeps the SQ's release vector one
+  // select away from the output.
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       for (int unsigned lane = 0; lane < LanesPerThread; lane++) begin
         store_set_t set;
-        set = lookup_q[thread][lane].set;
+        sq_idx_t    last_store;
+        set        = lookup_q[thread][lane].set;
+        last_store = lfst_q[thread][set].sq_index;
 
         pred_o[thread][lane] = '0;
         if (hit_q[thread][lane] && !lookup_q[thread][lane].store) begin
           pred_o[thread][lane].valid    = 1'b1;
           pred_o[thread][lane].lq_index = lq_idx_t'(lookup_q[thread][lane].index);
-          if (lfst_live[thread][set]) begin
+          if (lfst_valid_q[thread][set] && !sq_release_i[last_store]) begin
             pred_o[thread][lane].wait_store = 1'b1;
-            pred_o[thread][lane].sq_index   = lfst_q[thread][set].sq_index;
+            pred_o[thread][lane].sq_index   = last_store;
           end
           for (int unsigned older = 0; older < lane; older++) begin
             if (hit_q[thread][older] && lookup_q[thread][older].store
