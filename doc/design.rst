@@ -256,19 +256,29 @@ Store-set wait
 --------------
 
 The predictor reads its SSIT in the dispatch cycle t. For a load lane whose PC
-hits, the entry allocated by that lane is held not ready in t+1. In t+1 the
-predictor presents the prediction for that lane (LQ index, and the SQ index
-when the load's set names a store still in the SQ). The entry then waits when
-the named store is in its older-store mask and its address is still
-unresolved. It keeps the SQ index and becomes ready once the SQ's registered
-address-ready bit for that index is set or the SQ entry is freed. Otherwise it
-is ready from t+2. A flush that kills the entry in t+1 makes the prediction
-void, and so does a prediction for an entry that is not live.
+hits, the entry allocated by that lane is held not ready in t+1 and t+2. In t+1
+the predictor presents the prediction for that lane (LQ index, and the SQ index
+when the load's set names a store still in the SQ), and the LQ registers it.
+In t+2 the entry takes the registered prediction. It waits when the named store
+is in its older-store mask and its address is still unresolved. It keeps the SQ
+index and becomes ready once the SQ's registered address-ready bit for that
+index is set or the SQ entry is freed. Otherwise it is ready from t+3.
 
-A load whose PC hits the SSIT is therefore picked one cycle later than a load
-that misses. The bit that ends the wait passes through the entry's ready flop,
-so it is never the SQ's address write of the same cycle. Each load that starts
-a wait is counted in the thread's store-set wait counter.
+A store released in t+1 has left the load's older-store mask by t+2, so the
+load does not wait on it. A flush that kills the entry in t+1 or t+2 makes the
+prediction void, and so does a prediction for an entry that is not live.
+
+A load whose PC hits the SSIT is therefore picked two cycles later than a load
+that misses, and its value is on the writeback port in t+6 rather than the t+5
+of the port timing (known issue ``ssit-load-to-use``). We pay the cycle
+because the LFST read and the entry's store check together do not fit in one
+cycle at 400 MHz. The bit that ends the wait passes through the entry's ready
+flop, so it is never the SQ's address write of the same cycle.
+
+Each load that starts a wait sets a flag in its entry for one cycle. The LQ
+keeps the predictions taken in the cycle before and counts the flags of their
+entries into the thread's store-set wait count, which leaves the LQ's event
+register two cycles after the wait starts.
 
 Strict-mode slots
 -----------------
@@ -721,10 +731,13 @@ Timing
 
 The dispatch cycle holds four SSIT reads after the 500 ps input delay, each a
 three-level XOR fold, a 256-to-1 select, a tag compare and the register. The
-LFST side starts from that register in t+1 with the 48-to-1 release select of
-each entry, a 64-to-1 select and one set compare per earlier lane. Training
-starts from its own register to keep its two table reads independent of the
-path that finds the violation.
+LFST side starts from that register in t+1. Each load lane selects its set's
+LFST entry (64 to 1), reads the SQ's release bit of that entry's index (48 to
+1) and compares its set with each earlier lane, and the LQ registers the
+result. The SQ's release vector is therefore one select away from the LQ's
+prediction register. The 48-to-1 release select of every LFST entry feeds only
+the LFST valid bits. Training starts from its own register to keep its two
+table reads independent of the path that finds the violation.
 
 Verification
 ~~~~~~~~~~~~
@@ -755,7 +768,9 @@ Most of the logic is in the table reads. A 256-entry SSIT read maps to about
 3,700 generic cells, and there are six of them (four lanes and two for
 training). The 128 release selects of the LFST take about 12,000.
 
-The predictor has not yet run in the top-level testbench.
+In the top-level testbench the predictor runs in ``r1_pointer_chase``,
+``predictor_counters``, ``dr9_strict_alias`` and ``random_speculation``, with
+the predictor on in at least one run of each.
 
 Rules for the units still to come
 ---------------------------------
@@ -809,5 +824,11 @@ ps out. The paths we expect to be longest are:
 * Capture: the late-operand tag decode, the immediate read and a 64-bit add.
 * Allocation: the flush kill vector, the next free vector and the find-first of
   the next credits.
+* Store-set prediction, t+1: the set's LFST entry, the release bit of its SQ
+  index and the in-group set compares into the LQ's prediction register.
+* Store-set prediction, t+2: the LQ index decode of the registered prediction,
+  the older-store and address-ready bits of the named SQ entry into the entry's
+  wait, index and ready flops.
 
-Each fits in one cycle on paper; the first full-size synthesis checks it.
+Each fits in one cycle on paper. The full-size synthesis and its worst paths
+are reported in the README (Timing).

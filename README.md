@@ -58,7 +58,7 @@ independent of the other's.
   writes cancel loads in flight on the line and replay written-back
   uncommitted loads through the ROB, with the ROB head exempt.
 - Load pipes with a four-cycle load-to-use on a hit and on a full forward
-  (five in strict mode, and five for a load whose PC hits the SSIT),
+  (five in strict mode, and six for a load whose PC hits the SSIT),
   byte-masked forwarding from the youngest older store of the same thread (SQ,
   then the thread's CSB), partial-overlap and missing-data waits, and precise
   page, access and word-crossing faults.
@@ -88,7 +88,7 @@ its runs, so a listed run does not fail `make test`. In short:
   the miss-request choice; fair-share cases with byte or same-bank streams and
   with a late-committing ROB; the rule for which cycle's ROB head a snoop
   exempts. Each is a row of `doc/design_review.rst`.
-- A load whose PC hits the SSIT takes five cycles from operand to value.
+- A load whose PC hits the SSIT takes six cycles from operand to value.
 - Timing is not met (see Timing). Coverage, formal proofs in CI and the placed
   and routed build are not run.
 - The RVWMO checker does not yet run over the two-LSU litmus runs.
@@ -155,10 +155,11 @@ The third run shows the new worst paths. They start at the SQ's registered
 release vector, pass the LFST's release check and the prediction of the cycle
 after dispatch, and end in the LQ entry's store-set wait (-603 ps at the ready
 flop, -591 ps at the named SQ index) and in the LQ's registered event counts
-(-947 ps). Registering the prediction before the LQ takes it, and counting the
-waits from that register, is the next step. The third run was made before the
-new fair share, snoop replay and the strict-mode hold stage were added, so the
-present RTL has not been timed. No placement or routing has been run.
+(-947 ps). The prediction is now registered in the LQ before its entries take
+it, and the waits are counted from a registered flag, at the cost of one cycle
+of load-to-use for a load whose PC hits the SSIT. The third run was made before
+the new fair share, snoop replay and the strict-mode hold stage were added, so
+the present RTL has not been timed. No placement or routing has been run.
 
 ## Documents
 
