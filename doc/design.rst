@@ -270,7 +270,8 @@ prediction void, and so does a prediction for an entry that is not live.
 
 A load whose PC hits the SSIT is therefore picked two cycles later than a load
 that misses, and its value is on the writeback port in t+6 rather than the t+5
-of the port timing (known issue ``ssit-load-to-use``). We pay the cycle
+given in the interface specification (Timing at the ports). This is the known
+issue ``ssit-load-to-use``. We pay the cycle
 because the LFST read and the entry's store check together do not fit in one
 cycle at 400 MHz. The bit that ends the wait passes through the entry's ready
 flop, so it is never the SQ's address write of the same cycle.
