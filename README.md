@@ -161,6 +161,21 @@ of load-to-use for a load whose PC hits the SSIT. The third run was made before
 the new fair share, snoop replay and the strict-mode hold stage were added, so
 the present RTL has not been timed. No placement or routing has been run.
 
+Of the 907 failing endpoints of the third run, 516 are on the store-set paths.
+The other groups are listed here with their worst slack:
+
+| Endpoints of the third run | Worst slack | Owner |
+| --- | --- | --- |
+| SQ allocation credits and the pool-share flop, from the SQ's release vector | -551 ps | `blsu_alloc_queue` |
+| Load pipes' P1 operation register and TLB request | -254 ps | `blsu_load_pipe` |
+| LQ entries' pick flops (`issued_q`, `mark_q`, state), from the issue pickers | -174 ps | `blsu_issue` into `blsu_lq_entry` |
+| Mode register of the CSR, from the SQ's release vector | -122 ps | `blsu_csr` |
+
+In that netlist every bit of the SQ's release vector drives 254 loads through
+one small inverter, which alone takes about 1,180 ps. The hierarchical
+synthesis leaves this net unbuffered. The repair of long nets after placement
+should shorten these paths, which no run has checked yet.
+
 ## Documents
 
 - `doc/interface.rst`: ports, handshakes, registers, reset, timing, and the
