@@ -18,10 +18,11 @@ module blsu_issue
     input  logic         [NumThreads-1:0]                     miss_waiting_i,
     input  sq_vec_t                                           sta_ready_i,
     input  sq_vec_t                                           sq_thread_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // valid and outcome only
+    /* verilator lint_off UNUSEDSIGNAL */  // valid, outcome and reason only
     input  load_result_t [ LoadPipes-1:0]                     load_result_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output lq_pick_t     [ LoadPipes-1:0]                     load_pick_o,
+    output logic         [NumThreads-1:0]                     fair_yield_o,
     output sq_pick_t                                          sta_pick_o,
     output logic         [ LqEntries-1:0][     LqEntries-1:0] lq_older_o,
     output logic         [ SqEntries-1:0][     SqEntries-1:0] sq_older_o
@@ -184,16 +185,23 @@ module blsu_issue
   // and after FairWindow - 1 cycles without a pick goes ahead once on pipe 0. Pipe 1 keeps
   // it behind even then, so a partner with nothing on pipe 1 still leaves it both pipes.
   // The reordered matrices come from flops only, so they settle before the ready vector.
-  localparam int unsigned FairWindow = 8;  // owed a pick after this many cycles
+  // The owed pick can take pipe 0 from a partner whose loads are all on one bank, so the
+  // window bounds that partner's loss to 1 / FairWindow.
+  localparam int unsigned FairWindow = 16;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
-  // A held-back sequential stream misses about once in 72 cycles, between which
-  // miss_waiting_i drops. The thread stays on misses for this long after it, to avoid
-  // handing it both pipes in age order between lines.
+  // A held-back sequential stream sees miss_waiting_i drop between lines. The thread stays
+  // on misses for MissHoldCycles after it, and until MissClearPicks of its own picks in a
+  // row have ended without a miss. The pick count covers byte and halfword streams, whose
+  // lines outlast the hold, to avoid releasing a backlog of old loads into age order.
   localparam int unsigned MissHoldCycles = 128;
   localparam int unsigned MissHoldW = $clog2(MissHoldCycles);
+  localparam int unsigned MissClearPicks = 64;
+  localparam int unsigned ClearCountW = $clog2(MissClearPicks + 1);
 
   logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_d, miss_hold_q;
+  logic [NumThreads-1:0][ClearCountW-1:0] clear_picks_d, clear_picks_q;  // picks since a miss
+  logic [NumThreads-1:0] miss_in_p3;
   logic [NumThreads-1:0] on_misses;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
@@ -406,8 +414,26 @@ module blsu_issue
 
   // NEXT FAIR-SHARE STATE
   always_comb begin
+    miss_in_p3 = '0;
+    for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (history_valid_q[PickDepth-1][pipe] && load_result_i[pipe].valid
+          && (load_result_i[pipe].outcome == LoadWait)
+          && (load_result_i[pipe].reason inside {WaitMiss, WaitNoMshr})) begin
+        miss_in_p3[history_thread_q[PickDepth-1][pipe]] = 1'b1;
+      end
+    end
+
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0);
+      on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0)
+          || (clear_picks_q[thread] < ClearCountW'(MissClearPicks));
+      if (miss_in_p3[thread]) begin
+        clear_picks_d[thread] = '0;
+      end else if (clear_picks_q[thread] + ClearCountW'(thread_picks[thread])
+                   >= ClearCountW'(MissClearPicks)) begin
+        clear_picks_d[thread] = ClearCountW'(MissClearPicks);
+      end else begin
+        clear_picks_d[thread] = clear_picks_q[thread] + ClearCountW'(thread_picks[thread]);
+      end
       if (miss_waiting_i[thread]) begin
         miss_hold_d[thread] = MissHoldW'(MissHoldCycles - 1);
       end else if (miss_hold_q[thread] != '0) begin
@@ -431,15 +457,19 @@ module blsu_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      miss_hold_q <= '0;
-      yield_q     <= '0;
-      idle_q      <= '0;
+      miss_hold_q   <= '0;
+      clear_picks_q <= {NumThreads{ClearCountW'(MissClearPicks)}};
+      yield_q       <= '0;
+      idle_q        <= '0;
     end else begin
-      miss_hold_q <= miss_hold_d;
-      yield_q     <= yield_d;
-      idle_q      <= idle_d;
+      miss_hold_q   <= miss_hold_d;
+      clear_picks_q <= clear_picks_d;
+      yield_q       <= yield_d;
+      idle_q        <= idle_d;
     end
   end
+
+  assign fair_yield_o = yield_q;
 
   // STORE-ADDRESS PIPE
   sq_vec_t sta_onehot;
@@ -534,6 +564,9 @@ module blsu_issue
       OneFirstTimePickBelowCap,
       !load_pick_o[1].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
   `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_clear
+    `BLSU_ASSERT(ClearPicksBound, clear_picks_q[thread] <= ClearCountW'(MissClearPicks))
+  end
   `BLSU_ASSERT(BankWinnerPerBank, $countones(bank_winner) <= Banks)
   `BLSU_ASSERT_ONEHOT0(FirstWinnerOnehot, first_winner)
   `BLSU_ASSERT_ONEHOT0(SecondWinnerOnehot, second_winner)
