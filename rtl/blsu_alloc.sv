@@ -16,6 +16,7 @@ module blsu_alloc
     input  logic         [NumThreads-1:0]                     flush_valid_i,
     input  lq_vec_t                                           lq_release_i,
     input  sq_vec_t                                           sq_release_i,
+    input  logic         [NumThreads-1:0]                     fair_yield_i,
     output credit_t      [NumThreads-1:0]                     credit_o,
     output alloc_tag_t   [NumThreads-1:0][LanesPerThread-1:0] dispatch_tag_o,
     output lane_alloc_t  [NumThreads-1:0][LanesPerThread-1:0] lane_alloc_o,
@@ -85,6 +86,8 @@ module blsu_alloc
   end
 
   // QUEUES
+  // A thread held back by the fair share keeps its loads in the LQ, so its pool
+  // borrowing is capped there. The SQ pool stays open.
   logic [NumThreads-1:0][LanesPerThread-1:0][LqIdxW-1:0] lq_index;
   logic [NumThreads-1:0][LanesPerThread-1:0][SqIdxW-1:0] sq_index;
   logic [NumThreads-1:0][LanesPerThread-1:0] lq_gen;
@@ -98,6 +101,7 @@ module blsu_alloc
       .rst_ni,
       .strict_i      (config_i.strict),
       .mode_pending_i(config_i.mode_pending),
+      .pool_cap_i    (fair_yield_i),
       .lane_second_i (lane_second),
       .lane_take_i   (lq_take),
       .release_i     (lq_release_i),
@@ -115,6 +119,7 @@ module blsu_alloc
       .rst_ni,
       .strict_i      (config_i.strict),
       .mode_pending_i(config_i.mode_pending),
+      .pool_cap_i    ('0),
       .lane_second_i (lane_second),
       .lane_take_i   (sq_take),
       .release_i     (sq_release_i),

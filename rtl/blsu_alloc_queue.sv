@@ -11,6 +11,7 @@ module blsu_alloc_queue
     input  logic                                                  rst_ni,
     input  logic                                                  strict_i,
     input  logic                                                  mode_pending_i,
+    input  logic [NumThreads-1:0]                                 pool_cap_i,
     input  logic [NumThreads-1:0][LanesPerThread-1:0]             lane_second_i,
     input  logic [NumThreads-1:0][LanesPerThread-1:0]             lane_take_i,
     input  logic [   Entries-1:0]                                 release_i,
@@ -24,6 +25,7 @@ module blsu_alloc_queue
 
   localparam int unsigned Half = Entries / NumThreads;
   localparam int unsigned Pool = Entries - NumThreads * Reserve;
+  localparam int unsigned CappedHeld = Reserve + Pool / 2;  // most a capped thread can hold
   localparam int unsigned Candidates = LanesPerThread;
   localparam int unsigned WideW = CountW + 1;
 
@@ -150,6 +152,8 @@ module blsu_alloc_queue
   // NEXT CREDITS
   wide_count_t [NumThreads-1:0] owed;
   wide_count_t [NumThreads-1:0] share;
+  wide_count_t [NumThreads-1:0] uncapped;
+  wide_count_t [NumThreads-1:0] cap_room;
   wide_count_t [NumThreads-1:0] available;
   wide_count_t free_count;
   wide_count_t pool_free;
@@ -181,12 +185,21 @@ module blsu_alloc_queue
       end
     end
 
+    // Capped pool share
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      uncapped[thread] = owed[thread] + share[thread];
+      cap_room[thread] = (held_d[thread] < CountW'(CappedHeld))
+          ? WideW'(CappedHeld) - WideW'(held_d[thread]) : '0;
+    end
+
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       if (strict_i) begin
         available[thread] = (held_d[thread] < CountW'(Half))
             ? WideW'(Half) - WideW'(held_d[thread]) : '0;
+      end else if (pool_cap_i[thread] && (cap_room[thread] < uncapped[thread])) begin
+        available[thread] = cap_room[thread];
       end else begin
-        available[thread] = owed[thread] + share[thread];
+        available[thread] = uncapped[thread];
       end
       credit_one_d[thread] = !mode_pending_i && (available[thread] >= WideW'(1));
       credit_two_d[thread] = !mode_pending_i && (available[thread] >= WideW'(2));
@@ -223,14 +236,17 @@ module blsu_alloc_queue
 `ifndef SYNTHESIS
   logic shared_credit_q;  // credits in this cycle were computed in shared mode
   logic strict_credit_q;
+  logic [NumThreads-1:0] capped_credit_q;  // credits in this cycle were capped
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared_credit_q <= 1'b1;
       strict_credit_q <= 1'b0;
+      capped_credit_q <= '0;
     end else begin
       shared_credit_q <= !strict_i && !mode_pending_i;
       strict_credit_q <= strict_i && !mode_pending_i;
+      capped_credit_q <= strict_i ? '0 : pool_cap_i;
     end
   end
 
@@ -260,6 +276,12 @@ module blsu_alloc_queue
     `BLSU_ASSERT(ReserveTwo,
                  !shared_credit_q || (held_q[thread] + CountW'(2) > CountW'(Reserve))
                  || credit_two_q[thread])
+    `BLSU_ASSERT(CappedPoolOne,
+                 !capped_credit_q[thread] || (held_q[thread] < CountW'(CappedHeld))
+                 || !credit_one_q[thread])
+    `BLSU_ASSERT(CappedPoolTwo,
+                 !capped_credit_q[thread] || (held_q[thread] + CountW'(2) <= CountW'(CappedHeld))
+                 || !credit_two_q[thread])
     `BLSU_ASSERT(StrictHalfOne,
                  !strict_credit_q || (held_q[thread] >= CountW'(Half)) || credit_one_q[thread])
     `BLSU_ASSERT(

@@ -107,6 +107,7 @@ module blsu_top
   lq_vec_t                                              lq_pending;
   lq_vec_t                                              lq_capped;
   logic [NumThreads-1:0]                                miss_waiting;
+  logic [NumThreads-1:0]                                fair_yield;
   logic [LqEntries-1:0][LqEntries-1:0]                  lq_older;
 
   // STORE QUEUE STATE
@@ -189,6 +190,7 @@ module blsu_top
     .flush_valid_i,
     .lq_release_i   (lq_release),
     .sq_release_i   (sq_release),
+    .fair_yield_i   (fair_yield),
     .credit_o,
     .dispatch_tag_o,
     .lane_alloc_o   (lane_alloc),
@@ -213,6 +215,7 @@ module blsu_top
     .sq_thread_i    (sq_thread),
     .load_result_i  (load_result),
     .load_pick_o    (load_pick),
+    .fair_yield_o   (fair_yield),
     .sta_pick_o     (sta_pick),
     .lq_older_o     (lq_older),
     .sq_older_o     (sq_older)

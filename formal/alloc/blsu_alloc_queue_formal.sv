@@ -11,6 +11,7 @@ module blsu_alloc_queue_formal
     input logic                                      rst_ni,
     input logic                                      mode_write_i,
     input logic                                      mode_value_i,
+    input logic [NumThreads-1:0]                     pool_cap_i,
     input logic [NumThreads-1:0][LanesPerThread-1:0] lane_second_i,
     input logic [NumThreads-1:0][LanesPerThread-1:0] lane_take_i,
     input logic [   Entries-1:0]                     release_i
@@ -59,6 +60,7 @@ module blsu_alloc_queue_formal
       .rst_ni,
       .strict_i      (strict_q),
       .mode_pending_i(pending),
+      .pool_cap_i,
       .lane_second_i,
       .lane_take_i,
       .release_i,

@@ -11,6 +11,7 @@ module tb_blsu_alloc_queue_formal;
   logic rst_n;
   logic mode_write;
   logic mode_value;
+  logic [NumThreads-1:0] pool_cap;
   logic [NumThreads-1:0][LanesPerThread-1:0] lane_second;
   logic [NumThreads-1:0][LanesPerThread-1:0] lane_take;
   logic [Entries-1:0] release_entries;
@@ -23,6 +24,7 @@ module tb_blsu_alloc_queue_formal;
       .rst_ni       (rst_n),
       .mode_write_i (mode_write),
       .mode_value_i (mode_value),
+      .pool_cap_i   (pool_cap),
       .lane_second_i(lane_second),
       .lane_take_i  (lane_take),
       .release_i    (release_entries)
@@ -54,6 +56,7 @@ module tb_blsu_alloc_queue_formal;
     rst_n = 1'b0;
     mode_write = 1'b0;
     mode_value = 1'b0;
+    pool_cap = '0;
     lane_second = '0;
     lane_take = '0;
     release_entries = '0;
@@ -66,6 +69,7 @@ module tb_blsu_alloc_queue_formal;
 
       mode_write = ($urandom_range(0, 299) == 0);
       mode_value = 1'($urandom);
+      if ($urandom_range(0, 99) == 0) pool_cap = NumThreads'($urandom);
 
       shy_phase = (cycle / 250) % 2 == 1;
       shy_thread = 1'((cycle / 500) % 2);
