@@ -318,7 +318,7 @@ class tb_core;
       while (count < limit && count < thread.rob.size() && (flush_from < 0 || count < flush_from)) begin
         tb_flight flight;
         flight = thread.rob[count];
-        if (flight.done_cycle < 0 || flight.done_cycle >= cycle || flight.cause != ExcNone) break;
+        if (flight.done_cycle < 0 || flight.done_cycle + knobs.commit_delay > cycle || flight.cause != ExcNone) break;
         // an op a directed flush is still to kill stays uncommitted, as behind a mispredict
         if (thread.flush_cycle >= cycle && flight.index >= thread.flush_index) break;
         count++;

@@ -134,6 +134,7 @@ package tb_pkg;
     int late_max = 12;
     int commit_stall = 150;
     int commit_single = 250;
+    int commit_delay = 1;  // cycles from writeback or completion to the earliest commit
     int flush_mispredict = 3;  // per thread and cycle
     int flush_interrupt = 1;
     int stale_keep = 600;  // killed ops whose late operand is still sent
@@ -169,6 +170,7 @@ package tb_pkg;
       void'($value$plusargs("knob_late_max=%d", late_max));
       void'($value$plusargs("knob_commit_stall=%d", commit_stall));
       void'($value$plusargs("knob_commit_single=%d", commit_single));
+      void'($value$plusargs("knob_commit_delay=%d", commit_delay));
       void'($value$plusargs("knob_flush_mispredict=%d", flush_mispredict));
       void'($value$plusargs("knob_flush_interrupt=%d", flush_interrupt));
       void'($value$plusargs("knob_stale_keep=%d", stale_keep));

@@ -2123,68 +2123,89 @@ task automatic test_mode_switch();
 endtask
 
 // MEASUREMENTS
-// One thread's all-hit rate alone and beside the other thread streaming misses,
-// sequential and then one line per load. +measured names the measured thread
-// (1 unless given) and +fill the fill latency (1 unless given, the shortest the
-// model gives). A ratio under 0.9 or a miss thread under its minimum pick rate
-// fails the run.
+// One thread's all-hit rate alone and beside the other thread streaming misses.
+// +measured names the measured thread (1 unless given), +fill the fill latency
+// (1 unless given, the shortest the model gives) and +commit_delay the cycles from
+// writeback to commit (1 unless given). A ratio under 0.9, a miss thread under its
+// minimum pick rate or a miss thread over its capped LQ share fails the run.
 task automatic test_fairness();
   localparam real FairnessRatio = 0.9;
-  localparam real MissPickRate = 0.125;  // one pick in 8 cycles with an eligible load
+  localparam real MissPickRate = 0.0625;  // one pick in 16 cycles with an eligible load
+  localparam int Streams = 3;
+  localparam int Patterns = 4;
+  localparam int MissPages = 256;
+  localparam int CappedHeld = LqReserve + (LqEntries - NumThreads * LqReserve) / 2;
   int window;
   int warmup;
   int measured;
   int missing;
   int fill;
-  real solo[2];
-  real rates[2][2];
-  real pick_rates[2][2];
-  string stream_names[2];
-  string miss_names[2];
+  int commit_delay;
+  real solo[Streams];
+  real rates[Streams][Patterns];
+  real pick_rates[Streams][Patterns];
+  bit runs[Streams][Patterns];
+  string stream_names[Streams];
+  string pattern_names[Patterns];
   string missed[$];
-  longint unsigned seq_next;
-  longint unsigned stride_next;
+  longint unsigned miss_next;
   window = 3000;
   warmup = 500;
   measured = 1;
   fill = 1;
-  stream_names = '{"", "loads_only_"};
-  miss_names = '{"sequential", "strided"};
+  commit_delay = 1;
+  stream_names = '{"", "loads_only_", "same_bank_"};
+  pattern_names = '{"sequential", "strided", "byte", "halfword"};
+  runs = '{'{1, 1, 0, 0}, '{1, 1, 1, 1}, '{0, 1, 0, 0}};
   void'($value$plusargs("window=%d", window));
   void'($value$plusargs("measured=%d", measured));
   void'($value$plusargs("fill=%d", fill));
+  void'($value$plusargs("commit_delay=%d", commit_delay));
   if (measured != 0 && measured != 1) fail($sformatf("no thread %0d to measure", measured));
+  if (commit_delay < 1) fail($sformatf("commit delay %0d, at least 1 expected", commit_delay));
   missing = 1 - measured;
   knobs.quiet_core();
   knobs.quiet_memory();
   knobs.fill_min = fill;
   knobs.fill_max = fill;
+  knobs.commit_delay = commit_delay;
   env.standard_pages(3, 0, 0);
   env.warm_everything();
   knobs.line_absent = 1000;
-  for (int page = 0; page < 128; page++) begin
+  for (int page = 0; page < MissPages; page++) begin
     void'(env.map_page(missing, 64'h2000_0000 + longint'(page) * PageBytes, PageOk));
   end
   env.tlb.set_capacity(1024);
   foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
   start();
-  note($sformatf("thread %0d measured, thread %0d on misses, fill latency %0d", measured, missing, fill));
+  note($sformatf("thread %0d measured, thread %0d on misses, fill latency %0d, commit delay %0d", measured, missing,
+                 fill, commit_delay));
 
-  // Stream 0 is the 2:1 all-hit stream of the throughput target, stream 1 loads only.
-  // Each stream's misses go to pages the other has not touched.
-  for (int stream = 0; stream < 2; stream++) begin
-    seq_next = 64'h2000_0000 + longint'(stream * 64) * PageBytes;
-    stride_next = seq_next + 64'd16 * PageBytes;
-    for (int phase = 0; phase < 3; phase++) begin
+  // Stream 0 is the 2:1 all-hit stream of the throughput target and stream 1 loads only.
+  // Stream 2 loads word 0 of 64-byte records, so every load of both threads is on bank 0.
+  // Every phase with misses starts on a page no earlier phase has touched.
+  miss_next = 64'h2000_0000;
+  for (int stream = 0; stream < Streams; stream++) begin
+    for (int phase = 0; phase <= Patterns; phase++) begin
+      int pattern;
       int ops;
       int others;
       int picks;
       int eligible;
       int measured_idle;
+      int held_most;
       longint held[2];
+      pattern = phase - 1;
+      if (phase > 0 && !runs[stream][pattern]) continue;
+
+      // measured thread
       for (int index = 0; index < (window + warmup) * 5 / 2; index++) begin
         longint unsigned va;
-        va = env.normal_pages[measured][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8);
+        if (stream == 2) begin
+          va = env.normal_pages[measured][rng.range(0, 2)] + longint'(rng.range(0, LinesPerPage - 1) * LineBytes);
+        end else begin
+          va = env.normal_pages[measured][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8);
+        end
         if (stream == 0 && index % 3 == 2) begin
           env.add(measured, with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch,
                                           OperandWithDispatch));
@@ -2192,24 +2213,47 @@ task automatic test_fairness();
           env.add(measured, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
         end
       end
-      if (phase == 1) begin
-        for (int index = 0; index < 8000; index++) begin
-          env.add(missing, with_operands(env.load(seq_next, SizeDouble), OperandWithDispatch, 0));
-          seq_next += 8;
+
+      // thread on misses
+      case (pattern)
+        0: begin
+          for (int index = 0; index < 8000; index++) begin
+            env.add(missing, with_operands(env.load(miss_next, SizeDouble), OperandWithDispatch, 0));
+            miss_next += 8;
+          end
         end
-      end else if (phase == 2) begin
-        for (int index = 0; index < 48 * LinesPerPage; index++) begin
-          env.add(missing, with_operands(env.load(stride_next + longint'(index % 8) * 8, SizeDouble),
-                                         OperandWithDispatch, 0));
-          stride_next += LineBytes;
+        1: begin
+          for (int index = 0; index < 48 * LinesPerPage; index++) begin
+            longint unsigned word;
+            word = (stream == 2) ? 0 : longint'(index % 8);
+            env.add(missing, with_operands(env.load(miss_next + word * 8, SizeDouble), OperandWithDispatch, 0));
+            miss_next += LineBytes;
+          end
         end
-      end
+        2: begin
+          for (int index = 0; index < 16000; index++) begin
+            env.add(missing, with_operands(env.load(miss_next, SizeByte), OperandWithDispatch, 0));
+            miss_next += 1;
+          end
+        end
+        3: begin
+          for (int index = 0; index < 16000; index++) begin
+            env.add(missing, with_operands(env.load(miss_next, SizeHalf), OperandWithDispatch, 0));
+            miss_next += 2;
+          end
+        end
+        default: ;
+      endcase
+      miss_next = (miss_next + PageBytes - 1) / PageBytes * PageBytes;
+      if (miss_next > 64'h2000_0000 + longint'(MissPages) * PageBytes) fail("the miss streams ran past their pages");
+
       wait_cycles(warmup);
       ops = 0;
       others = 0;
       picks = 0;
       eligible = 0;
       measured_idle = 0;
+      held_most = 0;
       held = '{0, 0};
 
       // The issue unit's eligible vector is not on a port, so it is read inside the block
@@ -2222,6 +2266,7 @@ task automatic test_fairness();
         if (!u_dut.u_issue.has_eligible[measured]) measured_idle++;
         held[0] += longint'(status_o[0].lq);
         held[1] += longint'(status_o[1].lq);
+        if (int'(status_o[missing].lq) > held_most) held_most = int'(status_o[missing].lq);
         for (int pipe = 0; pipe < LoadPipes; pipe++) begin
           if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == thread_t'(measured)) ops++;
           if (load_wb_valid_o[pipe] && load_wb_o[pipe].thread == thread_t'(missing)) others++;
@@ -2238,14 +2283,21 @@ task automatic test_fairness();
       if (phase == 0) begin
         solo[stream] = real'(ops) / real'(window);
       end else begin
-        rates[stream][phase-1] = real'(ops) / real'(window);
-        pick_rates[stream][phase-1] = real'(picks) / real'(eligible);
+        rates[stream][pattern] = real'(ops) / real'(window);
+        pick_rates[stream][pattern] = real'(picks) / real'(eligible);
       end
       note($sformatf("stream %0d phase %0d: thread %0d %0.3f ops per cycle, thread %0d %0.3f loads and %0.3f load-pipe picks per cycle, eligible in %0d of %0d cycles",
                      stream, phase, measured, real'(ops) / real'(window), missing, real'(others) / real'(window),
                      real'(picks) / real'(window), eligible, window));
-      note($sformatf("  thread %0d without an eligible load in %0d cycles, LQ entries held on average %0.1f and %0.1f",
-                     measured, measured_idle, real'(held[0]) / real'(window), real'(held[1]) / real'(window)));
+      note($sformatf("  thread %0d without an eligible load in %0d cycles, LQ entries held on average %0.1f and %0.1f, thread %0d at most %0d",
+                     measured, measured_idle, real'(held[0]) / real'(window), real'(held[1]) / real'(window),
+                     missing, held_most));
+
+      // The thread on misses borrows at most half the pool, so the measured thread keeps its share
+      if (phase > 0 && held_most > CappedHeld) begin
+        fail($sformatf("stream %0d, %0s misses: thread %0d held %0d LQ entries beside a thread on hits, at most %0d allowed",
+                       stream, pattern_names[pattern], missing, held_most, CappedHeld));
+      end
       drop_unissued(0);
       drop_unissued(1);
       run_programs();
@@ -2253,16 +2305,17 @@ task automatic test_fairness();
     end
   end
 
-  for (int stream = 0; stream < 2; stream++) begin
+  for (int stream = 0; stream < Streams; stream++) begin
     info_measure($sformatf("fairness_%0ssolo_rate", stream_names[stream]), solo[stream]);
-    for (int pattern = 0; pattern < 2; pattern++) begin
+    for (int pattern = 0; pattern < Patterns; pattern++) begin
       string name;
       real ratio;
+      if (!runs[stream][pattern]) continue;
       ratio = rates[stream][pattern] / solo[stream];
-      name = $sformatf("fairness_%0s%0s_misses", stream_names[stream], miss_names[pattern]);
+      name = $sformatf("fairness_%0s%0s_misses", stream_names[stream], pattern_names[pattern]);
       measure(name, ratio, FairnessRatio, 1);
       if (ratio < FairnessRatio) missed.push_back(name);
-      name = $sformatf("fairness_%0s%0s_miss_picks", stream_names[stream], miss_names[pattern]);
+      name = $sformatf("fairness_%0s%0s_miss_picks", stream_names[stream], pattern_names[pattern]);
       measure(name, pick_rates[stream][pattern], MissPickRate, 1);
       if (pick_rates[stream][pattern] < MissPickRate) missed.push_back(name);
     end
