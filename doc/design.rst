@@ -90,6 +90,17 @@ always dispatch one op. The candidate indices are picked from the registered
 free vector: thread 0 takes the lowest free indices and thread 1 the highest,
 which never collide because the granted counts never exceed the free count.
 
+While exactly one thread is on misses in shared mode (the issue unit's
+registered yield bit), that thread borrows at most half the LQ pool, so it holds
+at most 32 LQ entries and the other thread can always reach 32. Its credit is
+the smaller of the number above and the entries left below 32. The held-back
+loads stay in the LQ, and without the cap the thread on misses could hold 48
+entries and leave its partner the 16 of its reserve. A partner streaming two
+loads per cycle needs about 18 entries once the ROB takes 2 cycles or more from
+writeback to commit. The cap acts on the credits two cycles after the thread
+goes on misses, and entries already held above 32 are kept until they are freed.
+The SQ pool is not capped.
+
 In strict mode the queues split by index halves (LQ 0 to 31 and 32 to 63, SQ 0 to
 23 and 24 to 47) and each thread's credits depend on its own half only. While a
 mode write is pending every credit is low.
@@ -147,18 +158,27 @@ changes counts as at the cap.
 
 Fair share in shared mode. A thread is on misses while it has a load waiting on
 a miss or has had a miss outcome in the last 16 cycles (``miss_waiting`` from
-the LQ), and for 128 cycles after that. The hold is needed because a sequential
-stream that is held back misses only once per line, about every 72 cycles, and
-would otherwise be released between lines and take both pipes in age order.
+the LQ). It stays on misses until 128 cycles have passed since then and 64 of
+its own picks in a row have ended without a miss outcome in P3. The hold covers
+a held-back doubleword stream, which misses once per line. The pick count covers
+byte and halfword streams, whose lines take 64 and 32 picks and outlast any
+practical hold at one pick in 16 cycles. Released in the middle of a line, such
+a thread would enter age order with a backlog of old loads and take both pipes
+for about 20 cycles. With the hold alone a loads-only partner would keep about
+0.85 of its solo rate beside a byte stream.
+
 While exactly one thread is on misses, its loads go behind every load of the
 other thread in the pick order, and age order holds within each thread. The
 thread on misses then fills only the pipe slots that the other thread leaves
-free. Once it has gone 7 cycles without a pick it is owed one, and it goes ahead
-of the other thread on pipe 0 until it picks, while pipe 1 keeps it behind. It
-therefore gets at least one pick in every 8 cycles in which it has an eligible
-load, and the other thread loses at most one pick in 8 cycles, which leaves it
-1.875 of 2 picks per cycle. When both threads are on misses, or in strict mode,
-age order applies unchanged.
+free. Once it has gone 15 cycles without a pick it is owed one, and it goes
+ahead of the other thread on pipe 0 until it picks, while pipe 1 keeps it
+behind. It therefore gets at least one pick in every 16 cycles in which it has
+an eligible load, and the other thread loses at most one pick in 16 cycles. A
+partner that fills both pipes keeps 1.875 of 2 picks per cycle. A partner whose
+loads are all on one bank uses pipe 0 only, and keeps 15 of every 16 cycles
+(0.9375 of its solo rate). An 8-cycle window left that partner 0.875, because a
+thread on misses on the same bank can never use pipe 1 either. When both
+threads are on misses, or in strict mode, age order applies unchanged.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed
@@ -167,9 +187,10 @@ mask, and a row of the other thread is ANDed with its inverse. The thread that
 goes first comes from a registered yield bit (the miss state of the cycle
 before) and a registered count of cycles since the thread's last pick, so the
 copies are formed from flops while the ready vector settles. This cycle's picks
-only update the count. Nothing in front of the pickers reduces the ready vector,
-and a thread on misses whose partner has nothing eligible takes both pipes at
-once.
+and P3 outcomes only update the counts. Nothing in front of the pickers reduces
+the ready vector, and a thread on misses whose partner has nothing eligible
+takes both pipes at once. The yield bit also goes to the allocation unit, which
+caps the LQ pool borrowing of the thread on misses (see Allocation).
 
 We changed the rule from one pick every other cycle for the thread on misses.
 That rule leaves it up to half of pipe 0, so a thread that fills both pipes on

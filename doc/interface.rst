@@ -80,8 +80,9 @@ keeps the tag for late operands and commits.
 A thread holding fewer entries than its reserve (16 LQ, 12 SQ) in shared mode
 always gets its credit for one more entry within two cycles of the free that
 took it below. Above the reserve a thread borrows from the pool (32 LQ, 24 SQ
-entries) while pool entries are free. In strict mode each thread has a fixed
-half (32 LQ, 24 SQ entries). A full queue lowers only its own thread's credits.
+entries) while pool entries are free, except that a thread held back on misses
+borrows at most 16 LQ entries (see Partition modes). In strict mode each thread
+has a fixed half (32 LQ, 24 SQ entries). A full queue lowers only its own thread's credits.
 While a mode change is pending every credit is low.
 
 Base operand and store data may come with dispatch (``base_valid``,
@@ -582,20 +583,26 @@ write port serve the oldest or the alternating thread.
 
 On the load pipes a thread on misses gives way in shared mode. A thread is on
 misses while one of its loads waits for a fill or went to a miss in the last 16
-cycles, and for 128 cycles after that. While exactly one thread is on misses,
-that thread's loads are picked only in slots the other thread's loads cannot
-take, except that after 7 cycles without a load-pipe pick it takes pipe 0 ahead
-of the other thread once. The rule follows the miss state of the cycle before.
-When both threads are on misses the pipes serve the oldest load. The guarantees
-are:
+cycles. It stays on misses until 128 cycles have passed since then and 64 of its
+load-pipe picks in a row have had no miss outcome. While exactly one thread is
+on misses, that thread's loads are picked only in slots the other thread's loads
+cannot take, except that after 15 cycles without a load-pipe pick it takes pipe
+0 ahead of the other thread once. It also borrows at most half of the LQ pool
+(16 entries). The rule follows the miss state of the cycle before, and the LQ
+cap applies to the credits from the cycle after that. When both threads are on
+misses the pipes serve the oldest load and the pool is shared as usual. The
+guarantees are:
 
 ====================================  ==================================================
 Thread                                Guarantee
 ====================================  ==================================================
-On misses                             At least one load-pipe pick in every 8 consecutive
-                                      cycles in which it has a load that could be picked
+On misses                             At least one load-pipe pick in every 16
+                                      consecutive cycles in which it has a load that
+                                      could be picked
 Not on misses                         Every load-pipe slot its loads can take, less at
-                                      most one pipe-0 pick in every 8 cycles
+                                      most one pipe-0 pick in every 16 cycles, and room
+                                      for 32 LQ entries once the thread on misses holds
+                                      32 or fewer
 ====================================  ==================================================
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.

@@ -574,10 +574,15 @@ fairness_sequential_misses  The measured thread's writebacks and store          
 fairness_strided_misses     The same with the thread on misses loading a new     at least 0.9
                             line with every load
 fairness_loads_only_*       The same two with the measured thread running        at least 0.9
-                            loads only, which alone fill both load pipes
-fairness_*_miss_picks       Load-pipe picks of the thread on misses per cycle    at least 0.125
+                            loads only, which alone fill both load pipes, and
+                            beside 1-byte (``byte``) and 2-byte (``halfword``)
+                            sequential loads over absent lines
+fairness_same_bank_*        Loads only on word 0 of 64-byte records, so on       at least 0.9
+                            bank 0 and pipe 0 alone, beside the thread on
+                            misses loading word 0 of a new line each time
+fairness_*_miss_picks       Load-pipe picks of the thread on misses per cycle    at least 0.0625
                             in which it has an eligible load, for each of the
-                            four ratios
+                            seven ratios
 fairness_*solo_rate         The measured thread's rate alone on each stream      none
 flush_to_quiet_max_thread*  Most cycles from an interrupt to quiet over an       none
                             ``iss_sweep`` run of the thread, as defined under
@@ -601,12 +606,21 @@ strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of  
                             the test
 ==========================  ===================================================  ========
 
-The fairness test has four runs: thread 1 measured beside thread 0 on misses
+The fairness test has five runs: thread 1 measured beside thread 0 on misses
 and the reverse (``+measured=0``), each with a fill latency of 1 cycle (the
-shortest the model gives) and of 80 cycles (``+fill=80``). Unlike the other
-measurements, a fairness ratio or miss-thread pick rate under its target fails
-the run. Whether the thread on misses has an eligible load is read inside the
-issue unit, because no port shows it.
+shortest the model gives) and of 80 cycles (``+fill=80``), and thread 1 measured
+with the core model committing 2 cycles after writeback (``+commit_delay=2``,
+the ``commit_delay`` knob). Unlike the other measurements, a fairness ratio or
+miss-thread pick rate under its target fails the run. Every phase with misses
+also fails the run if the thread on misses holds more than 32 LQ entries
+(``status_o``) in its measurement window. Whether the thread on misses has an
+eligible load is read inside the issue unit, because no port shows it.
+
+The issue unit testbench checks the same rules cycle by cycle against its
+model, and has directed cases for the owed pick after 15 idle cycles, for a
+thread that stays behind after a miss outcome until its 64th clean pick, and
+for streams on one bank in which the thread not on misses must keep 15 of every
+16 cycles on pipe 0.
 
 The strict-mode comparison holds only while the models do not couple the
 threads through anything the specification leaves to the cache. ``strict_trace``

@@ -7,9 +7,10 @@ module tb_blsu_issue;
   localparam int unsigned ReportLimit = 20;
   localparam int unsigned PickDepth = 3;  // pick to P3
   localparam int unsigned StreamCycles = 200;
-  localparam int unsigned FairWindow = 8;  // a thread on misses is owed a pick after 7 idle cycles
+  localparam int unsigned FairWindow = 16;  // a thread on misses is owed a pick after 15 idle cycles
   localparam int unsigned FairCycles = 800;
   localparam int unsigned MissHoldCycles = 128;  // on misses this long after miss_waiting_i
+  localparam int unsigned MissClearPicks = 64;  // and until this many picks without a miss
 
   // CLOCK AND RESET
   logic clk_i;
@@ -35,6 +36,7 @@ module tb_blsu_issue;
   sq_vec_t sq_thread_i;
   load_result_t [LoadPipes-1:0] load_result_i;
   lq_pick_t [LoadPipes-1:0] load_pick_o;
+  logic [NumThreads-1:0] fair_yield_o;
   sq_pick_t sta_pick_o;
   logic [LqEntries-1:0][LqEntries-1:0] lq_older_o;
   logic [SqEntries-1:0][SqEntries-1:0] sq_older_o;
@@ -56,6 +58,7 @@ module tb_blsu_issue;
     .sq_thread_i,
     .load_result_i,
     .load_pick_o,
+    .fair_yield_o,
     .sta_pick_o,
     .lq_older_o,
     .sq_older_o
@@ -74,6 +77,7 @@ module tb_blsu_issue;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
   int unsigned miss_hold[NumThreads];  // cycles the thread stays on misses without miss_waiting_i
+  int unsigned clear_picks[NumThreads];  // picks since the thread's last miss result, saturating
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
@@ -109,6 +113,7 @@ module tb_blsu_issue;
   int unsigned seen_fair_owed;
   int unsigned seen_fair_leftover;
   int unsigned seen_both_misses;
+  int unsigned seen_miss_clear;
   int unsigned seen_strict_pick;
   int unsigned seen_two_picks;
   int unsigned seen_four_inserts;
@@ -208,8 +213,9 @@ module tb_blsu_issue;
   // picks except for the oldest pending load of the thread. The cap is checked against
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
-  // A thread is on misses in a cycle with miss_waiting_i set and MissHoldCycles - 1
-  // cycles after it. In shared mode a thread that was on misses in the cycle before,
+  // A thread is on misses in a cycle with miss_waiting_i set, MissHoldCycles - 1
+  // cycles after it, and until MissClearPicks of its picks have followed its last miss
+  // result in P3. In shared mode a thread that was on misses in the cycle before,
   // beside a thread that was not, goes behind every load of the other thread. Once it has
   // gone FairWindow - 1 cycles without a pick it goes ahead on pipe 0, and stays behind on
   // pipe 1.
@@ -314,6 +320,8 @@ module tb_blsu_issue;
       check(load_pick_o[1].index == lq_idx_t'(expected.pipe1_index), $sformatf(
             "pipe 1 index %0d, model %0d", load_pick_o[1].index, expected.pipe1_index));
     end
+    check(fair_yield_o == yield_state, $sformatf(
+          "fair_yield_o %b, model %b", fair_yield_o, yield_state));
     check(sta_pick_o.valid == expected.sta_valid, $sformatf(
           "store pick valid %0d, model %0d", sta_pick_o.valid, expected.sta_valid));
     if (expected.sta_valid) begin
@@ -488,15 +496,21 @@ module tb_blsu_issue;
     load_result_t [LoadPipes-1:0] results;
     int leaves_of[NumThreads];
     logic [NumThreads-1:0] on_misses;
+    logic [NumThreads-1:0] miss_of;
     #1;
     compare_age();
     compare_cycle();
     picks = load_pick_o;
     results = load_result_i;
     for (int thread = 0; thread < NumThreads; thread++) leaves_of[thread] = 0;
+    miss_of = '0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       if (results[pipe].valid && results[pipe].outcome == LoadDone) begin
         leaves_of[lq_thread_i[results[pipe].index]]++;
+      end
+      if (results[pipe].valid && results[pipe].outcome == LoadWait
+          && results[pipe].reason inside {WaitMiss, WaitNoMshr}) begin
+        miss_of[lq_thread_i[results[pipe].index]] = 1'b1;
       end
     end
     @(posedge clk_i);
@@ -558,10 +572,25 @@ module tb_blsu_issue;
           || (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread);
       if (picked) idle_cycles[thread] = 0;
       else if (idle_cycles[thread] < FairWindow - 1) idle_cycles[thread]++;
-      on_misses[thread] = miss_waiting_i[thread] || miss_hold[thread] != 0;
+      on_misses[thread] = miss_waiting_i[thread] || miss_hold[thread] != 0
+          || clear_picks[thread] < MissClearPicks;
+      if (miss_of[thread]) begin
+        clear_picks[thread] = 0;
+      end else begin
+        if (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread) begin
+          clear_picks[thread]++;
+        end
+        if (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread) begin
+          clear_picks[thread]++;
+        end
+        if (clear_picks[thread] > MissClearPicks) clear_picks[thread] = MissClearPicks;
+      end
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       yield_state[thread] = !config_i.strict && on_misses[thread] && !on_misses[1-thread];
+      if (yield_state[thread] && !miss_waiting_i[thread] && miss_hold[thread] == 0) begin
+        seen_miss_clear++;
+      end
       if (miss_waiting_i[thread]) miss_hold[thread] = MissHoldCycles - 1;
       else if (miss_hold[thread] != 0) miss_hold[thread]--;
     end
@@ -608,6 +637,7 @@ module tb_blsu_issue;
     yield_state = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       miss_hold[thread] = 0;
+      clear_picks[thread] = MissClearPicks;
       idle_cycles[thread] = 0;
       starve_run[thread] = 0;
       ahead_cycle[thread] = cycle_count - longint'(FairWindow);
@@ -926,6 +956,56 @@ module tb_blsu_issue;
     directed_step(1'b1, 2, 1'b1, 3, "strict slot of the other thread");
   endtask
 
+  task automatic directed_miss_clear();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(0, 0, 1'b0);
+    ready_load(1, 1, 1'b0);
+    directed_step(1'b1, 0, 1'b1, 1, "thread 0 alone: both pipes");
+    lq_ready_i[0] = 1'b0;
+    lq_ready_i[1] = 1'b0;
+    directed_step(1'b0, 0, 1'b0, 0, "in flight");
+    directed_step(1'b0, 0, 1'b0, 0, "in flight");
+
+    // a miss result in P3 with miss_waiting_i and the hold both clear
+    load_result_i[0].valid = 1'b1;
+    load_result_i[0].index = lq_idx_t'(0);
+    load_result_i[0].outcome = LoadWait;
+    load_result_i[0].reason = WaitMiss;
+    load_result_i[1].valid = 1'b1;
+    load_result_i[1].index = lq_idx_t'(1);
+    load_result_i[1].outcome = LoadDone;
+    directed_step(1'b0, 0, 1'b0, 0, "miss result in P3");
+    load_result_i = '0;
+    ready_load(0, 0, 1'b1);
+    ready_load(1, 1, 1'b1);
+    ready_load(32, 2, 1'b0);
+    ready_load(33, 3, 1'b0);
+    directed_step(1'b1, 0, 1'b1, 1, "miss result: age order until registered");
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "two picks since the miss: behind thread 1");
+    end
+    directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
+
+    // 3 picks so far, then two a cycle while thread 1 is idle
+    lq_ready_i[32] = 1'b0;
+    lq_ready_i[33] = 1'b0;
+    for (int unsigned cycle = 0; cycle < (MissClearPicks - 3) / 2 + 1; cycle++) begin
+      directed_step(1'b1, 0, 1'b1, 1, "thread 1 idle: both pipes");
+    end
+    lq_ready_i[32] = 1'b1;
+    lq_ready_i[33] = 1'b1;
+    directed_step(1'b1, 32, 1'b1, 33, "63 picks since the miss: behind thread 1");
+    directed_step(1'b1, 0, 1'b1, 1, "64 picks since the miss: age order");
+  endtask
+
   task automatic directed_strict();
     apply_reset();
     set_mode(1'b1, 8, 8);
@@ -1007,7 +1087,11 @@ module tb_blsu_issue;
       load_result_i[pipe].index = lq_idx_t'(entry);
       if ($urandom_range(99) < wait_chance) begin
         load_result_i[pipe].outcome = LoadWait;
-        load_result_i[pipe].reason = WaitMiss;
+        case ($urandom_range(3))
+          0: load_result_i[pipe].reason = WaitNoMshr;
+          1: load_result_i[pipe].reason = WaitTlb;
+          default: load_result_i[pipe].reason = WaitMiss;
+        endcase
         load_result_i[pipe].wake_seen = $urandom_range(3) == 0;
         if (load_result_i[pipe].wake_seen) seen_wait_woken++;
         else seen_wait_result++;
@@ -1166,9 +1250,10 @@ module tb_blsu_issue;
   // FAIR-SHARE STREAMS
   // Both threads allocate two loads a cycle that hit, with the yielding thread's
   // share of the LQ held low. Thread on_misses has miss_waiting_i set, and with
-  // both set so has the other. The other thread can fill both pipes every cycle.
+  // both set so has the other. The other thread can fill both pipes every cycle, or
+  // with every load of both threads on bank 0 pipe 0 alone.
   task automatic fair_stream_phase(input int unsigned on_misses, input logic both,
-                                   input logic strict);
+                                   input logic strict, input logic same_bank);
     int unsigned picks[NumThreads];
     int unsigned other;
     string name;
@@ -1201,7 +1286,7 @@ module tb_blsu_issue;
           if (entry < 0) continue;
           lq_taken[entry] = 1'b1;
           allocate(thread, lane, 1'b0, entry);
-          lq_entry_bank[entry] = BankW'(2 * $urandom_range(3) + lane);
+          lq_entry_bank[entry] = same_bank ? '0 : BankW'(2 * $urandom_range(3) + lane);
         end
       end
       for (int entry = 0; entry < lq_size; entry++) begin
@@ -1225,6 +1310,7 @@ module tb_blsu_issue;
     name = $sformatf("thread %0d on misses", on_misses);
     if (both) name = {name, ", both on misses"};
     if (strict) name = {name, ", strict"};
+    if (same_bank) name = {name, ", one bank"};
     $display("fair stream, %s: %0d and %0d picks of threads 0 and 1 in %0d cycles", name,
              picks[0], picks[1], FairCycles);
     if (strict) begin
@@ -1238,7 +1324,8 @@ module tb_blsu_issue;
       check(picks[on_misses] >= FairCycles / FairWindow, $sformatf(
             "thread %0d on misses took %0d picks in %0d cycles", on_misses, picks[on_misses],
             FairCycles));
-      check(picks[other] >= LoadPipes * FairCycles - (FairCycles / FairWindow + 1), $sformatf(
+      check(picks[other] >= (same_bank ? 1 : LoadPipes) * FairCycles
+            - (FairCycles / FairWindow + 1), $sformatf(
             "thread %0d took %0d picks beside thread %0d on misses", other, picks[other],
             on_misses));
     end
@@ -1268,6 +1355,7 @@ module tb_blsu_issue;
     seen_fair_owed = 0;
     seen_fair_leftover = 0;
     seen_both_misses = 0;
+    seen_miss_clear = 0;
     cycle_count = 0;
     seen_strict_pick = 0;
     seen_two_picks = 0;
@@ -1286,12 +1374,15 @@ module tb_blsu_issue;
     directed_second_winner();
     directed_fair_share();
     directed_fair_share_thread1();
+    directed_miss_clear();
     directed_strict();
     stream_phase();
-    fair_stream_phase(0, 1'b0, 1'b0);
-    fair_stream_phase(1, 1'b0, 1'b0);
-    fair_stream_phase(0, 1'b1, 1'b0);
-    fair_stream_phase(1, 1'b0, 1'b1);
+    fair_stream_phase(0, 1'b0, 1'b0, 1'b0);
+    fair_stream_phase(1, 1'b0, 1'b0, 1'b0);
+    fair_stream_phase(0, 1'b1, 1'b0, 1'b0);
+    fair_stream_phase(1, 1'b0, 1'b1, 1'b0);
+    fair_stream_phase(0, 1'b0, 1'b0, 1'b1);
+    fair_stream_phase(1, 1'b0, 1'b0, 1'b1);
 
     apply_reset();
     random_phase(RandomCycles);
@@ -1308,14 +1399,15 @@ module tb_blsu_issue;
              seen_bound_above_count);
     $display("  cap kept by a write-back %0d, wait results %0d, woken wait results %0d,",
              seen_leave_credit, seen_wait_result, seen_wait_woken);
-    $display("  P3 kills %0d, P3 ops of freed entries %0d", seen_p3_kill, seen_stale_p3);
+    $display("  P3 kills %0d, P3 ops of freed entries %0d, held by the pick count %0d",
+             seen_p3_kill, seen_stale_p3, seen_miss_clear);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
         || seen_below_cap_single == 0 || seen_fair_behind == 0 || seen_fair_owed == 0
         || seen_fair_leftover == 0 || seen_both_misses == 0
         || seen_strict_pick == 0 || seen_two_picks == 0 || seen_four_inserts == 0
         || seen_cap_change == 0 || seen_bound_above_count == 0 || seen_leave_credit == 0
         || seen_wait_result == 0 || seen_wait_woken == 0 || seen_p3_kill == 0
-        || seen_stale_p3 == 0) begin
+        || seen_stale_p3 == 0 || seen_miss_clear == 0) begin
       failed++;
       $display("FAIL: a situation of the random phase was never reached");
     end
