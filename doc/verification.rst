@@ -580,9 +580,9 @@ fairness_loads_only_*       The same two with the measured thread running       
 fairness_same_bank_*        Loads only on word 0 of 64-byte records, so on       at least 0.9
                             bank 0 and pipe 0 alone, beside the thread on
                             misses loading word 0 of a new line each time
-fairness_*_miss_picks       Load-pipe picks of the thread on misses per cycle    at least 0.0625
-                            in which it has an eligible load, for each of the
-                            seven ratios
+fairness_*_miss_picks       Load-pipe picks of the thread on misses divided by   at least 1
+                            the whole periods of 16 cycles in which it has an
+                            eligible load, for each of the seven ratios
 fairness_*solo_rate         The measured thread's rate alone on each stream      none
 flush_to_quiet_max_thread*  Most cycles from an interrupt to quiet over an       none
                             ``iss_sweep`` run of the thread, as defined under

@@ -2130,7 +2130,7 @@ endtask
 // minimum pick rate or a miss thread over its capped LQ share fails the run.
 task automatic test_fairness();
   localparam real FairnessRatio = 0.9;
-  localparam real MissPickRate = 0.0625;  // one pick in 16 cycles with an eligible load
+  localparam int MissPickCycles = 16;  // at least one pick in this many cycles with an eligible load
   localparam int Streams = 3;
   localparam int Patterns = 4;
   localparam int MissPages = 256;
@@ -2143,7 +2143,7 @@ task automatic test_fairness();
   int commit_delay;
   real solo[Streams];
   real rates[Streams][Patterns];
-  real pick_rates[Streams][Patterns];
+  real pick_ratios[Streams][Patterns];
   bit runs[Streams][Patterns];
   string stream_names[Streams];
   string pattern_names[Patterns];
@@ -2279,12 +2279,15 @@ task automatic test_fairness();
       if (phase > 0 && env.core.threads[missing].next_index >= program_size(missing)) begin
         fail($sformatf("thread %0d's stream ran dry inside the window", missing));
       end
-      if (phase > 0 && eligible == 0) fail($sformatf("thread %0d never had an eligible load", missing));
+      if (phase > 0 && eligible < MissPickCycles) begin
+        fail($sformatf("thread %0d had an eligible load in only %0d cycles", missing, eligible));
+      end
       if (phase == 0) begin
         solo[stream] = real'(ops) / real'(window);
       end else begin
         rates[stream][pattern] = real'(ops) / real'(window);
-        pick_rates[stream][pattern] = real'(picks) / real'(eligible);
+        // whole periods only, so the measure is exactly the guarantee
+        pick_ratios[stream][pattern] = real'(picks) / real'(eligible / MissPickCycles);
       end
       note($sformatf("stream %0d phase %0d: thread %0d %0.3f ops per cycle, thread %0d %0.3f loads and %0.3f load-pipe picks per cycle, eligible in %0d of %0d cycles",
                      stream, phase, measured, real'(ops) / real'(window), missing, real'(others) / real'(window),
@@ -2316,8 +2319,8 @@ task automatic test_fairness();
       measure(name, ratio, FairnessRatio, 1);
       if (ratio < FairnessRatio) missed.push_back(name);
       name = $sformatf("fairness_%0s%0s_miss_picks", stream_names[stream], pattern_names[pattern]);
-      measure(name, pick_rates[stream][pattern], MissPickRate, 1);
-      if (pick_rates[stream][pattern] < MissPickRate) missed.push_back(name);
+      measure(name, pick_ratios[stream][pattern], 1.0, 1);
+      if (pick_ratios[stream][pattern] < 1.0) missed.push_back(name);
     end
   end
   if (missed.size() != 0) fail($sformatf("fairness targets missed: %p", missed));
