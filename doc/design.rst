@@ -159,10 +159,13 @@ changes counts as at the cap.
 Fair share in shared mode. A thread is on misses while it has a load waiting on
 a miss or has had a miss outcome in the last 16 cycles (``miss_waiting`` from
 the LQ). It stays on misses until 128 cycles have passed since then and 64 of
-its own picks in a row have ended without a miss outcome in P3. The hold covers
-a held-back doubleword stream, which misses once per line. The pick count covers
-byte and halfword streams, whose lines take 64 and 32 picks and outlast any
-practical hold at one pick in 16 cycles. Released in the middle of a line, such
+its own first-time picks in a row have ended without a miss outcome in P3. The
+hold covers a held-back doubleword stream, which misses once per line. The pick
+count covers byte and halfword streams, whose lines take 64 and 32 loads and
+outlast any practical hold at one pick in 16 cycles. Replays are not counted,
+so a byte stream gives at most 63 first-time picks between two miss outcomes and
+stays on misses. Counting the replay of the missed load as well would let the
+thread out for a few cycles at the end of every line. Released in the middle of a line, such
 a thread would enter age order with a backlog of old loads and take both pipes
 for about 20 cycles. With the hold alone a loads-only partner would keep about
 0.85 of its solo rate beside a byte stream.

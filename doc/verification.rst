@@ -618,7 +618,8 @@ eligible load is read inside the issue unit, because no port shows it.
 
 The issue unit testbench checks the same rules cycle by cycle against its
 model, and has directed cases for the owed pick after 15 idle cycles, for a
-thread that stays behind after a miss outcome until its 64th clean pick, and
+thread that stays behind after a miss outcome until its 64th first-time pick
+without a miss (replays not counted), and
 for streams on one bank in which the thread not on misses must keep 15 of every
 16 cycles on pipe 0.
 

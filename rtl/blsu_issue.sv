@@ -191,17 +191,19 @@ module blsu_issue
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
   // A held-back sequential stream sees miss_waiting_i drop between lines. The thread stays
-  // on misses for MissHoldCycles after it, and until MissClearPicks of its own picks in a
-  // row have ended without a miss. The pick count covers byte and halfword streams, whose
-  // lines outlast the hold, to avoid releasing a backlog of old loads into age order.
+  // on misses for MissHoldCycles after it, and until MissClearPicks of its own first-time
+  // picks in a row have ended without a miss. The pick count covers byte and halfword
+  // streams, whose lines outlast the hold, to avoid releasing a backlog of old loads into
+  // age order. Replays are left out, so a byte stream gives at most 63 between misses.
   localparam int unsigned MissHoldCycles = 128;
   localparam int unsigned MissHoldW = $clog2(MissHoldCycles);
   localparam int unsigned MissClearPicks = 64;
   localparam int unsigned ClearCountW = $clog2(MissClearPicks + 1);
 
   logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_d, miss_hold_q;
-  logic [NumThreads-1:0][ClearCountW-1:0] clear_picks_d, clear_picks_q;  // picks since a miss
+  logic [NumThreads-1:0][ClearCountW-1:0] clear_picks_d, clear_picks_q;  // first-time picks since a miss
   logic [NumThreads-1:0] miss_in_p3;
+  logic [NumThreads-1:0][PickCountW-1:0] first_picks;
   logic [NumThreads-1:0] on_misses;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
@@ -424,15 +426,18 @@ module blsu_issue
     end
 
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      first_picks[thread] =
+          PickCountW'(|(pipe0_onehot & lq_of_thread[thread] & ~lq_replay_i))
+          + PickCountW'(|(pipe1_onehot & lq_of_thread[thread] & ~lq_replay_i));
       on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0)
           || (clear_picks_q[thread] < ClearCountW'(MissClearPicks));
       if (miss_in_p3[thread]) begin
         clear_picks_d[thread] = '0;
-      end else if (clear_picks_q[thread] + ClearCountW'(thread_picks[thread])
+      end else if (clear_picks_q[thread] + ClearCountW'(first_picks[thread])
                    >= ClearCountW'(MissClearPicks)) begin
         clear_picks_d[thread] = ClearCountW'(MissClearPicks);
       end else begin
-        clear_picks_d[thread] = clear_picks_q[thread] + ClearCountW'(thread_picks[thread]);
+        clear_picks_d[thread] = clear_picks_q[thread] + ClearCountW'(first_picks[thread]);
       end
       if (miss_waiting_i[thread]) begin
         miss_hold_d[thread] = MissHoldW'(MissHoldCycles - 1);

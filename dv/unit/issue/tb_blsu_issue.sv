@@ -10,7 +10,7 @@ module tb_blsu_issue;
   localparam int unsigned FairWindow = 16;  // a thread on misses is owed a pick after 15 idle cycles
   localparam int unsigned FairCycles = 800;
   localparam int unsigned MissHoldCycles = 128;  // on misses this long after miss_waiting_i
-  localparam int unsigned MissClearPicks = 64;  // and until this many picks without a miss
+  localparam int unsigned MissClearPicks = 64;  // and until this many first-time picks without a miss
 
   // CLOCK AND RESET
   logic clk_i;
@@ -77,7 +77,7 @@ module tb_blsu_issue;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
   int unsigned miss_hold[NumThreads];  // cycles the thread stays on misses without miss_waiting_i
-  int unsigned clear_picks[NumThreads];  // picks since the thread's last miss result, saturating
+  int unsigned clear_picks[NumThreads];  // first-time picks since the last miss result, saturating
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
@@ -214,8 +214,8 @@ module tb_blsu_issue;
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
   // A thread is on misses in a cycle with miss_waiting_i set, MissHoldCycles - 1
-  // cycles after it, and until MissClearPicks of its picks have followed its last miss
-  // result in P3. In shared mode a thread that was on misses in the cycle before,
+  // cycles after it, and until MissClearPicks of its first-time picks have followed its
+  // last miss result in P3. In shared mode a thread that was on misses in the cycle before,
   // beside a thread that was not, goes behind every load of the other thread. Once it has
   // gone FairWindow - 1 cycles without a pick it goes ahead on pipe 0, and stays behind on
   // pipe 1.
@@ -577,10 +577,12 @@ module tb_blsu_issue;
       if (miss_of[thread]) begin
         clear_picks[thread] = 0;
       end else begin
-        if (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread) begin
+        if (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread
+            && !lq_replay_i[expected.pipe0_index]) begin
           clear_picks[thread]++;
         end
-        if (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread) begin
+        if (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread
+            && !lq_replay_i[expected.pipe1_index]) begin
           clear_picks[thread]++;
         end
         if (clear_picks[thread] > MissClearPicks) clear_picks[thread] = MissClearPicks;
@@ -984,8 +986,8 @@ module tb_blsu_issue;
     load_result_i[1].outcome = LoadDone;
     directed_step(1'b0, 0, 1'b0, 0, "miss result in P3");
     load_result_i = '0;
-    ready_load(0, 0, 1'b1);
-    ready_load(1, 1, 1'b1);
+    ready_load(0, 0, 1'b0);
+    ready_load(1, 1, 1'b0);
     ready_load(32, 2, 1'b0);
     ready_load(33, 3, 1'b0);
     directed_step(1'b1, 0, 1'b1, 1, "miss result: age order until registered");
@@ -994,15 +996,35 @@ module tb_blsu_issue;
     end
     directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
 
-    // 3 picks so far, then two a cycle while thread 1 is idle
+    // replays do not count
+    lq_replay_i[0] = 1'b1;
+    lq_replay_i[1] = 1'b1;
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "three picks since the miss: behind thread 1");
+    end
     lq_ready_i[32] = 1'b0;
     lq_ready_i[33] = 1'b0;
-    for (int unsigned cycle = 0; cycle < (MissClearPicks - 3) / 2 + 1; cycle++) begin
+    for (int unsigned cycle = 0; cycle < 40; cycle++) begin
+      directed_step(1'b1, 0, 1'b1, 1, "replays, thread 1 idle: both pipes");
+    end
+    lq_ready_i[32] = 1'b1;
+    lq_ready_i[33] = 1'b1;
+    lq_replay_i[0] = 1'b0;
+    lq_replay_i[1] = 1'b0;
+    for (int unsigned cycle = 0; cycle < FairWindow - 1; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "replays only: still behind thread 1");
+    end
+    directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
+
+    // 4 first-time picks so far, then two a cycle while thread 1 is idle
+    lq_ready_i[32] = 1'b0;
+    lq_ready_i[33] = 1'b0;
+    for (int unsigned cycle = 0; cycle < (MissClearPicks - 4) / 2; cycle++) begin
       directed_step(1'b1, 0, 1'b1, 1, "thread 1 idle: both pipes");
     end
     lq_ready_i[32] = 1'b1;
     lq_ready_i[33] = 1'b1;
-    directed_step(1'b1, 32, 1'b1, 33, "63 picks since the miss: behind thread 1");
+    directed_step(1'b1, 32, 1'b1, 33, "yield bit still from 62 picks: behind thread 1");
     directed_step(1'b1, 0, 1'b1, 1, "64 picks since the miss: age order");
   endtask
 
