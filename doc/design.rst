@@ -162,10 +162,12 @@ the LQ). It stays on misses until 128 cycles have passed since then and 64 of
 its own first-time picks in a row have ended without a miss outcome in P3. The
 hold covers a held-back doubleword stream, which misses once per line. The pick
 count covers byte and halfword streams, whose lines take 64 and 32 loads and
-outlast any practical hold at one pick in 16 cycles. Replays are not counted,
-so a byte stream gives at most 63 first-time picks between two miss outcomes and
-stays on misses. Counting the replay of the missed load as well would let the
-thread out for a few cycles at the end of every line. Released in the middle of a line, such
+outlast any practical hold at one pick in 16 cycles. Replays are not counted.
+A pick is counted when it is made, before its outcome, so a byte stream with
+short fills still reaches 64 with the first load of the next line and leaves the
+miss state for about three cycles, until that load's miss outcome in P3. Those
+cycles cost its partner little, but they lift the LQ cap below. Counting the
+picks at their outcome in P3 would close the gap. Released in the middle of a line, such
 a thread would enter age order with a backlog of old loads and take both pipes
 for about 20 cycles. With the hold alone a loads-only partner would keep about
 0.85 of its solo rate beside a byte stream.

@@ -616,6 +616,13 @@ also fails the run if the thread on misses holds more than 32 LQ entries
 (``status_o``) in its measurement window. Whether the thread on misses has an
 eligible load is read inside the issue unit, because no port shows it.
 
+Runs 2 and 4 meet every ratio, pick figure and LQ check. The runs with a fill
+latency of 1 cycle (runs 1, 3 and 5) fail the LQ check in the byte phase, where
+the thread on misses reaches 36 entries while it briefly leaves the miss state
+at each line (see the fair share in the design notes). The failure ends those
+runs before the halfword and same-bank phases, and the figures measured before
+it are met. They are listed as known issues.
+
 The issue unit testbench checks the same rules cycle by cycle against its
 model, and has directed cases for the owed pick after 15 idle cycles, for a
 thread that stays behind after a miss outcome until its 64th first-time pick

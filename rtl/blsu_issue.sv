@@ -194,7 +194,8 @@ module blsu_issue
   // on misses for MissHoldCycles after it, and until MissClearPicks of its own first-time
   // picks in a row have ended without a miss. The pick count covers byte and halfword
   // streams, whose lines outlast the hold, to avoid releasing a backlog of old loads into
-  // age order. Replays are left out, so a byte stream gives at most 63 between misses.
+  // age order. Replays are left out. A pick counts before its outcome is known, so the
+  // first load of a new line can still complete the count three cycles before its miss.
   localparam int unsigned MissHoldCycles = 128;
   localparam int unsigned MissHoldW = $clog2(MissHoldCycles);
   localparam int unsigned MissClearPicks = 64;
