@@ -7,7 +7,12 @@ same state, full queues, errors and resets in mid-operation, and the timing
 budget. Each finding below was shown with a failing case. The plan was fixed
 before the RTL was written, and the fix is part of the specification.
 
-A second reading of the plan later found the cases R-1 to R-6.
+A second reading of the plan later found the cases R-1 to R-6. Later changes
+of the architecture (loads passing stores with the registered pick, and the new
+fair share) were read the same way by a reviewer who had no part in them, who
+worked concrete cases through the changed specification. Those findings are
+A-1 to A-8. A second such reading covered the strict-mode slot alignment and
+snoop replay, with the findings A-9 to A-16.
 
 .. list-table::
    :header-rows: 1
@@ -36,10 +41,11 @@ A second reading of the plan later found the cases R-1 to R-6.
        acts on requests from the next cycle and ignores requests for committed
        ops. A load committed in the notice cycle or the next keeps its value.
      - Model run ``make model`` (pipeline model, store completion and the
-       commit window). RTL: every top-level test checks that a store
-       completes no earlier than five cycles after its base operand, the
-       bound of the S3 rule seen at the ports. Snoop
-       part: not yet written (snoop replay not built).
+       commit window). RTL: ``dr2_store_commit`` (a store and a younger stale
+       load committed at the earliest cycles, the store's completion checked
+       against its S3 at the ports, as in every test of loads passing
+       stores), ``dr2_snoop_commit`` (a load committed in the notice cycle or
+       the next is never named).
    * - DR-3
      - With a 16-entry replay queue, caps of 8 and the cap checked at P0 but
        entries taken at P3, a thread picks loads unseen by the cap and the queue
@@ -105,8 +111,10 @@ A second reading of the plan later found the cases R-1 to R-6.
      - high
      - In strict mode the SSIT is split by thread, set IDs are per thread, and
        the clear interval restarts with the mode.
-     - Not yet written (predictor not built). ``strict_trace`` runs without
-       the predictor.
+     - ``dr9_strict_alias`` (thread 0 trains PCs that alias thread 1's while
+       thread 1's strict-mode trace is compared), ``strict_trace`` (every run
+       starts from a cleared predictor, thread 0 trains beside thread 1),
+       store-set unit testbench (strict halves and per-thread IDs).
    * - DR-10
      - In strict mode three thread 0 TLB misses finish together and a shared
        wake-up port spreads them into thread 1's slot.
@@ -120,9 +128,10 @@ A second reading of the plan later found the cases R-1 to R-6.
      - medium
      - The SSIT result is registered at dispatch. The store-set check moves to
        dispatch (see R-1), so P0 reads one stored tag.
-     - Not yet run for the predictor (not built). Two full-size syntheses of
-       the present build (``make synth``) are recorded in the README. Timing
-       is not yet met.
+     - ``latency`` (four cycles for loads that miss the SSIT). ``make synth``
+       and ``make timing`` on the build with the predictor: the prediction of
+       the cycle after dispatch, from the SQ's release vector through the
+       LFST into the LQ entry, misses by 591 to 603 ps (README, Timing).
    * - R-1
      - Loop ``L: p = p->next; S: store to [p]`` with L and S in one store set.
        The LFST is read in P0 and names S(i+1), which is younger than L(i+1)
@@ -131,8 +140,10 @@ A second reading of the plan later found the cases R-1 to R-6.
      - The LFST is read at dispatch in program order, including older stores
        of the same dispatch group, and the store's tag is kept in the load's
        entry. P0 checks only whether that store has resolved.
-     - Model run ``make model`` (pipeline model, pointer chase). RTL test not
-       yet written (predictor not built).
+     - Model run ``make model`` (pipeline model, pointer chase),
+       ``r1_pointer_chase`` (the thread progresses and its violations fall
+       after training, with the predictor on and off), store-set unit
+       testbench (in-group ordering).
    * - R-2
      - An AMO completes in cycle n and atomic-busy ends. An interrupt in n+1
        flushes the uncommitted AMO after its write, and the AMO runs twice. An
@@ -177,3 +188,146 @@ A second reading of the plan later found the cases R-1 to R-6.
      - A load that found no MSHR within quota wakes on any fill done. The quota
        register is clamped to 15, so the other thread can always get an entry.
      - ``r6_quota_full``, model run ``make model``.
+   * - A-1
+     - Thread 0's CSB is full of lines waiting on ownership, so a committed
+       store Y stays in the SQ while the ROB commits 130 more ops. A younger
+       load L forwards from Y, then an older store R to the same bytes
+       resolves. By the wrapped ROB-ID compare Y looks younger than R, no
+       request is raised and L keeps Y's data.
+     - high
+     - A forward from a committed SQ store is marked like a CSB forward, which
+       is older than every uncommitted store, so only a source that was live at
+       the load's search is compared by ROB ID.
+     - SQ unit testbench (the committed flag of the forwarding source). No
+       top-level test holds a committed store in the SQ across a ROB-ID wrap
+       yet.
+   * - A-2
+     - Thread 0 streams ``lbu`` misses (one miss in 64 loads). Held back, it
+       outlasts the 128-cycle hold, is released with an old backlog and takes
+       both pipes for about 20 cycles, so thread 1's loads-only stream keeps
+       about 0.85 of its solo rate.
+     - medium
+     - Not fixed in this build. A thread should leave "on misses" only after
+       the hold and 64 of its own clean loads with no miss outcome.
+     - Known issue ``fair-share-byte-streams``.
+   * - A-3
+     - Both threads' loads all fall on bank 0. The thread on misses can never
+       use pipe 1, so its owed pick every 8 cycles takes pipe 0 from the other
+       thread, which keeps 7/8 of its solo rate.
+     - medium
+     - Not fixed in this build. An owed pick after 15 idle cycles (one in 16)
+       leaves the other thread at least 0.9375 of its rate on one pipe.
+     - Known issue ``fair-share-same-bank``.
+   * - A-4
+     - The held-back thread borrows the whole LQ pool and the other thread
+       keeps its 16 reserved entries, too few for two loads per cycle once
+       the ROB commits two cycles late.
+     - medium
+     - Not fixed in this build. While exactly one thread is on misses, its
+       LQ pool borrowing should be capped at half the pool.
+     - Known issue ``fair-share-lq-share``.
+   * - A-5
+     - A load is picked in the cycle its thread is flushed, its entry is freed
+       and allocated again, and the registered pick mark moves the new entry
+       to in flight without a pick, so its thread hangs.
+     - medium
+     - No change. Allocation takes priority over the mark, and a freed or
+       killed entry ignores it. The entry's release is registered, so it
+       cannot be allocated in the cycle after the pick.
+     - LQ assertion ``a_alloc_unmarked`` (allocation never meets a mark),
+       ``flush_sweep``, ``random`` flush profiles.
+   * - A-6
+     - An AMO with a late base and a younger load of the same word: the load
+       passes the unresolved AMO and reads the value from before it.
+     - low
+     - Atomics are not built. Their address resolution on the store-address
+       pipe must run the same violation search, which the rules for the
+       units still to come now state.
+     - Not yet written (atomics not built).
+   * - A-7
+     - A load whose PC folds onto a trained SSIT entry of its thread takes
+       five cycles from its operand to its value, even when no store is
+       named, so the four-cycle load-to-use is lost for such loads.
+     - low
+     - Not fixed. Making the load ready at once and cancelling the pick in P1
+       when the prediction names an unresolved store would keep four cycles.
+       It is listed as a known issue.
+     - ``latency`` (loads that do not hit the SSIT). Known issue
+       ``ssit-load-to-use``.
+   * - A-8
+     - The other thread misses once in 128 cycles, so both threads count as
+       on misses and plain age order hands the pipes to the held-back
+       thread's older backlog.
+     - low
+     - Not fixed. The all-hit figure of the requirement is not affected. A
+       rate-based test of "on misses" would close it.
+     - Known issue ``fair-share-rare-misses``.
+   * - A-9
+     - Strict mode. Thread 1 has its 8 MSHRs in use and a load waits for one
+       within quota. A fill done of thread 0 wakes it, it takes pipe 0 ahead
+       of a younger hit on the same bank, and thread 1's trace moves with
+       thread 0's fills.
+     - high
+     - Not fixed. In strict mode the wait must end only on a fill done of an
+       MSHR of the load's own thread.
+     - Known issue ``strict-no-mshr-wake``. No test isolates it yet.
+   * - A-10
+     - Strict mode. Thread 0's CSB ownership hold or an eviction notice of
+       thread 0's ways delays an L2 invalidation of thread 1's line on the
+       shared invalidation port, so a load of thread 1 commits instead of
+       being replayed.
+     - medium
+     - Not fixed. Hold the ready only for the held line, and keep each
+       partition's eviction notices from delaying an L2 invalidation.
+     - Known issue ``strict-invalidation-port``.
+   * - A-11
+     - Strict mode. A line filled into thread 0's ways is hit by thread 1,
+       and lines warmed in shared mode are evicted by the other thread's
+       fills after the switch, so hits and misses depend on the other thread.
+     - medium
+     - Not fixed in the specification of the cache. A thread's accesses in
+       strict mode must look up only its own ways, and lines outside their
+       thread's ways must be dropped when strict mode takes effect.
+     - Known issue ``strict-cache-partition``. The testbench's cache splits
+       its ways by page owner.
+   * - A-12
+     - Strict mode. A miss request of thread 0 refused by the L2 keeps being
+       chosen oldest first, so a younger pending entry of thread 1 waits on
+       thread 0's backpressure. A cache that answers ready one cycle after
+       valid never accepts a request withdrawn at the end of its slot.
+     - medium
+     - Not fixed. Choose the oldest pending entry of the cycle's owner, and
+       state that ``miss_ready_i`` refers to the cycle's owner.
+     - Known issue ``strict-miss-request``.
+   * - A-13
+     - Strict mode, once atomics exist: the rule that one thread's atomic does
+       not start inside the other's read-write window, and the window's hold
+       of the invalidation ready for every line, couple the threads.
+     - medium
+     - Atomics are not built. Their strict-mode rules must serialize only
+       atomics to one line and hold ready only for that line.
+     - Not yet written (atomics not built).
+   * - A-14
+     - A load committed in c-1 and still held in c, when a notice arrives in
+       c, is marked and named in c+1 instead of a younger marked load, which
+       the ROB ignores, so the younger load keeps a stale value (CoRR).
+     - high
+     - No change. A committed entry is no longer valid in the cycle after its
+       commit, only its release is registered, so it is never marked. The
+       rule is stated in the snoop-replay notes.
+     - Not yet covered by a directed test of a commit in c-1.
+   * - A-15
+     - An ALU op is the ROB head in c and commits in c, a load right behind it
+       reads a noticed line in c. The interface exempts only the head of c,
+       the pipes compare with the head of the cycle of the compare, and a
+       test written from one fails against the other.
+     - low
+     - Not fixed. One rule must be stated for both.
+     - Known issue ``snoop-head-cycle``.
+   * - A-16
+     - The head load misses, and a stream of notices for its line lands
+       between each fill done and its read again, so it never reads.
+     - low
+     - Not fixed. The hold after a fill that the CSB head waits on would also
+       have to cover the head load, or the L2 must not repeat the pattern.
+     - Known issue ``snoop-head-progress``.

@@ -171,8 +171,20 @@ data from an SQ store younger than the resolving store. It is presented in s+1,
 the earliest cycle of the store's completion, so the ROB never commits that
 load first. Each resolving store gets its own request, so stores resolving in
 consecutive cycles give requests in consecutive cycles. The block drops a
-request whose load a flush of the thread kills in s or s+1. With each request
-the block trains its store-set predictor and counts a store-load violation.
+request whose load a flush of the thread kills in s or s+1. With each
+violation request it presents, the block trains its store-set predictor and
+counts a store-load violation.
+
+A snoop request names a load that was written back and not committed when its
+line was invalidated, evicted or written by the other thread (see
+Invalidation). It is presented in the cycle after the notice and counted as a
+snoop replay.
+
+When a violation request and a snoop request of one thread fall in the same
+cycle, the one naming the older load is sent and the other is dropped. The
+flush that answers the sent request kills the other load too. Neither request
+can name a load that commits in the request cycle, so the ROB never ignores
+the sent request for that reason.
 
 Commit, ROB head and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -310,6 +322,28 @@ for an MSHR that a CSB head (or atomic) waits on until that head has presented
 its retried write, for at most 4 cycles after the fill. The CSB cannot tell a
 read fill from an ownership fill, so the hold follows every fill it waits on.
 
+A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
+acts on the loads of its line in both threads. The two kinds act alike. A CSB
+write of one thread acts in the same way on the other thread's loads of the
+written line, in cycle c of its done answer. A write answered not writable has
+no effect. What happens to a load of the line depends on where it is in c:
+
+==================================  ==============================================
+Load in cycle c                     Effect
+==================================  ==============================================
+not picked, P0 or P1                none (its cache read comes after the change)
+P2 or P3                            cancelled, not written back, picked again
+written back, not committed         named by a replay request in c+1
+committed in c or c+1               keeps its value and is not named
+ROB head of its thread in c         keeps its value in P2, P3 and after writeback
+==================================  ==============================================
+
+The request of a thread names the oldest load marked in c that is not
+committed in c+1, so a commit in c+1 does not hide a younger marked load. A
+flush in c+1 that kills the named load drops the request. Notices in
+consecutive cycles give requests in consecutive cycles, each for its own
+notice.
+
 Registers
 ~~~~~~~~~
 
@@ -332,11 +366,16 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 ``status_o``           out    [thread] ``status_t``: LQ, SQ, CSB, MSHR and waiting-load
                               (replay) occupancy, quiet
+``slot_o``             out    ``slot_t``: strict, owner of the cycle
 =====================  =====  ===============================================================
 
 Occupancy counts the thread's held entries, including entries in the operand
 drain hold. Quiet is high when every count of the thread is zero. Status is
 registered.
+
+``slot_o`` is registered and valid in the cycle it names. ``strict`` is the
+active mode (MODE bit 0), and ``owner`` is the thread that owns the cycle while
+``strict`` is high. In shared mode ``owner`` has no meaning.
 
 Register map
 ------------
@@ -407,10 +446,13 @@ Load value on ``load_wb_o``, full forward         t+4
 Load value, PC hit in the SSIT, no store to wait  t+5
 TLB request of that load                          t+2
 Cache read of that load                           t+3
+Cache read of that load, strict mode              t+4
+Load value on ``load_wb_o``, cache hit, strict    t+5
 Store base presented                              cycle s
 Store TLB request                                 s+2
 Earliest store completion (data present)          no earlier than s+5
 Replay request caused by that store               no earlier than s+5
+Snoop replay request, notice accepted in cycle c  c+1
 Credit after the free that enabled it             within 2 cycles
 Register read data                                cycle after the read
 ================================================  =========================================
@@ -423,6 +465,12 @@ Unresolved older store addresses do not delay it. A load whose PC hits the SSIT
 takes one more cycle. When its set names an older store whose address is
 unresolved, its value is on the writeback port no earlier than four cycles
 after that store's S3 cycle.
+
+In strict mode the load-to-use is five cycles, because the load reads the cache
+two cycles after its TLB request (see Partition modes). It needs in addition
+that t+2 is a slot of the load's thread. Otherwise the load is picked one
+cycle later and every step after the pick moves with it. A store's TLB request
+is likewise in s+2 only when s+2 is its thread's slot.
 
 Load values and ordering
 ------------------------
@@ -442,8 +490,18 @@ ready write is granted within two cycles in shared mode.
 
 Loads of one thread keep load-load order towards other harts: a load that has
 executed and is not committed when its line is invalidated, evicted or written
-by the other thread is replayed, except the oldest uncommitted memory op of its
-thread, which keeps its value. FENCE with W before and R after orders the
+by the other thread is replayed, except the thread's ROB head (``rob_head_i``
+in the notice cycle, before that cycle's commits), which keeps its value.
+
+The ROB head stands in for the oldest uncommitted memory op of the thread. It
+is exempt only while no older op of another kind is uncommitted. That is
+enough for progress, because the ops older than the oldest memory op commit
+without the block, so that op becomes the head and from then on keeps its
+value against any stream of notices. The exact oldest memory op would need the
+commit state of every SQ op and an age search over both queues in the notice
+cycle, and the pipes could not tell it from their own ROB IDs.
+
+FENCE with W before and R after orders the
 thread's stores before its later loads. Other fences and FENCE.TSO need no
 action, because stores drain in order and loads behave as if performed at
 commit.
@@ -500,12 +558,24 @@ outcome.
    * - Invalidation accepted in cycle c, load on that line in P0 or P1
      - The load reads the cache after the line is gone and misses. No replay.
    * - Invalidation accepted in cycle c, load on that line in P2 or P3
-     - The load is cancelled before writeback and picked again.
+     - The load is cancelled before writeback and picked again, unless it is
+       the ROB head of its thread.
    * - Invalidation accepted in cycle c, load written back and not committed
-     - A replay request naming the load is presented in c+1, unless the load
-       is the oldest uncommitted memory op of its thread.
+     - A replay request naming the oldest such load of the thread is presented
+       in c+1, unless the load is the ROB head of its thread in c.
    * - Invalidation accepted in cycle c, load committing in c or c+1
-     - The load keeps its value and is not named.
+     - The load keeps its value and is not named. If an older marked load
+       commits in c+1, the request names the oldest marked load that does not.
+   * - CSB write of one thread answered done in cycle c, load of the other
+       thread on that line
+     - As for an invalidation accepted in c. The writing thread's own loads
+       are not affected.
+   * - Invalidation accepted in cycle c and a flush in c or c+1 that kills the
+       load to be named
+     - No request is presented for that load.
+   * - Snoop request and violation request of one thread in one cycle
+     - The request naming the older load is sent. The other is dropped,
+       because the answering flush kills its load as well.
    * - Store address resolving (S3 in cycle s), younger same-thread overlapping
        load in P0, P1, P2 or P3
      - The load's P3 search is in s or later and sees the store's address. It
@@ -609,15 +679,34 @@ Not on misses                         Every load-pipe slot its loads can take, l
 A pick is seen as the load's TLB request on its pipe in the next cycle.
 
 In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
-slots to thread 1, counted from the cycle after the mode took effect. Picks on
-all three pipes, the write port, miss requests and atomic accesses of a slot
-belong to its owner. A pick reads the cache three cycles later, so the cache
-reads of a cycle belong to the other thread than its write. The threads never
-share a port in one cycle, but a cache in which a write delays a read of the
-same cycle would couple them. The queues and the CSB split in fixed halves and
-each thread has 8 MSHRs. Thread 1's completion cycles then depend only on its
-own traffic, provided that the TLB, cache and L2 models do not couple the
-threads (a cache partitioned by thread and fixed latencies).
+slots to thread 1, counted from the cycle after the mode took effect. Every TLB
+request, cache read, cache write and miss request of a cycle belongs to that
+cycle's owner, and so will every atomic access. The pickers of all three pipes
+pick in the cycle before a slot of the picked thread, so that the TLB request
+(P1 of a load, S1 of a store) falls in that slot. A load holds its TLB answer for
+one cycle and reads the cache two cycles after its TLB request, again in its
+own slot. P3 follows in the next cycle. The threads never share a port in one
+cycle. The queues and the CSB split in fixed halves and each thread has 8 MSHRs.
+
+Thread 1's completion cycles then depend only on its own traffic, provided that
+the TLB, the cache and the L2 do not couple the threads. In strict mode the
+cache learns the owner of each cycle from ``slot_o`` and must:
+
+* write a thread's fills into the array, and present their fill done, only in
+  cycles that the thread owns
+* be partitioned by thread (ways), so that one thread's fills never evict the
+  other thread's lines
+* answer reads and writes with fixed latencies, whatever the other thread does
+
+Because a read and a write of one cycle both belong to the owner, the cache may
+let them delay each other (a busy read answer, for example) without coupling
+the threads. The same holds for a fill and a read of one cycle. The TLB and the
+L2 must answer one thread independently of the other thread's traffic.
+
+The rules above that name a load's pipe stage apply in strict mode with the
+cache read one cycle after P2. An invalidation accepted in cycle c makes a load
+that reads the cache after c miss, and cancels a load that read the cache in c
+or earlier and is not yet written back.
 
 Features not yet built
 ----------------------
@@ -626,7 +715,6 @@ The ports of every feature are present. In the present build the following
 behave differently from the text above, and the README lists them as known
 issues:
 
-* Invalidations are accepted and have no effect on loads (no snoop replay).
 * AMO, LR and SC are not built. Dispatching one is a protocol error in this
   build. ``atomic_busy_o`` stays low.
 * An access that crosses an 8-byte boundary is not split. It raises

@@ -115,6 +115,15 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
   line written, only in a cycle that thread owns. The ways are split by thread
   (a line sits in the ways of the thread whose page holds it), so an eviction
   notice in strict mode names only a line of the cycle's owner.
+* A test can place its own notices, each from a due cycle and ahead of the
+  random ones. A notice can carry an 8-byte store of another hart (hart 6 in
+  the reference model), which is written to memory in the cycle after the
+  notice is taken, as by a core that has just gained ownership. The model
+  records it as a store of that hart and one write at the coherence point, so
+  the sequential check and the RVWMO checker see a legal write. When the line
+  is absent at the due cycle the store lands at once, without a notice.
+* Pages can be mapped by both threads, so that one thread's line writes meet
+  the other thread's loads.
 * The miss handling of the cache model is reset with the block, so requests
   outstanding at a reset are dropped without a fill done. Line state, data and
   pending invalidations stay, and the TLB model is not reset at all, so walks
@@ -167,6 +176,41 @@ registers                      read data valid exactly in the cycle after a read
 replay, atomic busy            replay requests are acted on. ``atomic_busy_o`` stays low while
                                no atomic is dispatched
 =============================  ====================================================================
+
+Snoop monitor
+~~~~~~~~~~~~~
+
+The snoop tests run a monitor over every notice taken in cycle c and every
+line write answered done in cycle c. A notice concerns the loads of both
+threads, a write those of the other thread. For the loads of its line:
+
+* none is written back without an exception in c or c+1, because a load in
+  P2 or P3 in c must be cancelled
+* the loads written back before c and still neither committed nor killed in
+  c+1 are replayed. A replay request in c+1 must name the oldest of them or
+  an older op. The ROB head presented in c is exempt, and so is the oldest op
+  left after the commits of c, because the specification does not say on
+  which side of those commits the oldest uncommitted memory op is taken
+* a request with reason snoop in c+1 must name one of those loads that has
+  not committed in c+1 and is not the ROB head of c
+
+The exempt load may return the value from before the write, so its value is
+not compared with the sequential model, and neither is a load of a word that
+both threads store to. The RVWMO checker still judges both. At the end, the
+snoop replay counter (0x50) of each thread must equal the requests with reason
+snoop that the monitor saw, except in ``snoop_random``, where a flush can drop
+a pending request and the counter is only printed.
+
+With snoop replay built, every snoop run of the list passes except two, which
+are listed as known issues. ``snoop_stages`` stops because thread 0's round 5
+is not done within 300 cycles, which is under diagnosis. ``snoop_random`` with
+seed 2 stops because its monitor exempts the oldest uncommitted memory op of a
+thread, while the specification now exempts the thread's ROB head.
+
+With the replay checks of the monitor turned off in a local build, which is
+not part of the tree, ``snoop_corr`` and ``snoop_csb_write`` go on to read new
+then old and fail in the RVWMO checker, and ``snoop_random`` commits a load
+whose value predates another hart's write and fails the sequential check.
 
 At the end of every test the block must go quiet, with every status count
 zero, every committed store written to the cache, the memory equal to the
@@ -440,6 +484,42 @@ latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below
 strict_trace           Strict-mode isolation measurement, below
+snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
+                       the younger written back first. Another hart then writes the word and
+                       its L2 invalidation is taken in cycle c. The younger load must be named
+                       by a snoop replay request in c+1, and both loads return the new value,
+                       so the pair never reads new then old
+snoop_evict            Eviction notices for lines with four written-back loads held before
+                       commit, on both threads, with the ROB head on the line or on another
+                       line. One request in c+1 names the oldest load that is not the head
+snoop_csb_write        A page mapped by both threads. Thread 1 stores to a line whose loads
+                       thread 0 holds written back, and the request follows one cycle after
+                       the done answer. In every second round thread 0 loads the stored word
+                       twice, the younger first, and must not read new then old
+snoop_stages           A load whose base arrives in cycle t and another hart's write to its
+                       word taken in t to t+7, an older load at the ROB head. Classed by its
+                       cache read, the load is in P0 or P1 (no request, it misses and reads
+                       the new value), in P2 or P3 (not written back in c or c+1, read again)
+                       or written back (named in c+1), and each class must occur. Then loads
+                       committing in c or c+1 keep the old value and are not named, and a load
+                       at the head keeps its value while the younger load is named
+snoop_storm            40 loads of thread 0 on one line. A notice follows every writeback on
+                       the line, every second one with another hart's write, and the ROB
+                       commits the head three cycles after its writeback. Each commit must
+                       follow the previous one within 150 cycles, which only the exemption of
+                       the oldest op allows
+snoop_ownership_hold   A store to a readable line commits and three loads behind it are held
+                       written back. The notice of another hart's write is presented 0 to 3
+                       cycles after the ownership fill. It is not taken in the fill cycle or
+                       before the retry, is taken within 5 cycles of the fill, and the second
+                       load is named in the cycle after. Both threads
+dr2_snoop_commit       Six loads held before commit, four on the line of another hart's write
+                       taken in cycle c. Commit starts 3 cycles before c to 3 after, with one
+                       or two commits a cycle, on both threads. Loads committed in c or c+1
+                       keep the old value and are never named, and the others are replayed
+snoop_random           The random programs with evictions and L2 invalidations at 20 and 10
+                       per mille a cycle, and another hart writing words that the threads load
+                       and never store, at 20 per mille a cycle (``+remote_rate``)
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load value
@@ -672,12 +752,9 @@ make 150 miss requests and the ``flushes`` run must take 20 flushes and
 exceptions. Thread 0 must still have work when thread 1 finishes. The slot
 checks at the ports must find no mismatch.
 
-On the present build ``strict_random``, ``strict_load_to_use`` and
-``mode_switch`` fail and are listed as known issues. The TLB requests of a
-strict cycle carry the other thread than ``slot_o`` names, while cache reads,
-writes and miss requests match it. A lone hit of thread 0 takes 4 cycles when
-its base comes in a cycle of thread 1 and 5 cycles otherwise. ``strict_trace``
-is listed as well, because it checks the same ports.
+With the slot alignment built, every strict-mode test of the list passes.
+``strict_load_to_use`` measures five cycles on both threads, and
+``strict_trace`` finds no difference in thread 1's trace.
 
 Interrupt sweep
 ---------------
@@ -752,6 +829,12 @@ Run                    Swept thread    Window        Runs    Flush-to-quiet     
 ``iss_sweep.2``        1               cycles 6-215  210     max 34, median 34  20 runs, max 4,
                                                                                 median 3
 =====================  ==============  ============  ======  =================  ====================
+
+These figures were taken before loads passed stores. On the present build
+``iss_sweep.1`` gives the same maximum and median for thread 0, and
+``iss_sweep.2`` stops at the interrupt 217 cycles after the reset, because
+thread 0's writebacks before it differ from the reference run. That run is
+listed as a known issue.
 
 Every interrupt killed ops, 36 on average in the first run and 41 in the
 second. Most of them killed an op still waiting for a late operand, so the
@@ -1081,36 +1164,14 @@ tests forbid their outcomes with and without fences.
 Litmus results
 ~~~~~~~~~~~~~~
 
-We ran every line of ``dv/tests/mp_tests.txt`` once, 200 iterations each, with
-the present build, which has no snoop replay. The forbidden outcome appears in
-these runs, all listed in the known-issues file:
-
-==========================  =====================  ================================
-Run                         Forbidden outcomes     Cause
-==========================  =====================  ================================
-mp_fence                    3 of 200               load-load order not kept
-mp_tso                      3 of 200               load-load order not kept
-sb_fence                    43 of 200              load after FENCE W,R not replayed
-r_fence                     2 of 200               load after FENCE W,R not replayed
-wrc_fence                   2 of 200               load-load order not kept
-iriw_fence                  1 of 200               load-load order not kept
-iriw_tso                    3 of 200               load-load order not kept
-corr                        3 of 200               load-load order not kept
-corr_fence                  3 of 200               load-load order not kept
-mp_fence, harts 0 and 1     1 of 200               load-load order not kept
-sb_fence, harts 0 and 1     32 of 200              load after FENCE W,R not replayed
-corr, harts 0 and 1         5 of 200               load-load order not kept
-==========================  =====================  ================================
-
-Every one of these needs a load that executed early to be replayed when its
-line is invalidated or written by another hart before the load commits.
-wrc_tso passed with its seed, although it depends on the same mechanism. The
-LB, S, 2+2W, CoWR and CoRW runs saw no forbidden outcome. The relaxed outcome
-never appears in the plain LB, S and 2+2W runs, because stores reach the cache
-only after commit and in order, and it did not appear in the plain WRC run
-with its seed. The plain MP, SB, R and IRIW runs saw their relaxed outcome 5,
-43, 3 and 3 times. One run takes 20 to
-40 s of a heavily shared machine.
+We ran every line of ``dv/tests/mp_tests.txt`` once, 200 iterations each, in
+``make test`` on the build with snoop replay, and no run showed a forbidden
+outcome. Before snoop replay was built the same list showed forbidden outcomes
+in 12 runs (MP, SB, R, WRC and IRIW with fences, MP and IRIW with FENCE.TSO,
+CoRR plain and fenced, and MP, SB and CoRR within one LSU), which shows that the
+suite sees the failures it is meant to see. The relaxed outcome never appears
+in the plain LB, S and 2+2W runs, because stores reach the cache only after
+commit and in order. Each run prints the outcomes it saw and how often.
 
 Planned cases
 -------------
@@ -1119,10 +1180,6 @@ These need parts that are not built yet, or are not written yet:
 
 * Store-set predictor clear by the register bit and by the clear interval,
   and a predicted store that is flushed before it resolves.
-* Snoop replay: an invalidation between two same-address loads that executed
-  out of order, and each row of the meeting table for an invalidation against
-  a load in P0 to P3, written back, committing in the notice cycle or the next,
-  and the oldest uncommitted memory op of a thread, which keeps its value.
 * Atomics: AMO and SC never forward, a load behind an AMO or SC waits for its
   completion, an SC after its reservation is invalidated, misaligned LR, SC
   and AMO. The read-write window starts in the cycle of the atomic's cache

@@ -62,9 +62,7 @@ module blsu_top
   // INVALIDATION
   input  logic                                                 inval_valid_i,
   output logic                                                 inval_ready_o,
-  /* verilator lint_off UNUSEDSIGNAL */  // line and kind feed snoop replay, not yet built
   input  inval_t                                               inval_i,
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // REGISTERS
   input  logic                                                 csr_valid_i,
@@ -79,6 +77,8 @@ module blsu_top
   output slot_t                                                slot_o
 );
 
+  `include "blsu_assert.svh"
+
   localparam int unsigned MshrRequesters = LoadPipes + 1;
   localparam int unsigned MshrCsbPort = LoadPipes;
 
@@ -92,6 +92,7 @@ module blsu_top
   // CONFIGURATION
   config_t                                              config_q;
   thread_t                                              slot_thread;
+  thread_t                                              slot_next_thread;  // for the pickers
   events_t [EventSources-1:0][NumThreads-1:0]           events;
 
   // ALLOCATION
@@ -145,6 +146,7 @@ module blsu_top
   csb_xfer_t    [NumThreads-1:0]                        csb_xfer;
   logic         [NumThreads-1:0]                        csb_xfer_ready;
   logic         [NumThreads-1:0]                        csb_write_done;
+  line_addr_t                                           csb_write_line;
   logic         [NumThreads-1:0]                        csb_empty;
 
   // OCCUPANCY
@@ -153,6 +155,11 @@ module blsu_top
   logic [NumThreads-1:0][SqCountW-1:0]                  sq_count;
   logic [NumThreads-1:0][CsbCountW-1:0]                 csb_count;
   logic [NumThreads-1:0][MshrCountW-1:0]                mshr_count;
+
+  // SNOOP SOURCES
+  logic                                                 inval_take;
+
+  assign inval_take = inval_valid_i && inval_ready_o;
 
   // REGISTERS
   blsu_csr #(
@@ -174,6 +181,7 @@ module blsu_top
     .mshr_count_i  (mshr_count),
     .config_o      (config_q),
     .slot_thread_o (slot_thread),
+    .slot_next_thread_o (slot_next_thread),
     .status_o
   );
 
@@ -202,7 +210,7 @@ module blsu_top
     .clk_i,
     .rst_ni,
     .config_i       (config_q),
-    .slot_thread_i  (slot_thread),
+    .slot_thread_i  (slot_next_thread),
     .lane_alloc_i   (lane_alloc),
     .lq_ready_i     (lq_ready),
     .lq_replay_i    (lq_replay),
@@ -259,6 +267,11 @@ module blsu_top
     .fill_valid_i,
     .fill_mshr_i,
     .csb_write_done_i (csb_write_done),
+    .csb_write_line_i (csb_write_line),
+    .inval_valid_i    (inval_take),
+    .inval_i,
+    .rob_head_valid_i,
+    .rob_head_i,
     .replay_valid_o,
     .replay_o,
     .train_o          (ss_train),
@@ -315,11 +328,18 @@ module blsu_top
     ) u_load_pipe (
       .clk_i,
       .rst_ni,
+      .strict_i        (config_q.strict),
       .pick_i          (load_pick[pipe]),
       .read_i          (load_read[pipe]),
       .flush_valid_i,
       .flush_rob_id_i,
       .sq_release_i    (sq_release),
+      .inval_valid_i   (inval_take),
+      .inval_line_i    (inval_i.line),
+      .write_done_i    (csb_write_done),
+      .write_line_i    (csb_write_line),
+      .rob_head_valid_i,
+      .rob_head_i,
       .tlb_req_valid_o (tlb_req_valid_o[pipe]),
       .tlb_req_o       (tlb_req_o[pipe]),
       .tlb_resp_i      (tlb_resp_i[pipe]),
@@ -394,6 +414,7 @@ module blsu_top
     .inval_valid_i,
     .inval_ready_o,
     .write_done_o     (csb_write_done),
+    .write_line_o     (csb_write_line),
     .empty_o          (csb_empty),
     .csb_count_o      (csb_count)
   );
@@ -415,5 +436,25 @@ module blsu_top
     .fill_mshr_i,
     .mshr_count_o  (mshr_count)
   );
+
+  // ASSERTIONS
+  // In strict mode every TLB request, cache access and miss request of a cycle is the owner's
+  /* verilator lint_off SYNCASYNCNET */
+  for (genvar port = 0; port < TlbPorts; port++) begin : g_assert_tlb
+    `BLSU_ASSERT(a_strict_tlb_owner,
+                 config_q.strict && tlb_req_valid_o[port] |-> tlb_req_o[port].thread == slot_thread)
+  end
+
+  for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_assert_read
+    `BLSU_ASSERT(
+        a_strict_read_owner,
+        config_q.strict && cache_rd_valid_o[pipe] |-> cache_rd_o[pipe].thread == slot_thread)
+  end
+
+  `BLSU_ASSERT(a_strict_write_owner,
+               config_q.strict && cache_wr_valid_o |-> cache_wr_o.thread == slot_thread)
+  `BLSU_ASSERT(a_strict_miss_owner,
+               config_q.strict && miss_valid_o |-> miss_o.thread == slot_thread)
+  /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -16,6 +16,7 @@ class tb_flight;
   longint kill_cycle = -1;
   longint resolve_cycle = -1;  // store S3 seen at the TLB port, -2 when two stores could own it
   bit killed;
+  bit snoop_kept;  // oldest op at a snoop of its line, so its value may predate the write
   xdata_t value;
   exc_cause_e cause;
   va_t tval;
@@ -127,6 +128,7 @@ class tb_core;
   tb_flight flights[$];
   bit mode_settled = 1;
   bit check_values = 1;  // cleared where harts share memory and a load has more than one legal value
+  bit unchecked_words[longint unsigned];  // PA words both threads write, left to the RVWMO checker
 
   // port values
   logic [NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
@@ -243,12 +245,14 @@ class tb_core;
   function void thread_step(tb_thread thread, credit_t credit);
     int flush_from;
     int restart;
+    int replay_from;
     int count;
     int limit;
     bit flushed;
 
     flush_from = -1;
     restart = -1;
+    replay_from = -1;
     flushed = 0;
 
     // ROB head, as it stands before this cycle's commits
@@ -267,7 +271,7 @@ class tb_core;
             thread.rob[position].dispatch_cycle < thread.replay_cycle) begin
           flush_from = position;
           restart = thread.rob[position].index;
-          thread.replays++;
+          replay_from = position;
         end
       end
     end
@@ -310,6 +314,9 @@ class tb_core;
       else if (rng.chance(knobs.flush_mispredict)) flush_from = rng.range(0, thread.rob.size() - 1);
       if (flush_from >= 0) restart = thread.rob[flush_from].index;
     end
+
+    // a replay counts only when its own flush is the one applied
+    if (replay_from >= 0 && flush_from == replay_from) thread.replays++;
 
     // in-order commit of ops done in an earlier cycle
     count = 0;
@@ -371,7 +378,7 @@ class tb_core;
                      flight.text(), cause, tval));
     end
     if (flight.op.op == OpLoad && check_values) begin
-      if (value != flight.value) begin
+      if (value != flight.value && !flight.snoop_kept && !unchecked_words.exists(pa >> WordOffW)) begin
         fail($sformatf("%0s returned %h, the model expects %h (written back in cycle %0d)",
                        flight.text(), flight.value, value, flight.done_cycle));
       end

@@ -11,10 +11,13 @@ independent of the other's.
                      v                       v                        v
   +----------+   +---------+   +----------------------+   +-----------------------+
   | blsu_csr |   | alloc   |-->| LQ (64)   SQ (48)    |<--| commit / flush by ROB |
-  | regs,    |   | credits |   | wait states, masks   |   +-----------------------+
-  | counters |   +---------+   +----------------------+
-  +----------+                   |      |        ^  ^
-                         ready   v      v ready  |  | forwarding search
+  | regs,    |   | credits |   | wait states, masks,  |   +-----------------------+
+  | counters |   +---------+   | violation search,    |--> replay requests (per thread)
+  +----------+        |        | snoop marks          |<-- invalidations, evictions
+  | storeset |<-------+        +----------------------+
+  | SSIT,    |---------------->  |      |        ^  ^
+  | LFST     |  predicted store  |      |        |  | forwarding search
+  +----------+           ready   v      v ready  |  |
                          +--------------------+  |  |
                          | issue: age matrices|  |  |
                          | pickers, cap, slots|  |  |
@@ -22,7 +25,7 @@ independent of the other's.
                            |        |        |   |  |
                            v        v        v   |  |
                     load pipe 0  load pipe 1  store-address pipe
-                    P0..P3       P0..P3       S0..S3
+                    P0..P3       P0..P3       S0..S3 (S3: violation search)
                       |  |         |  |          |
                 TLB <-+  +-> cache read ports    +--> TLB
                       |            |
@@ -42,9 +45,20 @@ independent of the other's.
   counted, and killed entries held out of allocation for the 32-cycle operand
   drain limit.
 - Age-ordered picks over both threads on two load pipes (the second on another
-  bank) and one store-address pipe, the per-thread replay cap with the oldest
-  load exempt, the shared-mode fair share and the strict-mode slots.
-- Load pipes with a four-cycle load-to-use on a hit and on a full forward,
+  bank) and one store-address pipe from registered ready bits, the per-thread
+  replay cap with the oldest load exempt, the shared-mode fair share with a
+  guaranteed minimum pick rate for a thread on misses, and the strict-mode
+  slots.
+- Loads that issue past older stores with unresolved addresses. The violation
+  search at the store's S3 names the oldest violating load of the thread on
+  the replay-request port in the next cycle and trains the store-set
+  predictor (thread-tagged SSIT, per-thread LFST read at dispatch in program
+  order, strict-mode halves).
+- Snoop replay. Invalidation and eviction notices and the other thread's
+  writes cancel loads in flight on the line and replay written-back
+  uncommitted loads through the ROB, with the ROB head exempt.
+- Load pipes with a four-cycle load-to-use on a hit and on a full forward
+  (five in strict mode, and five for a load whose PC hits the SSIT),
   byte-masked forwarding from the youngest older store of the same thread (SQ,
   then the thread's CSB), partial-overlap and missing-data waits, and precise
   page, access and word-crossing faults.
@@ -55,29 +69,29 @@ independent of the other's.
   retry and the invalidation hold after the fill.
 - The miss table with same-line merging across both pipes and the CSB,
   per-thread quotas, oldest-first miss requests and fill wake-ups.
+- Strict mode in which every TLB request, cache read, cache write and miss
+  request of a cycle belongs to that cycle's owner, given on ``slot_o`` to the
+  cache.
 - Registers, per-thread counters, mode switch with the pending stall, status.
 
-## Not built yet
+## Known issues
 
-These features have their ports and places in the structures, and the
-specification describes them, but the present build does not have them:
+Failing runs, features not yet built and missed targets stand in one list,
+`dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
+its runs, so a listed run does not fail `make test`. In short:
 
-- Violation detection and the store-set predictor. A load waits until every
-  older store of its thread has its address, so no replay request is ever
-  raised.
-- Snoop replay. Invalidations are accepted and do not affect loads, so
-  load-load order against other harts is not yet kept.
-- AMO, LR and SC. Dispatching one is a protocol error in this build.
-- Splitting of accesses that cross an 8-byte boundary. They raise
-  address-misaligned instead.
-- In strict mode the cache reads of a cycle belong to the other thread than
-  the cycle's write and miss request, because a load reads the cache three
-  cycles after its pick. The plan has every cache access of a cycle belong to
-  one thread. The trace comparison holds with the cache model used, whose read
-  and write ports do not delay each other.
-- The RVWMO checker, the two-LSU litmus tests, the interrupt sweep over
-  compiled programs (the present sweep runs over generated code), coverage,
-  mutants, timing closure and layout.
+- AMO, LR and SC and the splitting of accesses that cross an 8-byte boundary
+  are not built. Dispatching an atomic is a protocol error, and a crossing
+  access raises address-misaligned.
+- Review findings not yet fixed: strict-mode couplings through a load's wait
+  for an MSHR, the shared invalidation port, the cache's partition rules and
+  the miss-request choice; fair-share cases with byte or same-bank streams and
+  with a late-committing ROB; the rule for which cycle's ROB head a snoop
+  exempts. Each is a row of `doc/design_review.rst`.
+- A load whose PC hits the SSIT takes five cycles from operand to value.
+- Timing is not met (see Timing). Coverage, formal proofs in CI and the placed
+  and routed build are not run.
+- The RVWMO checker does not yet run over the two-LSU litmus runs.
 
 ## Measured results
 
@@ -87,42 +101,64 @@ Measured by `make test`, targets from the requirements:
 | --- | --- | --- | --- |
 | Load-to-use, cache hit | `latency` | 4 cycles | 4 cycles |
 | Load-to-use, full forward | `latency` | 4 cycles | 4 cycles |
+| Load-to-use in strict mode, both threads | `strict_load_to_use` | 5 cycles | none stated |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
-| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles | `fairness` | 0.998 to 1.007 | at least 0.9 |
-| The same with the measured thread on loads only (2.0 loads per cycle alone) | `fairness` | 0.936 to 0.945 | at least 0.9 |
-| Load-pipe picks of the thread on misses per cycle with an eligible load, loads-only stream | `fairness` | 0.126 to 0.138 | at least 0.125 |
-| Thread 1's completion trace in strict mode, differences with and without thread 0 | `strict_trace` | 0 | 0 |
+| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles | `fairness` | 0.997 to 1.007 | at least 0.9 |
+| The same with the measured thread on loads only (2.0 loads per cycle alone) | `fairness` | 0.936 to 0.946 | at least 0.9 |
+| Load-pipe picks of the thread on misses per cycle with an eligible load, loads-only stream | `fairness` | 0.126 to 0.141 | at least 0.125 (the specification's minimum) |
+| Flush-to-quiet after an interrupt, thread 0, over every cycle of a window of a compiled program | `iss_sweep` | max 39, median 34 cycles | none stated |
+| Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds, with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 
-In shared mode a thread on misses goes behind the other thread's loads and is
-owed one load-pipe pick after 7 cycles without one, so beside a thread that
-fills both pipes it gets one pick in 8 cycles.
+The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
+for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
+`fairness_solo_rate`). The review findings A-2 to A-4 in
+`doc/design_review.rst` describe streams that these runs do not cover and for
+which the bound is not met.
+
+The litmus suite (`make test`, two-LSU runs `mp_litmus`) runs 28 tests, plain,
+fenced and with FENCE.TSO, 200 iterations each, across both LSUs and within
+one. No forbidden outcome was seen in the last run, and each run prints the
+allowed outcomes it saw.
+
+The mutant campaign (`make mutants`) applies 30 deliberate one-line faults of
+`dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
+its named test. In the last run all 30 were killed and none is waived. One
+row of the first draw left the table because the fair-share rewrite removed
+its line, and a later draw added one for the same unit.
 
 `make model` runs both Murphi models to completion with no error (protocol
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
 allocation exclusivity and the reserve guarantee (allocation queue at 8
 entries) and per-thread drain order and the write-port wait (CSB at full size)
-by k-induction. Neither target is part of CI.
+by k-induction. Neither target is part of CI, and neither was rerun on the
+present RTL.
 
 ## Timing
 
-The full-size block was synthesized twice with `make synth` (OpenROAD flow
-scripts, ASAP7, slow corner, ideal clocks, before placement), outside CI, and
-timed with OpenSTA on the synthesized netlist. Timing is not met.
+The full-size block is synthesized with `make synth` (OpenROAD flow scripts,
+ASAP7, slow corner, ideal clocks, before placement), outside CI, and `make
+timing` reports its setup timing with OpenSTA on the synthesized netlist.
+Timing is not met.
 
 | Run | Cell area | Worst slack at 2,500 ps | Total negative slack |
 | --- | --- | --- | --- |
 | First RTL | 69,573 um2 | -818 ps | -353,886 ps |
-| Present RTL | 69,870 um2 | -431 ps | -148,164 ps |
+| RTL before loads passed stores | 69,870 um2 | -431 ps | -148,164 ps |
+| RTL with loads passing stores and the store-set predictor | 86,972 um2 | -947 ps | -343,828 ps |
 
-The first run showed four paths, which were moved in the RTL: the replay-cap
-count in front of the load picker, the flush compare behind the LQ read, the
-forwarding result in front of the miss table, and the flush input in front of
-the store-completion pick. The worst path of the present RTL runs from the SQ's
-address-resolved vector through the LQ's older-store check, both load picks and
-the LQ's in-flight marking. Registering the older-store check, so that a load
-sees a resolved store address one cycle later, is the next step. No placement
-or routing has been run.
+The worst path of the second run, from the SQ's address-resolved vector
+through the LQ's older-store check and both load picks into the LQ's in-flight
+marking, is gone: the ready bits that the pickers read come from flops, a pick
+sets a registered mark, and the store-set check reads a registered SQ vector.
+The third run shows the new worst paths. They start at the SQ's registered
+release vector, pass the LFST's release check and the prediction of the cycle
+after dispatch, and end in the LQ entry's store-set wait (-603 ps at the ready
+flop, -591 ps at the named SQ index) and in the LQ's registered event counts
+(-947 ps). Registering the prediction before the LQ takes it, and counting the
+waits from that register, is the next step. The third run was made before the
+new fair share, snoop replay and the strict-mode hold stage were added, so the
+present RTL has not been timed. No placement or routing has been run.
 
 ## Documents
 
@@ -156,6 +192,8 @@ make lint elab test mutants
 | `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
+| `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
+| `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
 
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
