@@ -192,19 +192,21 @@ module blsu_issue
 
   // A held-back sequential stream sees miss_waiting_i drop between lines. The thread stays
   // on misses for MissHoldCycles after it, and until MissClearPicks of its own first-time
-  // picks in a row have ended without a miss. The pick count covers byte and halfword
-  // streams, whose lines outlast the hold, to avoid releasing a backlog of old loads into
-  // age order. Replays are left out. A pick counts before its outcome is known, so the
-  // first load of a new line can still complete the count three cycles before its miss.
+  // picks in a row have been written back without a miss. The count covers byte and
+  // halfword streams, whose lines outlast the hold, to avoid releasing a backlog of old
+  // loads into age order. Replays are left out. A pick counts only at its P3 result, so
+  // the first load of a new line cannot complete the count before its miss shows.
   localparam int unsigned MissHoldCycles = 128;
   localparam int unsigned MissHoldW = $clog2(MissHoldCycles);
   localparam int unsigned MissClearPicks = 64;
   localparam int unsigned ClearCountW = $clog2(MissClearPicks + 1);
 
   logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_d, miss_hold_q;
-  logic [NumThreads-1:0][ClearCountW-1:0] clear_picks_d, clear_picks_q;  // first-time picks since a miss
+  logic [NumThreads-1:0][ClearCountW-1:0] clear_picks_d, clear_picks_q;  // clean results since a miss
   logic [NumThreads-1:0] miss_in_p3;
-  logic [NumThreads-1:0][PickCountW-1:0] first_picks;
+  logic [NumThreads-1:0][PickCountW-1:0] clean_in_p3;  // first-time picks written back
+  logic [NumThreads-1:0] miss_result_q;
+  logic [NumThreads-1:0][PickCountW-1:0] clean_result_q;
   logic [NumThreads-1:0] on_misses;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
@@ -359,24 +361,32 @@ module blsu_issue
   // in strict mode, where the cache read waits a cycle for the owner's slot.
   logic [PickDepth-1:0][LoadPipes-1:0] history_valid_q;
   logic [PickDepth-1:0][LoadPipes-1:0] history_thread_q;
+  logic [PickDepth-1:0][LoadPipes-1:0] history_first_q;  // not a replay
   logic [LoadPipes-1:0] pick_thread_now;
+  logic [LoadPipes-1:0] pick_first_now;
   logic [LoadPipes-1:0] leaves_in_p3;
   logic [LoadPipes-1:0] p3_valid;
   logic [LoadPipes-1:0] p3_thread;
+  logic [LoadPipes-1:0] p3_first;
 
   assign p3_valid  = config_i.strict ? history_valid_q[PickDepth-1] : history_valid_q[PickDepth-2];
   assign p3_thread = config_i.strict ? history_thread_q[PickDepth-1] : history_thread_q[PickDepth-2];
+  assign p3_first  = config_i.strict ? history_first_q[PickDepth-1] : history_first_q[PickDepth-2];
 
   assign pick_thread_now[0] = |(pipe0_onehot & lq_thread_i);
   assign pick_thread_now[1] = |(pipe1_onehot & lq_thread_i);
+  assign pick_first_now[0]  = |(pipe0_onehot & ~lq_replay_i);
+  assign pick_first_now[1]  = |(pipe1_onehot & ~lq_replay_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_valid_q  <= '0;
       history_thread_q <= '0;
+      history_first_q  <= '0;
     end else begin
       history_valid_q  <= {history_valid_q[PickDepth-2:0], pipe1_valid, pipe0_valid};
       history_thread_q <= {history_thread_q[PickDepth-2:0], pick_thread_now};
+      history_first_q  <= {history_first_q[PickDepth-2:0], pick_first_now};
     end
   end
 
@@ -421,30 +431,46 @@ module blsu_issue
     end
   end
 
-  // NEXT FAIR-SHARE STATE
+  // P3 OUTCOMES
+  // The results come late in the cycle, so they are registered before they reach the count
   always_comb begin
-    miss_in_p3 = '0;
+    miss_in_p3  = '0;
+    clean_in_p3 = '0;
     for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
-      if (history_valid_q[PickDepth-1][pipe] && load_result_i[pipe].valid
-          && (load_result_i[pipe].outcome == LoadWait)
-          && (load_result_i[pipe].reason inside {WaitMiss, WaitNoMshr})) begin
-        miss_in_p3[history_thread_q[PickDepth-1][pipe]] = 1'b1;
+      if (p3_valid[pipe] && load_result_i[pipe].valid) begin
+        if ((load_result_i[pipe].outcome == LoadWait)
+            && (load_result_i[pipe].reason inside {WaitMiss, WaitNoMshr})) begin
+          miss_in_p3[p3_thread[pipe]] = 1'b1;
+        end
+        if ((load_result_i[pipe].outcome == LoadDone) && p3_first[pipe]) begin
+          clean_in_p3[p3_thread[pipe]] = clean_in_p3[p3_thread[pipe]] + 1'b1;
+        end
       end
     end
+  end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_result_q  <= '0;
+      clean_result_q <= '0;
+    end else begin
+      miss_result_q  <= miss_in_p3;
+      clean_result_q <= clean_in_p3;
+    end
+  end
+
+  // NEXT FAIR-SHARE STATE
+  always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      first_picks[thread] =
-          PickCountW'(|(pipe0_onehot & lq_of_thread[thread] & ~lq_replay_i))
-          + PickCountW'(|(pipe1_onehot & lq_of_thread[thread] & ~lq_replay_i));
       on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0)
           || (clear_picks_q[thread] < ClearCountW'(MissClearPicks));
-      if (miss_in_p3[thread]) begin
+      if (miss_result_q[thread]) begin
         clear_picks_d[thread] = '0;
-      end else if (clear_picks_q[thread] + ClearCountW'(first_picks[thread])
+      end else if (clear_picks_q[thread] + ClearCountW'(clean_result_q[thread])
                    >= ClearCountW'(MissClearPicks)) begin
         clear_picks_d[thread] = ClearCountW'(MissClearPicks);
       end else begin
-        clear_picks_d[thread] = clear_picks_q[thread] + ClearCountW'(first_picks[thread]);
+        clear_picks_d[thread] = clear_picks_q[thread] + ClearCountW'(clean_result_q[thread]);
       end
       if (miss_waiting_i[thread]) begin
         miss_hold_d[thread] = MissHoldW'(MissHoldCycles - 1);

@@ -10,7 +10,7 @@ module tb_blsu_issue;
   localparam int unsigned FairWindow = 16;  // a thread on misses is owed a pick after 15 idle cycles
   localparam int unsigned FairCycles = 800;
   localparam int unsigned MissHoldCycles = 128;  // on misses this long after miss_waiting_i
-  localparam int unsigned MissClearPicks = 64;  // and until this many first-time picks without a miss
+  localparam int unsigned MissClearPicks = 64;  // and until this many clean first-time results
 
   // CLOCK AND RESET
   logic clk_i;
@@ -77,7 +77,9 @@ module tb_blsu_issue;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
   int unsigned miss_hold[NumThreads];  // cycles the thread stays on misses without miss_waiting_i
-  int unsigned clear_picks[NumThreads];  // first-time picks since the last miss result, saturating
+  int unsigned clear_picks[NumThreads];  // clean first-time results since the last miss result
+  logic [NumThreads-1:0] miss_result_before;  // P3 results of the cycle before
+  int unsigned clean_result_before[NumThreads];
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
@@ -93,6 +95,7 @@ module tb_blsu_issue;
 
   // Pick history of the load pipes, index 0 picked in the cycle before
   logic [PickDepth-1:0][LoadPipes-1:0] history_valid;
+  logic [PickDepth-1:0][LoadPipes-1:0] history_first;  // picked while not a replay
   int unsigned history_index[PickDepth][LoadPipes];
   longint unsigned history_sequence[PickDepth][LoadPipes];
   logic [LoadPipes-1:0] kill_in_p3;  // P3 op killed, entry freed after this cycle
@@ -214,8 +217,9 @@ module tb_blsu_issue;
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
   // A thread is on misses in a cycle with miss_waiting_i set, MissHoldCycles - 1
-  // cycles after it, and until MissClearPicks of its first-time picks have followed its
-  // last miss result in P3. In shared mode a thread that was on misses in the cycle before,
+  // cycles after it, and until MissClearPicks P3 results of its first-time picks have
+  // been written back since its last miss result. The results count from the second
+  // cycle after P3. In shared mode a thread that was on misses in the cycle before,
   // beside a thread that was not, goes behind every load of the other thread. Once it has
   // gone FairWindow - 1 cycles without a pick it goes ahead on pipe 0, and stays behind on
   // pipe 1.
@@ -497,16 +501,23 @@ module tb_blsu_issue;
     int leaves_of[NumThreads];
     logic [NumThreads-1:0] on_misses;
     logic [NumThreads-1:0] miss_of;
+    int clean_of[NumThreads];
+    logic [LoadPipes-1:0] pick_first;
     #1;
     compare_age();
     compare_cycle();
     picks = load_pick_o;
     results = load_result_i;
-    for (int thread = 0; thread < NumThreads; thread++) leaves_of[thread] = 0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      leaves_of[thread] = 0;
+      clean_of[thread]  = 0;
+    end
     miss_of = '0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      pick_first[pipe] = picks[pipe].valid && !lq_replay_i[picks[pipe].index];
       if (results[pipe].valid && results[pipe].outcome == LoadDone) begin
         leaves_of[lq_thread_i[results[pipe].index]]++;
+        if (history_first[p3_depth()][pipe]) clean_of[lq_thread_i[results[pipe].index]]++;
       end
       if (results[pipe].valid && results[pipe].outcome == LoadWait
           && results[pipe].reason inside {WaitMiss, WaitNoMshr}) begin
@@ -532,11 +543,13 @@ module tb_blsu_issue;
     // picks enter the history
     for (int depth = PickDepth - 1; depth > 0; depth--) begin
       history_valid[depth] = history_valid[depth-1];
+      history_first[depth] = history_first[depth-1];
       for (int pipe = 0; pipe < LoadPipes; pipe++) begin
         history_index[depth][pipe] = history_index[depth-1][pipe];
         history_sequence[depth][pipe] = history_sequence[depth-1][pipe];
       end
     end
+    history_first[0] = pick_first;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       history_valid[0][pipe] = picks[pipe].valid;
       history_index[0][pipe] = int'(picks[pipe].index);
@@ -574,19 +587,14 @@ module tb_blsu_issue;
       else if (idle_cycles[thread] < FairWindow - 1) idle_cycles[thread]++;
       on_misses[thread] = miss_waiting_i[thread] || miss_hold[thread] != 0
           || clear_picks[thread] < MissClearPicks;
-      if (miss_of[thread]) begin
+      if (miss_result_before[thread]) begin
         clear_picks[thread] = 0;
       end else begin
-        if (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread
-            && !lq_replay_i[expected.pipe0_index]) begin
-          clear_picks[thread]++;
-        end
-        if (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread
-            && !lq_replay_i[expected.pipe1_index]) begin
-          clear_picks[thread]++;
-        end
+        clear_picks[thread] += clean_result_before[thread];
         if (clear_picks[thread] > MissClearPicks) clear_picks[thread] = MissClearPicks;
       end
+      miss_result_before[thread]  = miss_of[thread];
+      clean_result_before[thread] = clean_of[thread];
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       yield_state[thread] = !config_i.strict && on_misses[thread] && !on_misses[1-thread];
@@ -637,9 +645,11 @@ module tb_blsu_issue;
     lq_live = '0;
     sq_live = '0;
     yield_state = '0;
+    miss_result_before = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       miss_hold[thread] = 0;
       clear_picks[thread] = MissClearPicks;
+      clean_result_before[thread] = 0;
       idle_cycles[thread] = 0;
       starve_run[thread] = 0;
       ahead_cycle[thread] = cycle_count - longint'(FairWindow);
@@ -651,6 +661,7 @@ module tb_blsu_issue;
     lq_waiting = '0;
     lq_picked = '0;
     history_valid = '0;
+    history_first = '0;
     kill_in_p3 = '0;
     bound_known = 1'b0;
   endtask
@@ -694,6 +705,18 @@ module tb_blsu_issue;
     lq_pending_i[entry] = 1'b1;
     lq_replay_i[entry] = replay;
     lq_bank_i[entry] = BankW'(bank);
+  endfunction
+
+  // Write-backs in P3 of the picks in the history. A directed entry can be picked again
+  // while in flight, so the random phase's flight check is left out.
+  function automatic void done_results();
+    load_result_i = '0;
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (!history_valid[p3_depth()][pipe]) continue;
+      load_result_i[pipe].valid = 1'b1;
+      load_result_i[pipe].index = lq_idx_t'(history_index[p3_depth()][pipe]);
+      load_result_i[pipe].outcome = LoadDone;
+    end
   endfunction
 
   function automatic void expect_picks(input logic pipe0_valid, input int unsigned pipe0_index,
@@ -990,42 +1013,52 @@ module tb_blsu_issue;
     ready_load(1, 1, 1'b0);
     ready_load(32, 2, 1'b0);
     ready_load(33, 3, 1'b0);
-    directed_step(1'b1, 0, 1'b1, 1, "miss result: age order until registered");
+    directed_step(1'b1, 0, 1'b1, 1, "miss result registered: age order");
+    directed_step(1'b1, 0, 1'b1, 1, "count cleared: age order until the yield bit");
     for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
-      directed_step(1'b1, 32, 1'b1, 33, "two picks since the miss: behind thread 1");
+      directed_step(1'b1, 32, 1'b1, 33, "picks without results: behind thread 1");
     end
     directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
 
-    // replays do not count
+    // written-back replays do not count
     lq_replay_i[0] = 1'b1;
     lq_replay_i[1] = 1'b1;
-    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
-      directed_step(1'b1, 32, 1'b1, 33, "three picks since the miss: behind thread 1");
-    end
     lq_ready_i[32] = 1'b0;
     lq_ready_i[33] = 1'b0;
     for (int unsigned cycle = 0; cycle < 40; cycle++) begin
+      if (cycle >= PickDepth - 1) done_results();
       directed_step(1'b1, 0, 1'b1, 1, "replays, thread 1 idle: both pipes");
     end
     lq_ready_i[32] = 1'b1;
     lq_ready_i[33] = 1'b1;
-    lq_replay_i[0] = 1'b0;
-    lq_replay_i[1] = 1'b0;
     for (int unsigned cycle = 0; cycle < FairWindow - 1; cycle++) begin
-      directed_step(1'b1, 32, 1'b1, 33, "replays only: still behind thread 1");
+      if (cycle < PickDepth - 1) done_results();
+      else load_result_i = '0;
+      directed_step(1'b1, 32, 1'b1, 33, "replays written back: still behind thread 1");
     end
     directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
 
-    // 4 first-time picks so far, then two a cycle while thread 1 is idle
+    // Two first-time loads a cycle written back three cycles after their picks. The
+    // results of the first 31 cycles of picks leave the count at 62.
+    lq_replay_i[0] = 1'b0;
+    lq_replay_i[1] = 1'b0;
     lq_ready_i[32] = 1'b0;
     lq_ready_i[33] = 1'b0;
-    for (int unsigned cycle = 0; cycle < (MissClearPicks - 4) / 2; cycle++) begin
+    for (int unsigned cycle = 0; cycle < MissClearPicks / 2 + 2; cycle++) begin
+      if (cycle >= PickDepth - 1) done_results();
+      else load_result_i = '0;
       directed_step(1'b1, 0, 1'b1, 1, "thread 1 idle: both pipes");
     end
     lq_ready_i[32] = 1'b1;
     lq_ready_i[33] = 1'b1;
-    directed_step(1'b1, 32, 1'b1, 33, "yield bit still from 62 picks: behind thread 1");
-    directed_step(1'b1, 0, 1'b1, 1, "64 picks since the miss: age order");
+    done_results();
+    directed_step(1'b1, 32, 1'b1, 33, "63rd and 64th results in P3: behind thread 1");
+    done_results();
+    directed_step(1'b1, 32, 1'b1, 33, "64 results registered: behind thread 1");
+    done_results();
+    directed_step(1'b1, 32, 1'b1, 33, "count at 64: yield bit still set");
+    load_result_i = '0;
+    directed_step(1'b1, 0, 1'b1, 1, "64 clean results since the miss: age order");
   endtask
 
   task automatic directed_strict();
