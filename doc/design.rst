@@ -161,16 +161,19 @@ mode. A cycle in which the cap register changes counts as at the cap.
 Fair share in shared mode. A thread is on misses while it has a load waiting on
 a miss or has had a miss outcome in the last 16 cycles (``miss_waiting`` from
 the LQ). It stays on misses until 128 cycles have passed since then and 64 of
-its own first-time picks in a row have ended without a miss outcome in P3. The
-hold covers a held-back doubleword stream, which misses once per line. The pick
-count covers byte and halfword streams, whose lines take 64 and 32 loads and
-outlast any practical hold at one pick in 16 cycles. Replays are not counted.
-A pick is counted when it is made, before its outcome, so a byte stream with
-short fills still reaches 64 with the first load of the next line and leaves the
-miss state for about three cycles, until that load's miss outcome in P3. Those
-cycles cost its partner little, but they lift the LQ cap below. Counting the
-picks at their outcome in P3 would close the gap. Released in the middle of a line, such
-a thread would enter age order with a backlog of old loads and take both pipes
+its own first-time loads have been written back in P3 with no miss outcome of
+the thread in between. The hold covers a held-back doubleword stream, which
+misses once per line. The count covers byte and halfword streams, whose lines
+take 64 and 32 loads and outlast any practical hold at one pick in 16 cycles.
+Replays and loads that wait for other reasons are not counted. A load counts at
+its outcome rather than at its pick, so the first load of each new line clears
+the count before it can reach 64, and a byte stream stays on misses from line to
+line. Counted at the pick, that first load completed the count about three
+cycles before its miss outcome, and with 1-cycle fills the thread left the miss
+state at every line and grew past the LQ cap below. The P3 outcomes are
+registered before they reach the count, and the yield bit drops three cycles
+after the 64th write-back. Released in the middle of a line, a byte stream
+would enter age order with a backlog of old loads and take both pipes
 for about 20 cycles. With the hold alone a loads-only partner would keep about
 0.85 of its solo rate beside a byte stream.
 

@@ -654,11 +654,11 @@ write port serve the oldest or the alternating thread.
 On the load pipes a thread on misses gives way in shared mode. A thread is on
 misses while one of its loads waits for a fill or went to a miss in the last 16
 cycles. It stays on misses until 128 cycles have passed since then and 64 of its
-first-time load-pipe picks in a row (replays not counted) have had no miss
-outcome. While exactly one thread is
-on misses, that thread's loads are picked only in slots the other thread's loads
-cannot take, except that after 15 cycles without a load-pipe pick it takes pipe
-0 ahead of the other thread once. It also borrows at most half of the LQ pool
+first-time loads (replays not counted) have been written back with no miss of
+the thread in between. While exactly one thread is on misses, that thread's
+loads are picked only in slots the other thread's loads cannot take, except that
+after 15 cycles without a load-pipe pick it takes pipe 0 ahead of the other
+thread once. It also borrows at most half of the LQ pool
 (16 entries). The rule follows the miss state of the cycle before, and the LQ
 cap applies to the credits from the cycle after that. When both threads are on
 misses the pipes serve the oldest load and the pool is shared as usual. The
