@@ -19,11 +19,12 @@ module blsu_issue
     input  logic         [NumThreads-1:0]                     miss_waiting_i,
     input  sq_vec_t                                           sta_ready_i,
     input  sq_vec_t                                           sq_thread_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // valid and outcome only
+    /* verilator lint_off UNUSEDSIGNAL */  // valid, outcome and reason only
     input  load_result_t [ LoadPipes-1:0]                     load_result_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output lq_pick_t     [ LoadPipes-1:0]                     load_pick_o,
     output logic                                              load_split_o,  // pipe 1 takes pipe 0's second half
+    output logic         [NumThreads-1:0]                     fair_yield_o,
     output sq_pick_t                                          sta_pick_o,
     output logic         [ LqEntries-1:0][     LqEntries-1:0] lq_older_o,
     output logic         [ SqEntries-1:0][     SqEntries-1:0] sq_older_o
@@ -186,16 +187,28 @@ module blsu_issue
   // and after FairWindow - 1 cycles without a pick goes ahead once on pipe 0. Pipe 1 keeps
   // it behind even then, so a partner with nothing on pipe 1 still leaves it both pipes.
   // The reordered matrices come from flops only, so they settle before the ready vector.
-  localparam int unsigned FairWindow = 8;  // owed a pick after this many cycles
+  // The owed pick can take pipe 0 from a partner whose loads are all on one bank, so the
+  // window bounds that partner's loss to 1 / FairWindow.
+  localparam int unsigned FairWindow = 16;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
-  // A held-back sequential stream misses about once in 72 cycles, between which
-  // miss_waiting_i drops. The thread stays on misses for this long after it, to avoid
-  // handing it both pipes in age order between lines.
+  // A held-back sequential stream sees miss_waiting_i drop between lines. The thread stays
+  // on misses for MissHoldCycles after it, and until MissClearPicks of its own first-time
+  // picks in a row have been written back without a miss. The count covers byte and
+  // halfword streams, whose lines outlast the hold, to avoid releasing a backlog of old
+  // loads into age order. Replays are left out. A pick counts only at its P3 result, so
+  // the first load of a new line cannot complete the count before its miss shows.
   localparam int unsigned MissHoldCycles = 128;
   localparam int unsigned MissHoldW = $clog2(MissHoldCycles);
+  localparam int unsigned MissClearPicks = 64;
+  localparam int unsigned ClearCountW = $clog2(MissClearPicks + 1);
 
   logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_d, miss_hold_q;
+  logic [NumThreads-1:0][ClearCountW-1:0] clear_picks_d, clear_picks_q;  // clean results since a miss
+  logic [NumThreads-1:0] miss_in_p3;
+  logic [NumThreads-1:0][PickCountW-1:0] clean_in_p3;  // first-time picks written back
+  logic [NumThreads-1:0] miss_result_q;
+  logic [NumThreads-1:0][PickCountW-1:0] clean_result_q;
   logic [NumThreads-1:0] on_misses;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
@@ -355,24 +368,32 @@ module blsu_issue
   // in strict mode, where the cache read waits a cycle for the owner's slot.
   logic [PickDepth-1:0][LoadPipes-1:0] history_valid_q;
   logic [PickDepth-1:0][LoadPipes-1:0] history_thread_q;
+  logic [PickDepth-1:0][LoadPipes-1:0] history_first_q;  // not a replay
   logic [LoadPipes-1:0] pick_thread_now;
+  logic [LoadPipes-1:0] pick_first_now;
   logic [LoadPipes-1:0] leaves_in_p3;
   logic [LoadPipes-1:0] p3_valid;
   logic [LoadPipes-1:0] p3_thread;
+  logic [LoadPipes-1:0] p3_first;
 
   assign p3_valid  = config_i.strict ? history_valid_q[PickDepth-1] : history_valid_q[PickDepth-2];
   assign p3_thread = config_i.strict ? history_thread_q[PickDepth-1] : history_thread_q[PickDepth-2];
+  assign p3_first  = config_i.strict ? history_first_q[PickDepth-1] : history_first_q[PickDepth-2];
 
   assign pick_thread_now[0] = |(pipe0_onehot & lq_thread_i);
   assign pick_thread_now[1] = |(pipe1_onehot & lq_thread_i);
+  assign pick_first_now[0]  = |(pipe0_onehot & ~lq_replay_i);
+  assign pick_first_now[1]  = |(pipe1_onehot & ~lq_replay_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_valid_q  <= '0;
       history_thread_q <= '0;
+      history_first_q  <= '0;
     end else begin
       history_valid_q  <= {history_valid_q[PickDepth-2:0], pipe1_valid, pipe0_valid};
       history_thread_q <= {history_thread_q[PickDepth-2:0], pick_thread_now};
+      history_first_q  <= {history_first_q[PickDepth-2:0], pick_first_now};
     end
   end
 
@@ -417,10 +438,47 @@ module blsu_issue
     end
   end
 
+  // P3 OUTCOMES
+  // The results come late in the cycle, so they are registered before they reach the count
+  always_comb begin
+    miss_in_p3  = '0;
+    clean_in_p3 = '0;
+    for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (p3_valid[pipe] && load_result_i[pipe].valid) begin
+        if ((load_result_i[pipe].outcome == LoadWait)
+            && (load_result_i[pipe].reason inside {WaitMiss, WaitNoMshr})) begin
+          miss_in_p3[p3_thread[pipe]] = 1'b1;
+        end
+        if ((load_result_i[pipe].outcome == LoadDone) && p3_first[pipe]) begin
+          clean_in_p3[p3_thread[pipe]] = clean_in_p3[p3_thread[pipe]] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_result_q  <= '0;
+      clean_result_q <= '0;
+    end else begin
+      miss_result_q  <= miss_in_p3;
+      clean_result_q <= clean_in_p3;
+    end
+  end
+
   // NEXT FAIR-SHARE STATE
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0);
+      on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0)
+          || (clear_picks_q[thread] < ClearCountW'(MissClearPicks));
+      if (miss_result_q[thread]) begin
+        clear_picks_d[thread] = '0;
+      end else if (clear_picks_q[thread] + ClearCountW'(clean_result_q[thread])
+                   >= ClearCountW'(MissClearPicks)) begin
+        clear_picks_d[thread] = ClearCountW'(MissClearPicks);
+      end else begin
+        clear_picks_d[thread] = clear_picks_q[thread] + ClearCountW'(clean_result_q[thread]);
+      end
       if (miss_waiting_i[thread]) begin
         miss_hold_d[thread] = MissHoldW'(MissHoldCycles - 1);
       end else if (miss_hold_q[thread] != '0) begin
@@ -444,15 +502,19 @@ module blsu_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      miss_hold_q <= '0;
-      yield_q     <= '0;
-      idle_q      <= '0;
+      miss_hold_q   <= '0;
+      clear_picks_q <= {NumThreads{ClearCountW'(MissClearPicks)}};
+      yield_q       <= '0;
+      idle_q        <= '0;
     end else begin
-      miss_hold_q <= miss_hold_d;
-      yield_q     <= yield_d;
-      idle_q      <= idle_d;
+      miss_hold_q   <= miss_hold_d;
+      clear_picks_q <= clear_picks_d;
+      yield_q       <= yield_d;
+      idle_q        <= idle_d;
     end
   end
+
+  assign fair_yield_o = yield_q;
 
   // STORE-ADDRESS PIPE
   sq_vec_t sta_onehot;
@@ -548,6 +610,9 @@ module blsu_issue
       OneFirstTimePickBelowCap,
       !load_pick_o[1].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
   `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_clear
+    `BLSU_ASSERT(ClearPicksBound, clear_picks_q[thread] <= ClearCountW'(MissClearPicks))
+  end
   `BLSU_ASSERT(BankWinnerPerBank, $countones(bank_winner) <= Banks)
   `BLSU_ASSERT_ONEHOT0(FirstWinnerOnehot, first_winner)
   `BLSU_ASSERT_ONEHOT0(SecondWinnerOnehot, second_winner)
