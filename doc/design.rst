@@ -224,8 +224,9 @@ P3 decides the outcome:
 4. Otherwise, if a CSB entry of the thread overlaps, the youngest one is the
    source, with the same full or partial rule.
 5. Otherwise the cache answer decides: a hit writes back, a miss joins or
-   allocates an MSHR and waits for its fill, no MSHR within quota waits for any
-   MSHR to be freed, and busy waits until the next cycle.
+   allocates an MSHR and waits for its fill, no MSHR within quota waits for an
+   MSHR to be freed (one of its own thread in strict mode), and busy waits until
+   the next cycle.
 
 A flush that names the load's thread kills the load in whatever stage it is, so a
 killed load never writes back.
@@ -584,9 +585,21 @@ request-pending bit. The misses of both load pipes and the CSB in one cycle are
 compared with each other and with the table, so a line takes one entry. A miss
 on a line in the table joins that entry. In strict mode a miss matches only its
 own thread's entries. A new entry needs a free entry and its thread below its
-quota. One miss request leaves per cycle from the pending entries, oldest first,
-and in strict mode only in the owner's slot. Fill done frees the entry and wakes
-its waiters. Loads that found no MSHR within quota wake on any fill done.
+quota. One miss request leaves per cycle, from the oldest pending entry. In
+strict mode only the entries of the cycle's owner take part in the pick, and
+``miss_ready_i`` is read as the answer to that owner's request. A request the
+L2 refuses is withdrawn at the end of the slot and the owner's oldest entry is
+presented again in its next slot, so one thread's backpressure never holds back
+the other thread's requests.
+
+Fill done frees the entry and wakes its waiters. A load that found no MSHR
+within quota waits for an entry to be freed. In shared mode any fill done ends
+the wait, because the thread may hold no entry of its own. In strict mode each
+thread has its own 8 entries, and the wait ends only on a fill of an entry of
+the load's thread. A wake-up on the other thread's fill would let the load take
+a pipe slot from a younger load of its thread, so the thread's timing would
+follow the other thread's fills. The miss table gives the threads whose wait a
+fill ends (``mshr_freed``) from the owner of the filled entry.
 
 Store-set predictor
 -------------------

@@ -268,9 +268,13 @@ snoop replay, with the findings A-9 to A-16.
        of a younger hit on the same bank, and thread 1's trace moves with
        thread 0's fills.
      - high
-     - Not fixed. In strict mode the wait must end only on a fill done of an
-       MSHR of the load's own thread.
-     - Known issue ``strict-no-mshr-wake``. No test isolates it yet.
+     - Fixed. In strict mode the wait ends only on a fill done of an MSHR of
+       the load's own thread. The miss table tells the LQ which thread's waits
+       a fill ends, from the owner of the filled entry. Shared mode keeps the
+       wake-up on any fill done (R-6).
+     - ``strict_mshr_wake`` (thread 1's ninth miss waits for an MSHR while
+       thread 0's fills fall, and thread 1's trace must match its run
+       alone).
    * - A-10
      - Strict mode. Thread 0's CSB ownership hold or an eviction notice of
        thread 0's ways delays an L2 invalidation of thread 1's line on the
@@ -296,9 +300,13 @@ snoop replay, with the findings A-9 to A-16.
        thread 0's backpressure. A cache that answers ready one cycle after
        valid never accepts a request withdrawn at the end of its slot.
      - medium
-     - Not fixed. Choose the oldest pending entry of the cycle's owner, and
-       state that ``miss_ready_i`` refers to the cycle's owner.
-     - Known issue ``strict-miss-request``.
+     - Fixed. The miss table picks the oldest pending entry among the cycle
+       owner's entries only, which the RTL already did, and the interface now
+       states that in strict mode ``miss_ready_i`` answers the owner's request
+       of its cycle and does not depend on the other thread.
+     - ``strict_miss_request`` (the L2 refuses every request in thread 0's
+       slots while thread 1 runs, and thread 1's trace must match its run
+       alone). Assertion ``a_miss_slot`` in the miss table.
    * - A-13
      - Strict mode, once atomics exist: the rule that one thread's atomic does
        not start inside the other's read-write window, and the window's hold

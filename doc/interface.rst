@@ -294,7 +294,10 @@ Port                   Dir    Content
 The block allocates the cache's 16 MSHRs. An index has at most one request
 outstanding. In shared mode a request is held until ready. In strict mode a
 request is presented only in its owner's slot, so it is withdrawn when the slot
-ends and presented again in the owner's next slot. The cache presents fill done for an index only after its request
+ends and presented again in the owner's next slot. In strict mode
+``miss_ready_i`` answers the request of its own cycle, which is the owner's, and
+must not depend on the other thread's requests. The cache must therefore decide
+ready in the cycle of the request. The cache presents fill done for an index only after its request
 was accepted, exactly once, and the line's data is visible to reads from the
 next cycle. After an ownership fill the line is writable. A miss request for a
 line that is already present completes with fill done and leaves the line as it

@@ -480,6 +480,14 @@ strict_random          Random programs of 2,000 ops on both threads in strict mo
                        flushes, faults, cache and TLB misses and ``+knob_bank_conflict=1``.
                        The slot checks at the ports must find no mismatch, and at least one
                        read must have met a write or fill on its bank
+strict_mshr_wake       Strict mode, a fixed fill latency of 40 cycles. Thread 1 takes its 8
+                       MSHRs with misses, a ninth miss waits for an MSHR, and 20 hits on the
+                       ninth load's bank follow. It runs alone, then beside thread 0 missing
+                       on a new line with every load, so that thread 0's fills fall while the
+                       ninth miss waits. Thread 1's trace must be the same in both runs
+strict_miss_request    The same program of thread 1, beside thread 0's misses with every miss
+                       request in thread 0's slots refused by the L2 while thread 1 runs.
+                       Thread 1's trace must be the same in both runs
 latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below
@@ -733,6 +741,14 @@ checks at the ports must find no mismatch.
 With the slot alignment built, every strict-mode test of the list passes.
 ``strict_load_to_use`` measures five cycles on both threads, and
 ``strict_trace`` finds no difference in thread 1's trace.
+
+``strict_mshr_wake`` and ``strict_miss_request`` cover the miss port, which
+``strict_trace`` does not drive into these cases. In ``strict_mshr_wake`` 8
+fills of thread 0 fall while thread 1's ninth miss waits for an MSHR, and in
+``strict_miss_request`` 56 miss requests of thread 0 are refused while thread 1
+runs. Thread 1's 29 writebacks are the same as alone in both. We have not yet
+run these two tests on a build without the strict-mode wake-up rule, so it is
+not shown that the first one fails there.
 
 Interrupt sweep
 ---------------

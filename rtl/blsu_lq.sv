@@ -43,6 +43,7 @@ module blsu_lq
     input  walk_mask_t     [  NumThreads-1:0]                     tlb_wake_i,
     input  logic                                                  fill_valid_i,
     input  mshr_idx_t                                             fill_mshr_i,
+    input  logic           [  NumThreads-1:0]                     mshr_freed_i,
     input  logic           [  NumThreads-1:0]                     csb_write_done_i,
     input  line_addr_t                                            csb_write_line_i,
     input  logic                                                  inval_valid_i,     // accepted
@@ -199,6 +200,7 @@ module blsu_lq
         .tlb_wake_i,
         .fill_valid_i,
         .fill_mshr_i,
+        .mshr_freed_i,
         .csb_write_done_i,
         .sq_data_arrive_i,
         .sq_release_i,
@@ -379,6 +381,7 @@ module blsu_lq
         .tlb_wake_i,
         .fill_valid_i,
         .fill_mshr_i,
+        .mshr_freed_i,
         .csb_write_done_i,
         .sq_data_arrive_i,
         .sq_release_i,

@@ -8,6 +8,7 @@ module blsu_lq_wake
     input  walk_mask_t   [NumThreads-1:0] tlb_wake_i,
     input  logic                          fill_valid_i,
     input  mshr_idx_t                     fill_mshr_i,
+    input  logic         [NumThreads-1:0] mshr_freed_i,
     input  logic         [NumThreads-1:0] csb_write_done_i,
     input  sq_vec_t                       sq_data_arrive_i,
     input  sq_vec_t                       sq_release_i,
@@ -27,7 +28,7 @@ module blsu_lq_wake
     case (reason_i)
       WaitTlb: wake_o = tlb_wake_i[thread_i][tag_i[WalkTagW-1:0]];
       WaitMiss: wake_o = fill_valid_i && (fill_mshr_i == tag_i[MshrIdxW-1:0]);
-      WaitNoMshr: wake_o = fill_valid_i;
+      WaitNoMshr: wake_o = mshr_freed_i[thread_i];
       WaitFwdData: wake_o = sq_data_arrive || sq_release;
       WaitPartial: wake_o = csb_write_done_i[thread_i];
       WaitAtomic: wake_o = sq_release;

@@ -15,6 +15,7 @@ module blsu_miss
     input  logic                                        miss_ready_i,
     input  logic                                        fill_valid_i,
     input  mshr_idx_t                                   fill_mshr_i,
+    output logic       [NumThreads-1:0]                 mshr_freed_o,  // by the fill, per thread
     output logic       [NumThreads-1:0][MshrCountW-1:0] mshr_count_o
 );
 
@@ -105,6 +106,16 @@ module blsu_miss
   end
 
   assign mshr_count_o = held;
+
+  // FREED BY THE FILL
+  // A strict-mode load without an MSHR waits for an entry of its own thread, because a wake-up
+  // on the other thread's fill would move its pick with the other thread's traffic.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      mshr_freed_o[t] = fill_valid_i && (!config_i.strict
+          || (valid_q[fill_mshr_i] && (owner_q[fill_mshr_i] == thread_t'(t))));
+    end
+  end
 
   // FREE ENTRIES
   // The lowest free entries, one for each requester that may allocate
@@ -322,6 +333,9 @@ module blsu_miss
   // a fill of a held entry comes after its request has left
   `BLSU_ASSERT(a_fill_sent, (fill_valid_i && valid_q[fill_mshr_i]) |-> !pending_q[fill_mshr_i])
   `BLSU_ASSERT(a_pending_valid, (pending_q & ~valid_q) == '0)
+
+  // in strict mode a fill frees an entry of exactly one thread
+  `BLSU_ASSERT(a_freed_strict, config_i.strict |-> $onehot0(mshr_freed_o))
 
   // occupancy
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_assert

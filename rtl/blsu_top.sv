@@ -154,6 +154,7 @@ module blsu_top
   logic [NumThreads-1:0][SqCountW-1:0]                  sq_count;
   logic [NumThreads-1:0][CsbCountW-1:0]                 csb_count;
   logic [NumThreads-1:0][MshrCountW-1:0]                mshr_count;
+  logic [NumThreads-1:0]                                mshr_freed;
 
   // SNOOP SOURCES
   logic                                                 inval_take;
@@ -263,6 +264,7 @@ module blsu_top
     .tlb_wake_i,
     .fill_valid_i,
     .fill_mshr_i,
+    .mshr_freed_i     (mshr_freed),
     .csb_write_done_i (csb_write_done),
     .csb_write_line_i (csb_write_line),
     .inval_valid_i    (inval_take),
@@ -431,6 +433,7 @@ module blsu_top
     .miss_ready_i,
     .fill_valid_i,
     .fill_mshr_i,
+    .mshr_freed_o  (mshr_freed),
     .mshr_count_o  (mshr_count)
   );
 

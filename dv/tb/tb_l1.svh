@@ -81,6 +81,7 @@ class tb_l1;
   longint last_own_fill = -100;
   longint last_fill = -100;  // any kind, since a CSB write miss can wait on a read fill
   bit strict_mode;
+  bit refuse[NumThreads];  // strict mode: miss requests in the thread's slots are refused
   bit miss_held;  // strict mode: a request not taken, due again in its owner's next slot
   miss_req_t miss_held_req;
   longint miss_held_cycle;
@@ -271,7 +272,7 @@ class tb_l1;
       end
     end
 
-    miss_ready = rng.chance(knobs.miss_ready);
+    miss_ready = rng.chance(knobs.miss_ready) && !(slot.strict && refuse[slot.owner]);
 
     // A directed write to a line this L1 does not hold needs no notice and lands at once.
     while (!inval_valid && directed.size() > 0 && directed[0].due <= cycle) begin

@@ -281,11 +281,164 @@ task automatic test_strict_random();
   pass();
 endtask
 
+// MISS COUPLING
+// Thread 1 takes its eight MSHRs with misses, a ninth miss waits for an MSHR,
+// and hits on the ninth load's bank follow. Thread 1 runs this program alone
+// and then beside thread 0's misses, and its trace must not move.
+localparam int CouplingMisses = MshrQuotaStrict + 1;
+localparam int CouplingHits = 20;
+localparam int CouplingBank = 5;
+localparam int CouplingLead = 100;  // cycles thread 0 runs ahead of thread 1
+
+// Thread 1's lines as at the start of every run: misses absent, hits present.
+function automatic void coupling_lines();
+  for (int index = 0; index < CouplingMisses; index++) begin
+    env.l1.set_line(env.translate(1, env.normal_pages[1][0] + longint'(index) * LineBytes) >> LineOffW, LineAbsent);
+  end
+  for (int index = 0; index < CouplingHits; index++) begin
+    env.l1.set_line(env.translate(1, env.normal_pages[1][1] + longint'(index) * LineBytes) >> LineOffW,
+                    LineWritable);
+  end
+endfunction
+
+function automatic void coupling_program();
+  for (int index = 0; index < CouplingMisses; index++) begin
+    env.add(1, env.load(env.normal_pages[1][0] + longint'(index) * LineBytes +
+                        longint'((index + CouplingBank + Banks - CouplingMisses + 1) % Banks * WordBytes),
+                        SizeDouble));
+  end
+  for (int index = 0; index < CouplingHits; index++) begin
+    env.add(1, env.load(env.normal_pages[1][1] + longint'(index) * LineBytes + longint'(CouplingBank * WordBytes),
+                        SizeDouble));
+  end
+endfunction
+
+// Thread 0 misses on a new line every load, over both of its pages.
+function automatic void coupling_traffic(int count);
+  lines_absent(0);
+  for (int index = 0; index < count; index++) begin
+    longint unsigned va;
+    va = env.normal_pages[0][(index / LinesPerPage) % 2] + longint'(index % LinesPerPage) * LineBytes +
+        longint'(index % Banks * WordBytes);
+    env.add(0, env.load(va, SizeDouble));
+  end
+endfunction
+
+function automatic int fills_of(int thread, longint first, longint last);
+  int count;
+  count = 0;
+  foreach (env.l1.fill_log[index]) begin
+    if (int'(env.l1.fill_log[index].thread) == thread && env.l1.fill_log[index].cycle >= first &&
+        env.l1.fill_log[index].cycle <= last) count++;
+  end
+  return count;
+endfunction
+
+// Cycles of thread 1's miss requests taken in a run.
+function automatic void thread1_requests(longint from, ref longint requests[$]);
+  requests.delete();
+  foreach (env.l1.miss_log[index]) begin
+    if (env.l1.miss_log[index].thread == 1 && env.l1.miss_log[index].cycle >= from) begin
+      requests.push_back(env.l1.miss_log[index].cycle);
+    end
+  end
+endfunction
+
+// The kind "fills" lets thread 0's fills fall while thread 1's ninth miss waits
+// for an MSHR. The kind "refused" has the L2 refuse every miss request in
+// thread 0's slots while thread 1 runs, so thread 0's oldest request stays
+// pending throughout.
+task automatic test_strict_coupling(string kind);
+  localparam int Runs = 2;
+  tb_done_t traces[Runs][$];
+  longint starts[Runs];
+  longint requests[$];
+  rob_id_t start_id;
+  int differences;
+  int refused;
+  string problem;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.fill_min = 40;
+  knobs.fill_max = 40;
+  env.standard_pages(2, 0, 0);
+  env.warm_everything();
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+  start_id = env.core.threads[1].tail_id;
+  start();
+  csr_write('h010, 64'h4040);  // no replay cap, so the hits pass the waiting misses
+  set_mode(1);
+
+  refused = 0;
+  for (int run = 0; run < Runs; run++) begin
+    coupling_lines();
+    coupling_program();
+    env.core.threads[1].tail_id = start_id;
+    env.core.threads[1].done_log.delete();
+    env.core.threads[1].keep_done = 1;
+    if (run > 0) begin
+      coupling_traffic(4 * LinesPerPage / 2);
+      env.l1.refuse[0] = kind == "refused";
+      env.core.threads[0].dispatch_enable = 1;
+      wait_cycles(CouplingLead);
+    end
+    wait_slot_of(1);
+    env.core.threads[1].dispatch_enable = 1;
+    starts[run] = cycle + 1;
+    while (!env.core.threads[1].finished()) begin
+      @(cycle_done);
+      if (miss_valid_o && miss_o.thread == 0 && !miss_ready_i) refused++;
+      if (run > 0 && env.core.threads[0].finished()) fail($sformatf("thread 0's %0s traffic ended before thread 1's program", kind));
+    end
+    env.core.threads[1].keep_done = 0;
+    traces[run] = env.core.threads[1].done_log;
+
+    // the coupling case must have happened
+    thread1_requests(starts[run], requests);
+    if (requests.size() != CouplingMisses) begin
+      fail($sformatf("run %0d: thread 1 made %0d miss requests, %0d planned", run, requests.size(), CouplingMisses));
+    end else if (fills_of(1, starts[run], requests[CouplingMisses-1]) == 0) begin
+      fail($sformatf("run %0d: thread 1's last miss did not wait for an MSHR", run));
+    end else if (run > 0 && kind == "fills") begin
+      int fills;
+      fills = fills_of(0, requests[CouplingMisses-2], requests[CouplingMisses-1]);
+      note($sformatf("%0d fills of thread 0 while thread 1 waited for an MSHR", fills));
+      if (fills == 0) fail("no fill of thread 0 fell while thread 1 waited for an MSHR");
+    end
+    if (run > 0 && kind == "refused") begin
+      note($sformatf("%0d miss requests of thread 0 refused while thread 1 ran", refused));
+      if (refused == 0) fail("no miss request of thread 0 was refused while thread 1 ran");
+    end
+
+    env.l1.refuse[0] = 0;
+    drop_unissued(0);
+    run_programs();
+    wait_quiet(4000);
+    env.core.threads[0].dispatch_enable = 0;
+    env.core.threads[1].dispatch_enable = 0;
+  end
+
+  if (env.l1.late_fills != 0) fail($sformatf("%0d fills came late, so the cache model coupled the threads", env.l1.late_fills));
+  differences = trace_differences(traces[0], traces[1], starts[0], starts[1], kind);
+  note($sformatf("thread 1 trace: %0d entries alone, %0d beside thread 0 %0s, %0d differences", traces[0].size(),
+                 traces[1].size(), kind, differences));
+  if (traces[0].size() != CouplingMisses + CouplingHits) fail("thread 1's trace is not one writeback per load");
+  if (differences != 0) fail($sformatf("thread 1's trace differs in %0d entries beside thread 0 %0s", differences, kind));
+  problem = slot_summary();
+  if (problem != "") fail(problem);
+  set_mode(0);
+  finish_checks();
+  pass();
+endtask
+
 task automatic run_strict_test(string name, output bit found);
   found = 1;
   case (name)
     "strict_load_to_use": test_strict_load_to_use();
     "strict_random": test_strict_random();
+    "strict_mshr_wake": test_strict_coupling("fills");
+    "strict_miss_request": test_strict_coupling("refused");
     default: found = 0;
   endcase
 endtask

@@ -44,6 +44,7 @@ module tb_blsu_lq;
   walk_mask_t     [  NumThreads-1:0]                     tlb_wake;
   logic                                                  fill_valid;
   mshr_idx_t                                             fill_mshr;
+  logic           [  NumThreads-1:0]                     mshr_freed;  // shared-mode rule
   logic           [  NumThreads-1:0]                     csb_write_done;
   line_addr_t                                            csb_write_line;
   logic                                                  inval_valid;
@@ -56,6 +57,8 @@ module tb_blsu_lq;
   logic           [  NumThreads-1:0][      LqCountW-1:0] lq_count;
   logic           [  NumThreads-1:0][      LqCountW-1:0] rq_count;
   events_t        [  NumThreads-1:0]                     events;
+
+  assign mshr_freed = {NumThreads{fill_valid}};
 
   blsu_lq dut (
       .clk_i           (clk),
@@ -93,6 +96,7 @@ module tb_blsu_lq;
       .tlb_wake_i      (tlb_wake),
       .fill_valid_i    (fill_valid),
       .fill_mshr_i     (fill_mshr),
+      .mshr_freed_i    (mshr_freed),
       .csb_write_done_i(csb_write_done),
       .csb_write_line_i(csb_write_line),
       .inval_valid_i   (inval_valid),
@@ -355,7 +359,7 @@ module tb_blsu_lq;
     case (reason)
       WaitTlb:     return tlb_wake[thread][tag%WalkTags] == 1'b1;
       WaitMiss:    return fill_valid && int'(fill_mshr) == tag;
-      WaitNoMshr:  return fill_valid;
+      WaitNoMshr:  return mshr_freed[thread];
       WaitFwdData: return tag < SqEntries && (sq_data_arrive[tag] || sq_release[tag]);
       WaitPartial: return csb_write_done[thread];
       WaitBusy:    return 1'b1;
