@@ -83,9 +83,8 @@ its runs, so a listed run does not fail `make test`. In short:
 - AMO, LR and SC and the splitting of accesses that cross an 8-byte boundary
   are not built. Dispatching an atomic is a protocol error, and a crossing
   access raises address-misaligned.
-- Review findings not yet fixed: strict-mode couplings through a load's wait
-  for an MSHR, the shared invalidation port, the cache's partition rules and
-  the miss-request choice; fair-share cases with byte or same-bank streams and
+- Review findings not yet fixed: strict-mode couplings through the shared
+  invalidation port and the cache's partition rules; fair-share cases with byte or same-bank streams and
   with a late-committing ROB; the rule for which cycle's ROB head a snoop
   exempts. Each is a row of `doc/design_review.rst`.
 - A load whose PC hits the SSIT takes five cycles from operand to value.
