@@ -46,6 +46,7 @@ module blsu_lq
     input  walk_mask_t     [  NumThreads-1:0]                     tlb_wake_i,
     input  logic                                                  fill_valid_i,
     input  mshr_idx_t                                             fill_mshr_i,
+    input  logic           [  NumThreads-1:0]                     mshr_freed_i,
     input  logic           [  NumThreads-1:0]                     csb_write_done_i,
     input  line_addr_t                                            csb_write_line_i,
     input  logic                                                  inval_valid_i,     // accepted
@@ -202,6 +203,7 @@ module blsu_lq
         .tlb_wake_i,
         .fill_valid_i,
         .fill_mshr_i,
+        .mshr_freed_i,
         .csb_write_done_i,
         .sq_data_arrive_i,
         .sq_release_i,
@@ -419,6 +421,7 @@ module blsu_lq
         .tlb_wake_i,
         .fill_valid_i,
         .fill_mshr_i,
+        .mshr_freed_i,
         .csb_write_done_i,
         .sq_data_arrive_i,
         .sq_release_i,

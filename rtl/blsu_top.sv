@@ -165,6 +165,7 @@ module blsu_top
   logic [NumThreads-1:0][SqCountW-1:0]                  sq_count;
   logic [NumThreads-1:0][CsbCountW-1:0]                 csb_count;
   logic [NumThreads-1:0][MshrCountW-1:0]                mshr_count;
+  logic [NumThreads-1:0]                                mshr_freed;
 
   // ATOMICS
   atomic_req_t  [NumThreads-1:0]                        atomic_req;
@@ -298,6 +299,7 @@ module blsu_top
     .tlb_wake_i,
     .fill_valid_i,
     .fill_mshr_i,
+    .mshr_freed_i     (mshr_freed),
     .csb_write_done_i (csb_write_done),
     .csb_write_line_i (csb_write_line),
     .inval_valid_i    (inval_take),
@@ -528,6 +530,7 @@ module blsu_top
     .miss_ready_i,
     .fill_valid_i,
     .fill_mshr_i,
+    .mshr_freed_o  (mshr_freed),
     .mshr_count_o  (mshr_count)
   );
 

@@ -92,9 +92,8 @@ its runs, so a listed run does not fail `make test`. In short:
 
 - AMO, LR and SC are checked by their unit testbench only. The top-level
   testbench has no atomic test yet.
-- Review findings not yet fixed: strict-mode couplings through a load's wait
-  for an MSHR, the shared invalidation port, the cache's partition rules and
-  the miss-request choice; fair-share cases with byte or same-bank streams and
+- Review findings not yet fixed: strict-mode couplings through the shared
+  invalidation port and the cache's partition rules; fair-share cases with byte or same-bank streams and
   with a late-committing ROB; the rule for which cycle's ROB head a snoop
   exempts. Each is a row of `doc/design_review.rst`.
 - A load whose PC hits the SSIT takes six cycles from operand to value.
