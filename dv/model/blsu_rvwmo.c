@@ -1235,41 +1235,189 @@ int blsu_rvwmo_check_execution(const blsu_rvwmo_execution_t *execution, FILE *re
   return violations;
 }
 
-int blsu_rvwmo_check(void) {
+/* Epochs one after the other, each from the memory the previous one left. */
+static int check_epochs(const blsu_ref_op_t *ops, const blsu_ref_write_t *writes, const blsu_ref_init_t *init,
+                        const blsu_ref_epoch_t *epochs, int epoch_count, FILE *report) {
   table_t image;
-  int epochs = blsu_ref_epoch_count();
   int violations = 0;
   int epoch;
-  int ops = 0;
-  int writes = 0;
+  int op_total = 0;
+  int write_total = 0;
 
   memset(&image, 0, sizeof image);
-  for (epoch = 0; epoch < epochs; epoch++) {
-    const blsu_ref_epoch_t *range = blsu_ref_epoch_record(epoch);
+  for (epoch = 0; epoch < epoch_count; epoch++) {
+    const blsu_ref_epoch_t *range = &epochs[epoch];
     int op_count = range->op_end - range->op_begin;
     int write_count = range->write_end - range->write_begin;
     int index;
-    if (range->init_end > range->init_begin)
-      apply_init(&image, blsu_ref_init_record(range->init_begin), range->init_end - range->init_begin);
-    violations += check_epoch(op_count ? blsu_ref_op_record(range->op_begin) : NULL, op_count,
-                              write_count ? blsu_ref_write_record(range->write_begin) : NULL, write_count, &image,
-                              stdout);
+    if (range->init_end > range->init_begin) apply_init(&image, init + range->init_begin, range->init_end - range->init_begin);
+    violations += check_epoch(op_count ? ops + range->op_begin : NULL, op_count,
+                              write_count ? writes + range->write_begin : NULL, write_count, &image, report);
 
     /* memory at the end of the epoch */
     for (index = range->write_begin; index < range->write_end; index++) {
-      const blsu_ref_write_t *write = blsu_ref_write_record(index);
+      const blsu_ref_write_t *write = &writes[index];
       int offset;
       for (offset = 0; offset < 64; offset++)
         if ((write->mask >> offset) & 1)
           image_set(&image, byte_key(write->space, (write->line << 6) + (uint64_t)offset), write->data[offset]);
     }
-    ops += op_count;
-    writes += write_count;
+    op_total += op_count;
+    write_total += write_count;
   }
   table_free(&image);
-  printf("RVWMO: %d ops and %d writes in %d epochs, %d violations\n", ops, writes, epochs, violations);
-  fflush(stdout);
+  fprintf(report, "RVWMO: %d ops and %d writes in %d epochs, %d violations\n", op_total, write_total, epoch_count,
+          violations);
+  fflush(report);
   return violations;
+}
+
+int blsu_rvwmo_check(void) {
+  int epochs = blsu_ref_epoch_count();
+  if (epochs == 0) return check_epochs(NULL, NULL, NULL, NULL, 0, stdout);
+  return check_epochs(blsu_ref_op_record(0), blsu_ref_write_record(0), blsu_ref_init_record(0), blsu_ref_epoch_record(0),
+                      epochs, stdout);
+}
+
+/* RECORDED LOG */
+int blsu_rvwmo_write_log(const char *path) {
+  FILE *file = fopen(path, "w");
+  int epoch;
+  if (file == NULL) return -1;
+  for (epoch = 0; epoch < blsu_ref_epoch_count(); epoch++) {
+    const blsu_ref_epoch_t *range = blsu_ref_epoch_record(epoch);
+    int index;
+    int offset;
+    fprintf(file, "epoch\n");
+    for (index = range->init_begin; index < range->init_end; index++) {
+      const blsu_ref_init_t *init = blsu_ref_init_record(index);
+      fprintf(file, "init %d %llx %llx\n", init->space, (unsigned long long)init->pa, (unsigned long long)init->value);
+    }
+    for (index = range->op_begin; index < range->op_end; index++) {
+      const blsu_ref_op_t *op = blsu_ref_op_record(index);
+      fprintf(file, "op %d %d %lld %lld %d %d %d %d %d %d %llx %llx %llx %llx %llx %llx %d\n", op->hart, op->space,
+              (long long)op->order, (long long)op->cycle, op->op, op->func, op->size, op->sign, op->fence_pred,
+              op->fence_succ, (unsigned long long)op->va, (unsigned long long)op->pa, (unsigned long long)op->pa_high,
+              (unsigned long long)op->store_data, (unsigned long long)op->observed, (unsigned long long)op->expected,
+              op->cause);
+    }
+    for (index = range->write_begin; index < range->write_end; index++) {
+      const blsu_ref_write_t *write = blsu_ref_write_record(index);
+      fprintf(file, "write %lld %lld %d %d %llx %llx ", (long long)write->order, (long long)write->cycle, write->hart,
+              write->space, (unsigned long long)write->line, (unsigned long long)write->mask);
+      for (offset = 0; offset < 64; offset++) fprintf(file, "%02x", write->data[offset]);
+      fprintf(file, "\n");
+    }
+  }
+  return fclose(file) == 0 ? 0 : -1;
+}
+
+static int read_write_record(const char *text, blsu_ref_write_t *write) {
+  long long order;
+  long long cycle;
+  unsigned long long line;
+  unsigned long long mask;
+  int used;
+  int offset;
+  if (sscanf(text, "write %lld %lld %d %d %llx %llx %n", &order, &cycle, &write->hart, &write->space, &line, &mask,
+             &used) != 6)
+    return -1;
+  write->order = order;
+  write->cycle = cycle;
+  write->line = line;
+  write->mask = mask;
+  for (offset = 0; offset < 64; offset++) {
+    unsigned value;
+    if (sscanf(text + used + 2 * offset, "%2x", &value) != 1) return -1;
+    write->data[offset] = (uint8_t)value;
+  }
+  return 0;
+}
+
+static int read_op_record(const char *text, blsu_ref_op_t *op) {
+  long long order;
+  long long cycle;
+  unsigned long long field[6];
+  if (sscanf(text, "op %d %d %lld %lld %d %d %d %d %d %d %llx %llx %llx %llx %llx %llx %d", &op->hart, &op->space,
+             &order, &cycle, &op->op, &op->func, &op->size, &op->sign, &op->fence_pred, &op->fence_succ, &field[0],
+             &field[1], &field[2], &field[3], &field[4], &field[5], &op->cause) != 17)
+    return -1;
+  op->order = order;
+  op->cycle = cycle;
+  op->va = field[0];
+  op->pa = field[1];
+  op->pa_high = field[2];
+  op->store_data = field[3];
+  op->observed = field[4];
+  op->expected = field[5];
+  return 0;
+}
+
+int blsu_rvwmo_check_log(const char *path, FILE *report) {
+  FILE *file = fopen(path, "r");
+  char text[512];
+  int number = 0;
+  int result = -1;
+  blsu_ref_op_t *ops = NULL;
+  blsu_ref_write_t *writes = NULL;
+  blsu_ref_init_t *init = NULL;
+  blsu_ref_epoch_t *epochs = NULL;
+  int op_count = 0, op_capacity = 0;
+  int write_count = 0, write_capacity = 0;
+  int init_count = 0, init_capacity = 0;
+  int epoch_count = 0, epoch_capacity = 0;
+
+  if (file == NULL) {
+    fprintf(report, "RVWMO: cannot open %s\n", path);
+    return -1;
+  }
+  while (fgets(text, sizeof text, file) != NULL) {
+    int bad = 0;
+    number++;
+    if (strchr(text, '\n') == NULL && !feof(file)) bad = 1;
+    else if (strncmp(text, "epoch", 5) == 0) {
+      epochs = (blsu_ref_epoch_t *)grow(epochs, &epoch_capacity, epoch_count + 1, sizeof *epochs);
+      epochs[epoch_count].op_begin = epochs[epoch_count].op_end = op_count;
+      epochs[epoch_count].write_begin = epochs[epoch_count].write_end = write_count;
+      epochs[epoch_count].init_begin = epochs[epoch_count].init_end = init_count;
+      epoch_count++;
+    } else if (epoch_count == 0) {
+      bad = 1;
+    } else if (strncmp(text, "init ", 5) == 0) {
+      unsigned long long pa;
+      unsigned long long value;
+      init = (blsu_ref_init_t *)grow(init, &init_capacity, init_count + 1, sizeof *init);
+      if (sscanf(text, "init %d %llx %llx", &init[init_count].space, &pa, &value) != 3) bad = 1;
+      init[init_count].pa = pa;
+      init[init_count].value = value;
+      epochs[epoch_count - 1].init_end = ++init_count;
+    } else if (strncmp(text, "op ", 3) == 0) {
+      ops = (blsu_ref_op_t *)grow(ops, &op_capacity, op_count + 1, sizeof *ops);
+      memset(&ops[op_count], 0, sizeof *ops);
+      bad = read_op_record(text, &ops[op_count]) != 0;
+      epochs[epoch_count - 1].op_end = ++op_count;
+    } else if (strncmp(text, "write ", 6) == 0) {
+      writes = (blsu_ref_write_t *)grow(writes, &write_capacity, write_count + 1, sizeof *writes);
+      memset(&writes[write_count], 0, sizeof *writes);
+      bad = read_write_record(text, &writes[write_count]) != 0;
+      epochs[epoch_count - 1].write_end = ++write_count;
+    } else {
+      bad = 1;
+    }
+    if (bad) {
+      fprintf(report, "RVWMO: %s:%d cannot be read\n", path, number);
+      goto done;
+    }
+  }
+  result = check_epochs(ops, writes, init, epochs, epoch_count, report);
+
+done:
+  fclose(file);
+  free(ops);
+  free(writes);
+  free(init);
+  free(epochs);
+  return result;
 }
 
 #ifdef __cplusplus

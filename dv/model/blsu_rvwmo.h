@@ -32,6 +32,14 @@ int blsu_rvwmo_check_execution(const blsu_rvwmo_execution_t *execution, FILE *re
    summary and any violation to stdout. Returns the number of violations. */
 int blsu_rvwmo_check(void);
 
+/* Writes the records blsu_ref keeps as text, one line each. Returns 0, or -1
+   when the file cannot be written. */
+int blsu_rvwmo_write_log(const char *path);
+
+/* Checks a log that blsu_rvwmo_write_log wrote, as blsu_rvwmo_check does.
+   Returns the number of violations, or -1 for a log that cannot be read. */
+int blsu_rvwmo_check_log(const char *path, FILE *report);
+
 #ifdef __cplusplus
 }
 #endif

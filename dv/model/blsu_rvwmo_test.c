@@ -1,5 +1,9 @@
+#define _POSIX_C_SOURCE 200809L
+
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
+#include <unistd.h>
 
 #include "blsu_rvwmo.h"
 
@@ -206,7 +210,129 @@ static void iriw(const char *name, int fenced, int legal) {
   expect(name, legal);
 }
 
-int main(void) {
+/* TWO LSUS, FOUR HARTS */
+/* Harts 0 and 1 share one LSU, harts 2 and 3 the other, as in the two-LSU testbench. */
+static void wrc(const char *name, int fenced, int legal) {
+  begin();
+  store(0, X, 1);
+  load(2, X, 1);
+  if (fenced) fence(2, "rw", "rw");
+  store(2, Y, 1);
+  load(1, Y, 1);
+  if (fenced) fence(1, "r", "r");
+  load(1, X, 0);
+  perform(0, X, 1);
+  perform(2, Y, 1);
+  expect(name, legal);
+}
+
+static void iriw_beside(const char *name, int fenced, int legal) {
+  begin();
+  store(0, X, 1);
+  store(2, Y, 1);
+  load(1, X, 1);
+  if (fenced) fence(1, "r", "r");
+  load(1, Y, 0);
+  load(3, Y, 1);
+  if (fenced) fence(3, "r", "r");
+  load(3, X, 0);
+  perform(2, Y, 1);
+  perform(0, X, 1);
+  expect(name, legal);
+}
+
+/* two double words of one line in one write record */
+static void perform_pair(int hart, uint64_t pa, uint64_t first, uint64_t second) {
+  blsu_ref_write_t *record = &writes[write_count];
+  int offset;
+  record->order = write_count++;
+  record->hart = hart;
+  record->line = pa >> 6;
+  record->mask = (uint64_t)0xffff << (pa & 63);
+  for (offset = 0; offset < 8; offset++) {
+    record->data[(pa & 63) + (uint64_t)offset] = (uint8_t)first;
+    record->data[(pa & 63) + 8 + (uint64_t)offset] = (uint8_t)second;
+  }
+}
+
+/* Litmus iterations one after the other in one epoch, each on fresh locations.
+   The second iteration reads its location new then old when broken. */
+static void iterations(const char *name, int broken, int legal) {
+  begin();
+  store(3, Z, 1);
+  store(3, Z + 8, 2);
+  load(1, Z + 8, 2);
+  fence(1, "r", "r");
+  load(1, Z, 1);
+  perform_pair(3, Z, 1, 2);
+
+  store(0, X, 1);
+  load(2, X, 1);
+  load(2, X, broken ? 0 : 1);
+  perform(0, X, 1);
+  expect(name, legal);
+}
+
+/* The records of blsu_ref written to a log and read back must give the same
+   verdict as the records themselves. */
+static void log_round_trip(const char *name, uint64_t second_value, int legal) {
+  char path[512];
+  const char *folder = getenv("TMPDIR");
+  int handle;
+  uint32_t data[16];
+  uint64_t value;
+  uint64_t tval;
+  uint64_t pa;
+  int hart;
+  int direct;
+  int logged;
+
+  blsu_ref_reset(0);
+  for (hart = 0; hart < 4; hart++) blsu_ref_map(hart, X, X, BLSU_REF_PAGE_OK);
+  blsu_ref_mem_set(0, X, 0);
+  memset(data, 0, sizeof data);
+  data[0] = 0x01010101;
+  data[1] = 0x01010101;
+  blsu_ref_set_cycle(10);
+  blsu_ref_execute(0, BLSU_REF_STORE, 0, X, DOUBLE, 0, spread(1), 0, 0, 0, &value, &tval, &pa);
+  blsu_ref_set_cycle(14);
+  blsu_ref_cache_write(0, X >> 6, 0xff, data);
+  blsu_ref_set_cycle(20);
+  blsu_ref_execute(2, BLSU_REF_LOAD, 0, X, DOUBLE, 0, 0, 0, 0, spread(1), &value, &tval, &pa);
+  blsu_ref_set_cycle(21);
+  blsu_ref_execute(2, BLSU_REF_LOAD, 0, X, DOUBLE, 0, 0, 0, 0, spread(second_value), &value, &tval, &pa);
+
+  printf("-- %s, expected %s\n", name, legal ? "legal" : "illegal");
+  direct = blsu_rvwmo_check();
+  snprintf(path, sizeof path, "%s/rvwmo_log_XXXXXX", folder ? folder : "/tmp");
+  handle = mkstemp(path);
+  logged = -1;
+  if (handle >= 0) {
+    close(handle);
+    if (blsu_rvwmo_write_log(path) == 0) logged = blsu_rvwmo_check_log(path, stdout);
+    remove(path);
+  }
+  blsu_ref_reset(0);
+  if (logged == direct && (direct == 0) == legal) {
+    passed++;
+    printf("PASS %s: %s\n", name, direct == 0 ? "legal" : "illegal");
+  } else {
+    failed++;
+    printf("FAIL %s: %d violations in the records, %d in the log\n", name, direct, logged);
+  }
+}
+
+/* Checks a log of records written by a testbench run, so that a copy can be
+   edited by hand and checked again. */
+static int check_log(const char *path) {
+  int violations = blsu_rvwmo_check_log(path, stdout);
+  if (violations < 0) return 2;
+  return violations != 0;
+}
+
+int main(int argc, char **argv) {
+  if (argc == 3 && strcmp(argv[1], "--log") == 0) return check_log(argv[2]);
+
   /* message passing */
   message_passing("mp", NULL, NULL, LEGAL);
   message_passing("mp fence w,w only", "w", NULL, LEGAL);
@@ -468,6 +594,17 @@ int main(void) {
   perform(0, Y, 1);
   perform(1, Y, 2);
   expect("mp amo without annotations", LEGAL);
+
+  /* two LSUs */
+  wrc("wrc over two lsus", 0, LEGAL);
+  wrc("wrc over two lsus, fence rw,rw and r,r", 1, ILLEGAL);
+  iriw_beside("iriw, readers beside the writers", 0, LEGAL);
+  iriw_beside("iriw, readers beside the writers, fence r,r", 1, ILLEGAL);
+  iterations("two iterations in one epoch", 0, LEGAL);
+  iterations("two iterations in one epoch, the second reads new then old", 1, ILLEGAL);
+
+  log_round_trip("log round trip, corr old then new", 1, LEGAL);
+  log_round_trip("log round trip, corr new then old", 0, ILLEGAL);
 
   printf("%d passed, %d failed\n", passed, failed);
   return failed != 0;
