@@ -15,7 +15,8 @@ mp-build: $(MP_BIN)
 
 $(MP_BIN): $(TB_RTL_FILES) $(MP_SOURCES)
 	@mkdir -p $(MP_BUILD)
-	$(TB_VERILATOR) $(MP_VFLAGS) $(TB_RTL_ARGS) -f dv/mp/tb_mp.f $(CURDIR)/dv/model/blsu_ref.c
+	$(TB_VERILATOR) $(MP_VFLAGS) $(TB_RTL_ARGS) -f dv/mp/tb_mp.f $(CURDIR)/dv/model/blsu_ref.c \
+	  $(CURDIR)/dv/model/blsu_rvwmo.c
 	cp $(MP_BUILD)/obj/tb_mp_sim $@
 
 # Every litmus file must have a run in the list, so none is skipped without notice.

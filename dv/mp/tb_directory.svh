@@ -26,15 +26,18 @@ class tb_directory extends tb_memory;
   int inval_min = 0;
   int inval_max = 12;
   int focus_inval = 15;  // per mille and cycle, an L2 invalidation of a focus line
+  int focus_evict = 0;  // per mille and cycle, an eviction of a focus line by an L1 holding it
 
   int started;
   int sent;
   int waits;  // cycles a started request spent waiting for an invalidation
+  int focus_notices;
 
   function void read_plusargs();
     void'($value$plusargs("knob_inval_min=%d", inval_min));
     void'($value$plusargs("knob_inval_max=%d", inval_max));
     void'($value$plusargs("knob_focus_inval=%d", focus_inval));
+    void'($value$plusargs("knob_focus_evict=%d", focus_evict));
   endfunction
 
   virtual function void miss_taken(tb_l1 client, int index);
@@ -133,7 +136,25 @@ class tb_directory extends tb_memory;
       int client;
       line = focus[rng.range(0, focus.size() - 1)];
       client = rng.range(0, clients.size() - 1);
+      if (clients[client].line_state(line) != LineAbsent) focus_notices++;
       clients[client].l2_invalidate(line);
+    end
+
+    // The eviction goes through the L1's own notice queue, as its random ones do.
+    if (focus.size() > 0 && rng.chance(focus_evict)) begin
+      tb_notice_t notice;
+      int client;
+      notice.line = focus[rng.range(0, focus.size() - 1)];
+      client = rng.range(0, clients.size() - 1);
+      notice.due = cycle;
+      notice.kind = InvalEvict;
+      notice.write = 0;
+      notice.pa = notice.line << LineOffW;
+      notice.value = 0;
+      if (clients[client].line_state(notice.line) != LineAbsent && clients[client].directed.size() < 4) begin
+        clients[client].directed.push_back(notice);
+        focus_notices++;
+      end
     end
   endfunction
 

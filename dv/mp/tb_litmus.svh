@@ -14,6 +14,8 @@ typedef struct {
   bit [3:0]        succ;
 } tb_litmus_op_t;
 
+typedef longint unsigned location_list_t[$];
+
 // One term of a condition: a register of a thread, or a final memory value.
 typedef struct {
   bit              final_value;
@@ -387,9 +389,91 @@ class tb_litmus;
     iterations++;
   endfunction
 
+  // Every outcome built from the values each register and final location can
+  // hold (its initial value or one a store of the test writes there) that no
+  // forbid line names. An empty list means there were too many to list.
+  function void allowed_outcomes(ref string allowed[$]);
+    location_list_t choices[$];
+    int pick[$];
+    int total;
+    allowed.delete();
+    start_iteration();
+    total = 1;
+    foreach (threads[thread]) begin
+      foreach (threads[thread].ops[index]) begin
+        if (threads[thread].ops[index].kind == LitmusLoad) begin
+          choices.push_back(location_values(threads[thread].ops[index].location));
+        end
+      end
+    end
+    foreach (final_locations[index]) choices.push_back(location_values(final_locations[index]));
+    foreach (choices[slot]) begin
+      total *= choices[slot].size();
+      pick.push_back(0);
+    end
+    if (total > 1024) return;
+
+    for (int combination = 0; combination < total; combination++) begin
+      int slot;
+      bit forbidden_one;
+      slot = 0;
+      foreach (threads[thread]) begin
+        foreach (threads[thread].ops[index]) begin
+          if (threads[thread].ops[index].kind != LitmusLoad) continue;
+          registers[thread][threads[thread].ops[index].register_index] = choices[slot][pick[slot]];
+          slot++;
+        end
+      end
+      foreach (final_locations[index]) begin
+        finals[final_locations[index]] = choices[slot][pick[slot]];
+        slot++;
+      end
+      forbidden_one = 0;
+      foreach (forbidden[index]) if (holds(forbidden[index])) forbidden_one = 1;
+      if (!forbidden_one) allowed.push_back(outcome());
+
+      // next combination, last slot fastest
+      for (int position = pick.size() - 1; position >= 0; position--) begin
+        pick[position]++;
+        if (pick[position] < choices[position].size()) break;
+        pick[position] = 0;
+      end
+    end
+  endfunction
+
+  function location_list_t location_values(int location);
+    location_list_t values;
+    values.push_back(init[location]);
+    foreach (threads[thread]) begin
+      foreach (threads[thread].ops[index]) begin
+        tb_litmus_op_t op;
+        op = threads[thread].ops[index];
+        if (op.kind == LitmusStore && op.location == location && !(op.value inside {values})) values.push_back(op.value);
+      end
+    end
+    return values;
+  endfunction
+
   function void report();
     string text;
-    $display("LITMUS %0s iterations %0d outcomes %0d", name, iterations, histogram.num());
+    string allowed[$];
+    string missing;
+    int seen;
+    allowed_outcomes(allowed);
+    seen = 0;
+    missing = "";
+    foreach (allowed[index]) begin
+      if (histogram.exists(allowed[index])) seen++;
+      else missing = {missing, missing.len() > 0 ? ", " : "", allowed[index]};
+    end
+    if (allowed.size() > 0) begin
+      $display("LITMUS %0s iterations %0d outcomes %0d, allowed outcomes seen %0d of %0d", name, iterations,
+               histogram.num(), seen, allowed.size());
+      if (missing.len() > 0) $display("LITMUS %0s allowed, not seen: %0s", name, missing);
+    end else begin
+      $display("LITMUS %0s iterations %0d outcomes %0d, allowed outcomes too many to list", name, iterations,
+               histogram.num());
+    end
     foreach (histogram[key]) begin
       $display("  %6d  %0s%0s", histogram[key], key, forbidden_seen.exists(key) ? "  FORBIDDEN" : "");
     end

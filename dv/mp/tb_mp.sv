@@ -186,6 +186,7 @@ module tb_mp;
     forever begin
       @(negedge clk_i);
       cycle++;
+      blsu_ref_set_cycle(cycle);
       if (reset_release_request) begin
         rst_ni = 1'b1;
         reset_release_request = 0;
@@ -254,8 +255,10 @@ module tb_mp;
     env[lsu].csr.results.delete(id);
   endtask
 
-  // Both blocks quiet, every store written, and the counters the testbench counts exactly.
+  // Both blocks quiet, every store written, the counters the testbench counts
+  // exactly, and an execution that RVWMO allows.
   task automatic finish_checks();
+    string log_path;
     int waited;
     waited = 0;
     while (!quiet()) begin
@@ -287,6 +290,12 @@ module tb_mp;
         end
       end
     end
+
+    // RVWMO over harts 0 to 3 and the writes in the directory's order
+    if ($value$plusargs("rvwmo_log=%s", log_path) && blsu_rvwmo_write_log(log_path) != 0) begin
+      fail($sformatf("cannot write the RVWMO log %0s", log_path));
+    end
+    if (blsu_rvwmo_check() != 0) fail("the recorded execution breaks RVWMO");
   endtask
 
   function automatic tb_thread hart_thread(int hart);
@@ -331,22 +340,37 @@ module tb_mp;
     return 0;
   endfunction
 
+  // Frequent evictions and L2 invalidations, most of them on the lines under test.
+  function automatic void snoop_profile();
+    knobs.evict_rate = 20;
+    knobs.l2_inval_rate = 10;
+    directory.focus_inval = 40;
+    directory.focus_evict = 20;
+  endfunction
+
   task automatic test_litmus();
     tb_litmus litmus;
     string file;
     string problem;
     string hart_text;
+    string profile;
     int iterations;
     int skew;
     int pages;
     longint unsigned lines[$];
     longint unsigned shared_pages[$];
+    longint unsigned locations[$][$];
 
     iterations = 200;
     skew = 24;
     knobs.fill_min = 2;
     knobs.fill_max = 20;
+    if ($value$plusargs("profile=%s", profile)) begin
+      if (profile == "snoop") snoop_profile();
+      else fail($sformatf("no two-LSU profile named %0s", profile));
+    end
     knobs.read_plusargs();
+    directory.read_plusargs();
     void'($value$plusargs("iterations=%d", iterations));
     void'($value$plusargs("skew=%d", skew));
     if (!$value$plusargs("litmus=%s", file)) fail("no litmus file given (+litmus=PATH)");
@@ -367,7 +391,8 @@ module tb_mp;
     end
     begin
       string text;
-      text = $sformatf("litmus %0s from %0s, %0d iterations, skew up to %0d cycles, harts", litmus.name, file, iterations, skew);
+      text = $sformatf("litmus %0s from %0s, %0d iterations, skew up to %0d cycles, %0s profile, harts", litmus.name,
+                       file, iterations, skew, profile == "" ? "default" : profile);
       foreach (litmus.harts[thread]) text = {text, $sformatf(" %0d (LSU %0d thread %0d)", litmus.harts[thread], litmus.harts[thread] / NumThreads, litmus.harts[thread] % NumThreads)};
       note(text);
     end
@@ -376,6 +401,18 @@ module tb_mp;
     pages = (iterations * litmus.locations.size() + LinesPerPage - 1) / LinesPerPage + 1;
     map_shared(pages, lines);
     foreach (env[0].pa_pages[index]) shared_pages.push_back(env[0].pa_pages[index]);
+
+    // Every location of every iteration starts before the first op, so the
+    // records of the whole run form one epoch with one coherence order per byte.
+    for (int iteration = 0; iteration < iterations; iteration++) begin
+      longint unsigned pa[$];
+      foreach (litmus.locations[location]) begin
+        pa.push_back((lines.pop_front() << LineOffW) + longint'(rng.range(0, Banks - 1) * WordBytes));
+        directory.set_dword(pa[location], litmus.init[location]);
+        blsu_ref_mem_set(0, pa[location], litmus.init[location]);
+      end
+      locations.push_back(pa);
+    end
 
     wait_cycles(4);
     reset_release_request = 1;
@@ -389,14 +426,10 @@ module tb_mp;
 
       // FRESH LINES
       directory.focus.delete();
-      foreach (litmus.locations[location]) begin
-        longint unsigned line;
-        line = lines.pop_front();
-        pa.push_back((line << LineOffW) + longint'(rng.range(0, Banks - 1) * WordBytes));
-        directory.set_dword(pa[location], litmus.init[location]);
-        blsu_ref_mem_set(0, pa[location], litmus.init[location]);
-        directory.focus.push_back(line);
-        directory.place_line(line);
+      pa = locations[iteration];
+      foreach (pa[location]) begin
+        directory.focus.push_back(pa[location] >> LineOffW);
+        directory.place_line(pa[location] >> LineOffW);
       end
 
       // PROGRAMS
@@ -464,11 +497,11 @@ module tb_mp;
       litmus.record(iteration);
     end
 
-    finish_checks();
     litmus.report();
-    $display("[%0d] stats: L2 requests %0d invalidations sent %0d waits %0d; fills %0d/%0d invalidations taken %0d/%0d",
-             cycle, directory.started, directory.sent, directory.waits, env[0].l1.fills, env[1].l1.fills,
-             env[0].l1.invalidations, env[1].l1.invalidations);
+    $display("[%0d] stats: L2 requests %0d invalidations sent %0d waits %0d focus notices %0d; fills %0d/%0d invalidations taken %0d/%0d",
+             cycle, directory.started, directory.sent, directory.waits, directory.focus_notices, env[0].l1.fills,
+             env[1].l1.fills, env[0].l1.invalidations, env[1].l1.invalidations);
+    finish_checks();
     foreach (litmus.forbidden[index]) begin
       if (litmus.forbidden[index].hits > 0) begin
         fail($sformatf("forbidden outcome %0s in iteration %0d (%0s), %0d of %0d iterations",
