@@ -8,11 +8,10 @@ class snoop_mark;
   string what;
   bit head_valid;
   rob_id_t head;  // ROB head as presented, before the cycle's commits
-  tb_flight next_head;  // oldest op left after the cycle's commits
   tb_flight loads[$];  // written back before the cycle and not committed, oldest first
 
   function bit exempt(tb_flight flight);
-    return (head_valid && flight.rob_id == head) || flight == next_head;
+    return head_valid && flight.rob_id == head;
   endfunction
 endclass
 
@@ -42,12 +41,14 @@ function automatic bit same_or_older(rob_id_t first, rob_id_t second);
 endfunction
 
 // A value read before the line was taken must never reach the writeback port
-// in the notice cycle or the next one.
+// in the notice cycle or the next one, except at the ROB head, which keeps it.
 function automatic void snoop_writeback_check(snoop_mark mark);
   foreach (env.core.threads[mark.thread].rob[position]) begin
     tb_flight flight;
     flight = env.core.threads[mark.thread].rob[position];
-    if (flight_on_line(flight, mark.line) && flight.done_cycle == cycle) begin
+    if (flight_on_line(flight, mark.line) && flight.done_cycle == cycle && mark.exempt(flight)) begin
+      flight.snoop_kept = 1;
+    end else if (flight_on_line(flight, mark.line) && flight.done_cycle == cycle) begin
       fail($sformatf("%0s written back in cycle %0d with a value read before the %0s of its %0s in cycle %0d",
                      flight.text(), cycle, mark.what, snoop_line_text(mark.line), mark.cycle));
     end
@@ -65,7 +66,6 @@ function automatic void snoop_mark_loads(int thread, longint unsigned line, stri
   mark.what = what;
   mark.head_valid = env.core.rob_head_valid[thread];
   mark.head = env.core.rob_head[thread];
-  mark.next_head = th.rob.size() > 0 ? th.rob[0] : null;
   foreach (th.rob[position]) begin
     tb_flight flight;
     flight = th.rob[position];
@@ -132,8 +132,8 @@ function automatic void snoop_request_check(int thread);
       fail($sformatf("snoop replay in cycle %0d names %0s, committed in cycle %0d, the cycle after the %0s",
                      cycle, named.text(), named.commit_cycle, named_mark.what));
     end else if (named_mark.exempt(named)) begin
-      fail($sformatf("snoop replay in cycle %0d names %0s, the oldest uncommitted memory op of its thread",
-                     cycle, named.text()));
+      fail($sformatf("snoop replay in cycle %0d names %0s, the ROB head of its thread in cycle %0d",
+                     cycle, named.text(), named_mark.cycle));
     end
   end
 
