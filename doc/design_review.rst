@@ -323,11 +323,16 @@ snoop replay, with the findings A-9 to A-16.
        test written from one fails against the other.
      - low
      - Not fixed. One rule must be stated for both.
-     - Known issue ``snoop-head-cycle``.
+     - Known issue ``snoop-head-cycle``. The snoop monitor takes the head of
+       c, before the commits of c, and ``snoop_random`` seeds 1 to 6 pass
+       with it. The core model always presents a memory op as the head, so
+       the case of the finding does not occur in these runs.
    * - A-16
      - The head load misses, and a stream of notices for its line lands
        between each fill done and its read again, so it never reads.
      - low
      - Not fixed. The hold after a fill that the CSB head waits on would also
        have to cover the head load, or the L2 must not repeat the pattern.
-     - Known issue ``snoop-head-progress``.
+     - Known issue ``snoop-head-progress``. ``snoop_storm`` shows progress
+       within 150 cycles per commit under a notice after every writeback,
+       but it sends no notice between a fill done and the head's retry.

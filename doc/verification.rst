@@ -185,12 +185,13 @@ line write answered done in cycle c. A notice concerns the loads of both
 threads, a write those of the other thread. For the loads of its line:
 
 * none is written back without an exception in c or c+1, because a load in
-  P2 or P3 in c must be cancelled
+  P2 or P3 in c must be cancelled, except the ROB head of c, which keeps its
+  value
 * the loads written back before c and still neither committed nor killed in
   c+1 are replayed. A replay request in c+1 must name the oldest of them or
-  an older op. The ROB head presented in c is exempt, and so is the oldest op
-  left after the commits of c, because the specification does not say on
-  which side of those commits the oldest uncommitted memory op is taken
+  an older op. Only the ROB head presented in c (``rob_head_i`` before the
+  commits of c) is exempt, so a load that becomes the head through a commit
+  in c must still be named unless it commits in c+1
 * a request with reason snoop in c+1 must name one of those loads that has
   not committed in c+1 and is not the ROB head of c
 
@@ -201,11 +202,15 @@ snoop replay counter (0x50) of each thread must equal the requests with reason
 snoop that the monitor saw, except in ``snoop_random``, where a flush can drop
 a pending request and the counter is only printed.
 
-With snoop replay built, every snoop run of the list passes except two, which
-are listed as known issues. ``snoop_stages`` stops because thread 0's round 5
-is not done within 300 cycles, which is under diagnosis. ``snoop_random`` with
-seed 2 stops because its monitor exempts the oldest uncommitted memory op of a
-thread, while the specification now exempts the thread's ROB head.
+With snoop replay built, every snoop run of the list passes except
+``snoop_stages``, which stops because thread 0's round 5 is not done within
+300 cycles. It is listed as a known issue and is under diagnosis. The monitor
+used to exempt the oldest op left after the commits of c as well, and
+``snoop_random`` with seed 2 failed on it, because the block named such a load
+in c+1 as the specification asks. With only the ROB head of c exempt, both
+``snoop_random`` runs of the list pass, and so do seeds 3 to 6 run by hand.
+``snoop_storm`` commits its 40 loads under 40 notices in 739 cycles, each
+commit within 150 cycles of the previous one.
 
 With the replay checks of the monitor turned off in a local build, which is
 not part of the tree, ``snoop_corr`` and ``snoop_csb_write`` go on to read new
@@ -249,9 +254,9 @@ RVWMO checker
 ``blsu_rvwmo.c`` decides whether the recorded execution is legal under RVWMO,
 that is whether some global memory order explains every load value. It needs
 no sequential value, so it keeps working once harts share memory.
-``finish_checks`` calls it at the end of every run, after the memory
-comparison, and a violation fails the run with ``the recorded execution breaks
-RVWMO``.
+``finish_checks`` calls it at the end of every run of both testbenches (after
+the memory comparison in the single-LSU testbench), and a violation fails the
+run with ``the recorded execution breaks RVWMO``.
 
 We build the execution from the records as follows:
 
@@ -322,7 +327,13 @@ Entry point                                Use
 ``blsu_rvwmo_check()``                     checks every epoch, prints, returns the number
                                            of violations
 ``blsu_rvwmo_check_execution(x, file)``    checks one execution given as arrays
+``blsu_rvwmo_write_log(path)``             writes every record as a line of text
+``blsu_rvwmo_check_log(path, file)``       checks such a log as ``blsu_rvwmo_check`` does
 =========================================  ===============================================
+
+The two-LSU testbench writes the log with ``+rvwmo_log=PATH`` before its
+check, and ``rvwmo_test --log PATH`` checks a log again, so a failing
+execution can be reduced or edited by hand outside the simulator.
 
 The self-test ``blsu_rvwmo_test.c`` checks hand-written executions against
 their expected verdicts. ``make test`` builds it into ``build/model`` and runs
@@ -356,6 +367,13 @@ AMO then another store, load of its own AMO's value                    legal
 another store between an AMO's read and write                          illegal
 MP through an AMO with release and an AMO with acquire                 illegal
 MP through AMOs without annotations                                    legal
+WRC over harts 0, 2 and 1 (two LSUs), without fences                   legal
+WRC over two LSUs with FENCE RW,RW and R,R                             illegal
+IRIW with each reader beside a writer, without and with FENCE R,R      legal, illegal
+two iterations in one epoch, two stores merged into one write          legal
+the same with the second iteration reading new then old                illegal
+records written to a log and read back, CoRR old then new              legal
+the same, new then old (the log must give the verdict of the records)  illegal
 =====================================================================  =========
 
 Tests
@@ -1053,15 +1071,27 @@ instead of making it readable. The L1 models keep their random evictions
 and L2 invalidations of present lines, and the directory adds L2
 invalidations of the lines under test at 15 per mille and cycle. A notice
 whose line has already left the L1 is dropped, so no absent line is
-reported. The testbench fails if a line is ever writable in one L1 and present
+reported.
+
+The ``snoop`` profile (``+profile=snoop``) raises the notice traffic. The L1
+models evict at 20 and invalidate at 10 per mille a cycle, as in
+``snoop_random``, and the directory sends L2 invalidations of the lines under
+test at 40 and evictions of them at 20 per mille a cycle
+(``+knob_focus_inval``, ``+knob_focus_evict``). Random evictions spread over
+every present line, most of them left from earlier iterations, so only the
+directory's notices keep hitting the lines under test. The testbench fails if a line is ever writable in one L1 and present
 in the other, or if an ownership fill would find another copy.
 
-Every effective line write of both blocks is recorded with its hart
-(``blsu_ref_cache_write``) in one global order, and every committed op of
-harts 0 to 3 with the value the design returned (``blsu_ref_execute``), for
-the RVWMO checker. With shared memory a load can have more than one legal
-value, so the core models do not compare load values with the sequential
-model.
+Every effective line write of both blocks is recorded with its hart and
+cycle (``blsu_ref_cache_write``) in one global order, whose order per line is
+the directory's, and every committed op of harts 0 to 3 with the value the
+design returned and its commit cycle (``blsu_ref_execute``). The RVWMO
+checker reads these records at the end of every run, after the quiet and
+counter checks, and a violation fails the run with the ops involved and
+their cycles. The locations of every litmus iteration get their initial
+values before the first op, so a run is one epoch with one coherence order
+per byte. With shared memory a load can have more than one legal value, so
+the core models do not compare load values with the sequential model.
 
 Litmus suite
 ~~~~~~~~~~~~
@@ -1108,8 +1138,17 @@ An iteration fails at once if a register or final value is neither the
 initial value nor a value the test stores there. At the end the run prints
 every outcome seen with its count, marking forbidden ones, and the count of
 each forbidden and relaxed outcome. It fails if any forbidden outcome was
-seen, naming the first iteration and its outcome. The runner copies the
-``LITMUS`` summary line of each run into its output.
+seen, naming the first iteration and its outcome.
+
+The summary line also gives how many of the allowed outcomes were seen. An
+allowed outcome is a combination of values that the registers and final
+locations can hold (the initial value or a value the test stores there) and
+that no forbid line names. The allowed outcomes never seen follow on a
+second line. The runner copies both ``LITMUS`` lines of each run into its
+output, for example::
+
+  LITMUS mp iterations 200 outcomes 3, allowed outcomes seen 3 of 4
+  LITMUS mp allowed, not seen: 1:r0=1 1:r1=0
 
 The two-thread tests use harts on different LSUs. WRC puts its writer and its
 last reader on LSU 0 and the middle hart on LSU 1, and IRIW has one writer on
@@ -1168,7 +1207,5 @@ These need parts that are not built yet, or are not written yet:
   the ROB must commit the atomic first and the atomic must never run twice.
 * Split accesses crossing an 8-byte word, each half translated on its own,
   with a fault on either half and on both (the reference model has the mode).
-* The RVWMO checker run over the two-LSU testbench, whose harts 0 to 3 already
-  feed the records it reads.
 * Fairness at the write port: a thread with a ready write granted within two
   cycles while the other thread writes continuously.

@@ -140,7 +140,7 @@ class tb_directory extends tb_memory;
       clients[client].l2_invalidate(line);
     end
 
-    // The eviction goes through the L1's own notice queue, as its random ones do.
+    // evictions of the lines under test, dropped when the line leaves first
     if (focus.size() > 0 && rng.chance(focus_evict)) begin
       tb_notice_t notice;
       int client;
