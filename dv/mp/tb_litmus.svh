@@ -389,9 +389,10 @@ class tb_litmus;
     iterations++;
   endfunction
 
-  // Every outcome built from the values each register and final location can
-  // hold (its initial value or one a store of the test writes there) that no
-  // forbid line names. An empty list means there were too many to list.
+  // Every outcome built from the values each register can hold (the initial
+  // value or one a store of the test writes there) and each final location can
+  // hold (a value stored there, since every store is performed) that no forbid
+  // line names. An empty list means there were too many to list.
   function void allowed_outcomes(ref string allowed[$]);
     location_list_t choices[$];
     int pick[$];
@@ -402,11 +403,11 @@ class tb_litmus;
     foreach (threads[thread]) begin
       foreach (threads[thread].ops[index]) begin
         if (threads[thread].ops[index].kind == LitmusLoad) begin
-          choices.push_back(location_values(threads[thread].ops[index].location));
+          choices.push_back(location_values(threads[thread].ops[index].location, 0));
         end
       end
     end
-    foreach (final_locations[index]) choices.push_back(location_values(final_locations[index]));
+    foreach (final_locations[index]) choices.push_back(location_values(final_locations[index], 1));
     foreach (choices[slot]) begin
       total *= choices[slot].size();
       pick.push_back(0);
@@ -441,15 +442,17 @@ class tb_litmus;
     end
   endfunction
 
-  function location_list_t location_values(int location);
+  function location_list_t location_values(int location, bit stored_only);
     location_list_t values;
-    values.push_back(init[location]);
     foreach (threads[thread]) begin
       foreach (threads[thread].ops[index]) begin
         tb_litmus_op_t op;
         op = threads[thread].ops[index];
         if (op.kind == LitmusStore && op.location == location && !(op.value inside {values})) values.push_back(op.value);
       end
+    end
+    if (!stored_only || values.size() == 0) begin
+      if (!(init[location] inside {values})) values.push_front(init[location]);
     end
     return values;
   endfunction
