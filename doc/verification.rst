@@ -1153,7 +1153,8 @@ output, for example::
 The two-thread tests use harts on different LSUs. WRC puts its writer and its
 last reader on LSU 0 and the middle hart on LSU 1, and IRIW has one writer on
 each LSU with a reader beside each. Same-LSU runs of some tests are listed
-with ``+harts=01``.
+with ``+harts=01``. Seven runs use the ``snoop`` profile: MP, SB, CoRR, WRC
+and IRIW with fences, plain CoRR, and plain CoRR within one LSU.
 
 ===========  =================================================  ===============================
 Test         Programs                                           Forbidden outcome

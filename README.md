@@ -91,7 +91,6 @@ its runs, so a listed run does not fail `make test`. In short:
 - A load whose PC hits the SSIT takes five cycles from operand to value.
 - Timing is not met (see Timing). Coverage, formal proofs in CI and the placed
   and routed build are not run.
-- The RVWMO checker does not yet run over the two-LSU litmus runs.
 
 ## Measured results
 
