@@ -1182,14 +1182,36 @@ tests forbid their outcomes with and without fences.
 Litmus results
 ~~~~~~~~~~~~~~
 
-We ran every line of ``dv/tests/mp_tests.txt`` once, 200 iterations each, in
-``make test`` on the build with snoop replay, and no run showed a forbidden
-outcome. Before snoop replay was built the same list showed forbidden outcomes
-in 12 runs (MP, SB, R, WRC and IRIW with fences, MP and IRIW with FENCE.TSO,
-CoRR plain and fenced, and MP, SB and CoRR within one LSU), which shows that the
-suite sees the failures it is meant to see. The relaxed outcome never appears
-in the plain LB, S and 2+2W runs, because stores reach the cache only after
-commit and in order. Each run prints the outcomes it saw and how often.
+We ran the 40 lines of ``dv/tests/mp_tests.txt`` once, 200 iterations each,
+through the test runner on the build with snoop replay. Every run passed. No
+run showed a forbidden outcome, and the RVWMO checker found no violation in
+any of them (40,800 ops and 17,000 writes in all, 600 to 1,600 ops a run, one
+epoch each). Before snoop replay was built the same list showed forbidden
+outcomes in 12 runs (MP, SB, R, WRC and IRIW with fences, MP and IRIW with
+FENCE.TSO, CoRR plain and fenced, and MP, SB and CoRR within one LSU), which
+shows that the suite sees the failures it is meant to see. A hand-edited copy
+of the record log of ``corr`` (seed 123), with the second of two loads of one
+hart changed from 1 to 0, fails ``rvwmo_test --log`` with one violation that
+names both loads and their commit cycles (286 and 288).
+
+Every run saw at least two outcomes, so the skew and the delays were left as
+they are. The ``snoop`` profile roughly triples the notices on the lines under
+test (167 against 53 in ``corr``). The allowed outcomes that a run never saw
+are these:
+
+======================================  ==================================================
+Runs                                    Allowed outcome not seen
+======================================  ==================================================
+MP, LB, S, 2+2W, WRC, IRIW, all plain   the relaxed outcome of the test
+IRIW with FENCE.TSO                     two of the 15 (``2:r0=0 2:r1=1 3:r2=0 3:r3=1`` and
+                                        ``2:r0=1 2:r1=0 3:r2=1 3:r3=1``)
+WRC with fences, ``snoop`` profile      ``1:r0=1 2:r1=1 2:r2=1``, which the default run saw
+======================================  ==================================================
+
+The relaxed outcomes cannot appear in this design, because stores reach the
+cache only after commit and in order and snoop replay keeps the loads of a
+thread in order towards other harts. The other two are timing that 200
+iterations did not hit.
 
 Planned cases
 -------------
