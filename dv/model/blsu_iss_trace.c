@@ -3,6 +3,8 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "blsu_ref.h"
+
 /* Verilator builds user sources with the C++ compiler, so keep C linkage. */
 #ifdef __cplusplus
 extern "C" {
@@ -202,6 +204,9 @@ int blsu_iss_open(const char *path) {
     return -1;
   }
   fclose(file);
+
+  /* The simulator performed every access whole, so a trace replays under the split rule. */
+  blsu_ref_split_mode(1);
   return op_count;
 }
 

@@ -51,6 +51,7 @@ static page_map_t maps[MAX_HARTS];
 static memory_t spaces[MAX_SPACES];
 static hart_t harts[MAX_HARTS];
 static int split_crossing_mode;
+static uint64_t last_pa_high;
 
 static blsu_ref_op_t *op_records;
 static int op_record_count;
@@ -258,6 +259,8 @@ void blsu_ref_reset(int split_crossing) {
   split_crossing_mode = split_crossing;
 }
 
+void blsu_ref_split_mode(int split_crossing) { split_crossing_mode = split_crossing; }
+
 void blsu_ref_bind(int hart, int space) {
   if (hart >= 0 && hart < MAX_HARTS && space >= 0 && space < MAX_SPACES) harts[hart].space = space;
 }
@@ -374,6 +377,7 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
   }
 
   *pa = physical;
+  last_pa_high = physical_high;
   epoch = last_epoch();
   if (op_record_count == op_record_capacity)
     op_records = (blsu_ref_op_t *)grow_array(op_records, &op_record_capacity, sizeof(blsu_ref_op_t));
@@ -418,6 +422,8 @@ void blsu_ref_cache_write(int hart, uint64_t line, uint64_t mask, const uint32_t
 }
 
 void blsu_ref_set_cycle(int64_t cycle) { current_cycle = cycle; }
+
+uint64_t blsu_ref_pa_high(void) { return last_pa_high; }
 
 int blsu_ref_op_count(void) { return op_record_count; }
 

@@ -104,6 +104,8 @@ void blsu_ref_map(int hart, uint64_t va, uint64_t pa, int status);
 void blsu_ref_mem_set(int space, uint64_t pa, uint64_t value);
 uint64_t blsu_ref_mem_get(int space, uint64_t pa);
 void blsu_ref_bind(int hart, int space);
+/* word-crossing accesses split in two halves (1) or address-misaligned (0) */
+void blsu_ref_split_mode(int split_crossing);
 
 /* EXECUTION IN PROGRAM ORDER */
 int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign,
@@ -113,6 +115,8 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
 /* RECORDS */
 void blsu_ref_cache_write(int hart, uint64_t line, uint64_t mask, const uint32_t *data);
 void blsu_ref_set_cycle(int64_t cycle);
+/* PA of the second half of the last executed op, 0 unless it was split */
+uint64_t blsu_ref_pa_high(void);
 int blsu_ref_op_count(void);
 int blsu_ref_write_count(void);
 const blsu_ref_op_t *blsu_ref_op_record(int index);

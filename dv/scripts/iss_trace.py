@@ -278,8 +278,6 @@ def collect_ops(states, encodings, statistics):
             if kind in ("load", "store"):
                 name, size, signed, base, offset, reg = detail
                 address = (before[base] + offset) & MASK64
-                if address % 8 + size > 8:
-                    raise TraceError("%s at %x crosses a doubleword at %x" % (name, before_pc, address))
                 if kind == "load":
                     value = registers[reg] if reg != 0 else None
                     ops.append([0, before_pc, address, size, signed, value, reg])

@@ -387,7 +387,16 @@ class tb_core;
                        flight.op.trace_value));
       end
     end else if (flight.op.op == OpStore) begin
-      thread.drain.commit(pa, size_bytes(flight.op.size), flight.op.data);
+      int low_bytes;
+      low_bytes = WordBytes - int'(flight.op.va & (WordBytes - 1));
+      // the halves of a split store may sit on two pages
+      if (low_bytes < size_bytes(flight.op.size)) begin
+        thread.drain.commit(pa, low_bytes, flight.op.data);
+        thread.drain.commit(blsu_ref_pa_high(), size_bytes(flight.op.size) - low_bytes,
+                            flight.op.data >> (8 * low_bytes));
+      end else begin
+        thread.drain.commit(pa, size_bytes(flight.op.size), flight.op.data);
+      end
     end
     flight.commit_cycle = cycle;
     release_entry(flight, cycle + 1);

@@ -88,6 +88,7 @@ class tb_env;
   int mix_hot = 650;
   int mix_misaligned = 60;
   int mix_crossing = 15;
+  bit split_crossing;  // crossing accesses run as two halves and may cross lines and pages
 
   // A second LSU passes the first one's memory and its own index.
   function new(tb_memory shared = null, int lsu = 0);
@@ -99,6 +100,12 @@ class tb_env;
     csr = new();
     l1.core = core;
     foreach (core.threads[thread]) blsu_ref_bind(core.threads[thread].hart, 0);
+    if ($test$plusargs("split_crossing")) set_split_crossing();
+  endfunction
+
+  function void set_split_crossing();
+    split_crossing = 1;
+    blsu_ref_split_mode(1);
   endfunction
 
   // PAGES AND MEMORY
@@ -239,6 +246,13 @@ class tb_env;
     core.threads[thread].ops.push_back(op);
   endfunction
 
+  function bit next_page_normal(int thread, longint unsigned va);
+    longint unsigned next;
+    next = (va | (PageBytes - 1)) + 1;
+    foreach (normal_pages[thread][index]) if (normal_pages[thread][index] == next) return 1;
+    return 0;
+  endfunction
+
   function longint unsigned random_va(int thread, mem_size_e size, bit allow_fault);
     longint unsigned line;
     int bytes;
@@ -260,8 +274,15 @@ class tb_env;
     word = rng.range(0, Banks - 1);
     pick = rng.range(0, 999);
     if (bytes > 1 && pick < mix_crossing) begin
-      // stays inside the page so that only the word boundary is crossed
-      if ((line & (PageBytes - 1)) == PageBytes - LineBytes && word == Banks - 1) word = Banks - 2;
+      if (split_crossing && rng.chance(400)) begin
+        word = Banks - 1;
+        if (rng.chance(300)) line = line | (PageBytes - LineBytes);
+      end
+      // stays inside the page unless the next page is mapped and the halves are split
+      if ((line & (PageBytes - 1)) == PageBytes - LineBytes && word == Banks - 1 &&
+          !(split_crossing && next_page_normal(thread, line))) begin
+        word = Banks - 2;
+      end
       offset = rng.range(WordBytes - bytes + 1, WordBytes - 1);
     end else if (bytes > 1 && pick < mix_crossing + mix_misaligned) begin
       offset = rng.range(0, WordBytes - bytes);

@@ -4,6 +4,8 @@ package tb_pkg;
   // REFERENCE MODEL
   import "DPI-C" function void blsu_ref_reset(input int split_crossing);
   import "DPI-C" function void blsu_ref_bind(input int hart, input int space);
+  import "DPI-C" function void blsu_ref_split_mode(input int split_crossing);
+  import "DPI-C" function longint unsigned blsu_ref_pa_high();
   import "DPI-C" function void blsu_ref_map(input int hart, input longint unsigned va,
                                             input longint unsigned pa, input int status);
   import "DPI-C" function void blsu_ref_mem_set(input int space, input longint unsigned pa,

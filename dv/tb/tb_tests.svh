@@ -2465,6 +2465,7 @@ task automatic run_test();
       if (!found) run_sweep_test(test_name, found);
       if (!found) run_strict_test(test_name, found);
       if (!found) run_snoop_test(test_name, found);
+      if (!found) run_split_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase

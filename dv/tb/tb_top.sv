@@ -367,6 +367,7 @@ module tb_top;
   `include "tb_tests_sweep.svh"
   `include "tb_tests_strict.svh"
   `include "tb_tests_snoop.svh"
+  `include "tb_tests_split.svh"
 
   initial begin : control
     int seed;
