@@ -228,9 +228,15 @@ Reference model
 and executes each hart's ops in program order: loads with sign or zero
 extension, stores, fences, and already AMOs, LR and SC for the build that has
 them. It reports the exception of an op with the RISC-V priority (misaligned,
-then page fault, then access fault) and its value, and in this build it raises
-address-misaligned for an access that crosses an 8-byte word. The full rule,
-two halves translated apart, is a mode of the model.
+then page fault, then access fault) and its value. A plain access that crosses
+an 8-byte word is split: the first half is translated, then the second half from
+the first byte of the next word, and the first fault found is reported with the
+address of its half. The halves may fall on two physical pages. The older rule,
+address-misaligned for every crossing access, is still a mode of the model
+(``blsu_ref_reset(0)``).
+
+A committed split store enters the drain order as two stores, one per half, so
+a line write may carry either half alone or both together.
 
 The testbench calls the model at commit and when it takes an exception, so the
 model sees exactly the architectural op stream. The threads of a test use
@@ -624,6 +630,81 @@ these tests fails at its first check that a load passed a store (or, for
 ``r1_pointer_chase`` and the counter tests, at the missing violations). They
 are listed in ``dv/tests/known_issues.txt`` until the feature is built. The
 existing tests were run with the changed core model and pass.
+
+Split accesses and faults
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run a port monitor beside the usual checks. It notes the PA of
+every TLB answer with a page or access fault, which has no meaning, and fails
+the run on any cache read of that word or miss request for that line. It also
+logs every replay request. The tests map their own pages from VA
+``0x6000_0000`` (thread 1 from ``0x6100_0000``), so the pages of a test lie in
+VA order and a crossing access can end on a chosen page. Physical pages are
+drawn at random, so the two halves of a page-crossing access never sit on
+adjacent physical pages.
+
+=====================  ======================================================================
+Test                   What it checks
+=====================  ======================================================================
+split_values           Every size and offset that crosses an 8-byte word (halfword at 7,
+                       word at 5 to 7, doubleword at 1 to 7), each crossing a word inside a
+                       line, a line inside a page and a page, on both threads with the
+                       random delays, misses, evictions and rare flushes. Each case loads
+                       the bytes, stores them, loads them whole and by their two words and
+                       loads them again behind FENCE W,R. Values against the model, final
+                       memory, and no exception
+split_faults           Crossing loads and stores of every size whose second half has a page
+                       or an access fault (the exception value must be the first byte of
+                       the next word), whose halves both fault (the first half's fault, the
+                       access's own address), and whose first half alone faults. Between
+                       them, crossing ops whose second half misses the TLB (the first page
+                       translated ahead, the second not) or the cache (second line absent,
+                       which must then be requested), and clean ops after every faulting
+                       one. Cause and value of each exception, the exception count, and no
+                       cache read, line write or miss request on the lines only faulting
+                       ops use, including the good half of a faulting op
+split_fault_effects    A doubleword store faulting on its second half (every fourth round an
+                       aligned store on a page-fault page), its exception held back by an
+                       older load whose base is late. A younger load of its first word
+                       passes it, and a load of that word and a byte load of its first
+                       byte follow after it completes. All three must return memory (or
+                       their own page fault), so nothing forwards. The same PCs every round
+                       with the predictor on: no violation request, and the violation,
+                       predicted-store wait and forwarding counters stay zero. Then random
+                       programs on both threads after the eight flushes
+split_forward          With commit held, a split store forwards to the largest aligned load
+                       inside each half, to a load of its own bytes and to a halfword split
+                       load inside it. The forwarding counter must count every one. Then
+                       aligned stores under one half or both halves of split loads (values
+                       only, the load may forward or wait). Last, partial overlaps (an
+                       aligned halfword under a split load's second half, a split store
+                       under an aligned load, a split store under a split load): the load
+                       is written back only after the store's line write, and the
+                       partial-overlap counter counts each
+split_latency          Lone loads with warm lines and TLB: aligned, split across a word, a
+                       line and a page. Then, with a fill latency of 10, an aligned miss and
+                       split loads with only the first or only the second half's line
+                       absent. Nine of each, see the measurements
+split_replay           A split load executed ahead of an older doubleword store to the
+                       first word of its second half's line must be named by one violation
+                       request and flushed. A split load written back and held from commit
+                       by an older load must be named by a snoop request in the cycle after
+                       an L2 invalidation, with another hart's write, of its second half's
+                       line. Six rounds of each, and the violation and snoop counters
+fault_aligned          Aligned page and access faults of every size, loads and stores, on
+                       both threads, each followed by a store and loads misaligned inside one
+                       word, which execute normally. Cause and value of each exception, the
+                       exception count, and the port monitor
+=====================  ======================================================================
+
+The random mix turns its crossing accesses into split ones with
+``+split_crossing``: 40 % of them then cross a line and some of those cross
+into the next page when it is mapped. The list runs it on the default and the
+``tlb`` profiles. The compiled program ``misaligned`` (packed records of 15
+bytes, a copy between odd offsets eight bytes at a time, and every doubleword
+offset across a page) is replayed through ``iss_replay`` like every other
+program. A trace replays under the split rule, because the instruction-set
+simulator performs each access whole.
 
 Measurements
 ------------
@@ -1166,8 +1247,6 @@ These need parts that are not built yet, or are not written yet:
   ``atomic_busy_o`` stays high until the block receives the atomic's commit,
   with an interrupt offered in every cycle from the completion to the commit:
   the ROB must commit the atomic first and the atomic must never run twice.
-* Split accesses crossing an 8-byte word, each half translated on its own,
-  with a fault on either half and on both (the reference model has the mode).
 * The RVWMO checker run over the two-LSU testbench, whose harts 0 to 3 already
   feed the records it reads.
 * Fairness at the write port: a thread with a ready write granted within two

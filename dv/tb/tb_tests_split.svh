@@ -453,7 +453,8 @@ task automatic test_split_fault_effects();
   env.random_program(1, 300);
   run_programs();
   finish_checks();
-  expect_exceptions(0, 8);
+  // two aligned rounds, whose three loads fault on their own page again after the flush
+  expect_exceptions(0, 8 + 2 * 3);
   read_counter(0, ForwardCounter, value);
   note($sformatf("thread 0 forwarded %0d loads in the random tail", value[31:0]));
   pass();
