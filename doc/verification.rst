@@ -760,6 +760,13 @@ strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of  
                             base with dispatch or 1 to 3 cycles late and in
                             cycles of both owners. A smaller value also fails
                             the test
+split_load_to_use_hit       Cycles from the base to the value of a lone split    at most 4
+                            load, warm lines and TLB, median of 27 (nine each
+                            across a word, a line and a page)
+split_load_*_half_miss      The same with only the first or only the second      aligned
+                            half's line absent and a fill latency of 10, median  miss
+                            of nine, against an aligned load's miss measured
+                            the same way
 ==========================  ===================================================  ========
 
 The fairness test has four runs: thread 1 measured beside thread 0 on misses

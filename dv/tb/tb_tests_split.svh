@@ -555,10 +555,21 @@ task automatic test_split_forward();
         load_va = low + 4;
       end
     endcase
+    env.core.threads[0].commit_enable = 0;
     first = add_at(0, with_operands(env.store(store_va, store_size, rng.next()), OperandWithDispatch,
                                     OperandWithDispatch));
     void'(add_at(0, with_hold(with_operands(env.load(load_va, SizeDouble, 1), OperandWithDispatch, 0), HoldOlderDone,
                               0)));
+
+    // the store stays in the SQ until the load has had time to search it
+    wait_done(0, first, first, 100, "store under a partial overlap");
+    wait_cycles(20);
+    load = flight_of(0, first + 1);
+    if (load.done_cycle >= 0) begin
+      fail($sformatf("%0s written back in cycle %0d while a partly covering store waits to commit", load.text(),
+                     load.done_cycle));
+    end
+    env.core.threads[0].commit_enable = 1;
     wait_thread_idle(0, 400, $sformatf("partial overlap round %0d", round));
     store = flight_of(0, first);
     load = flight_of(0, first + 1);
