@@ -706,6 +706,28 @@ offset across a page) is replayed through ``iss_replay`` like every other
 program. A trace replays under the split rule, because the instruction-set
 simulator performs each access whole.
 
+On the build with split accesses we ran every test above once (seeds 101 to
+108, ``split_values`` twice), ``random`` 14 and 15 with ``+split_crossing``,
+``iss_replay`` of ``misaligned`` on one thread and on both, ``random`` 2 and
+``exceptions`` 1:
+
+* ``split_values``, ``split_faults``, ``split_replay``, ``fault_aligned``,
+  ``split_latency``, both random runs and both replays pass. No faulting TLB
+  answer was used at the cache ports (396 in ``split_faults``, 356 in
+  ``fault_aligned``).
+* ``split_fault_effects`` stopped at its exception count, which did not include
+  the loads of its two aligned rounds. Those loads fault on their own page
+  again after the store's flush, so 14 is right and the test now expects it.
+  Every check before the count passed.
+* ``split_forward`` stopped at the partial-overlap counter (2 after 6
+  overlaps), because the store could drain before the load searched the SQ.
+  The test now holds commit under each overlap and requires the load to wait.
+* ``exceptions`` 1 fails, because it still counts its word-crossing loads and
+  stores as faulting ops, which the split rule now performs.
+
+The corrected ``split_fault_effects`` and ``split_forward`` have not been run
+yet, and neither has the full list.
+
 Measurements
 ------------
 
