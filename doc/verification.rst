@@ -714,7 +714,10 @@ On the build with split accesses we ran every test above once (seeds 101 to
 * ``split_values``, ``split_faults``, ``split_replay``, ``fault_aligned``,
   ``split_latency``, both random runs and both replays pass. No faulting TLB
   answer was used at the cache ports (396 in ``split_faults``, 356 in
-  ``fault_aligned``).
+  ``fault_aligned``). ``split_latency`` measured a split load at 4 cycles on
+  hits across a word, a line and a page (an aligned hit also takes 4), and at
+  19 cycles with either half missing at a fill latency of 10, the same as an
+  aligned miss.
 * ``split_fault_effects`` stopped at its exception count, which did not include
   the loads of its two aligned rounds. Those loads fault on their own page
   again after the store's flush, so 14 is right and the test now expects it.

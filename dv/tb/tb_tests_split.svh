@@ -1,5 +1,3 @@
-// Split accesses crossing an 8-byte word and precise faults.
-
 typedef struct {
   longint         cycle;
   int             thread;
