@@ -253,10 +253,15 @@ Reference model
 and executes each hart's ops in program order: loads with sign or zero
 extension, stores, fences, and already AMOs, LR and SC for the build that has
 them. It reports the exception of an op with the RISC-V priority (misaligned,
-then page fault, then access fault) and its value. The testbench runs it in
-split mode, in which an access that crosses an 8-byte word is two halves
-translated apart and a fault on the second half reports the next word's
-address.
+then page fault, then access fault) and its value. A plain access that crosses
+an 8-byte word is split: the first half is translated, then the second half from
+the first byte of the next word, and the first fault found is reported with the
+address of its half. The halves may fall on two physical pages. The older rule,
+address-misaligned for every crossing access, is still a mode of the model
+(``blsu_ref_reset(0)``).
+
+A committed split store enters the drain order as two stores, one per half, so
+a line write may carry either half alone or both together.
 
 The testbench calls the model at commit and when it takes an exception, so the
 model sees exactly the architectural op stream. The threads of a test use
@@ -726,6 +731,106 @@ these tests fails at its first check that a load passed a store (or, for
 are listed in ``dv/tests/known_issues.txt`` until the feature is built. The
 existing tests were run with the changed core model and pass.
 
+Split accesses and faults
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests run a port monitor beside the usual checks. It notes the PA of
+every TLB answer with a page or access fault, which has no meaning, and fails
+the run on any cache read of that word or miss request for that line. It also
+logs every replay request. The tests map their own pages from VA
+``0x6000_0000`` (thread 1 from ``0x6100_0000``), so the pages of a test lie in
+VA order and a crossing access can end on a chosen page. Physical pages are
+drawn at random, so the two halves of a page-crossing access never sit on
+adjacent physical pages.
+
+=====================  ======================================================================
+Test                   What it checks
+=====================  ======================================================================
+split_values           Every size and offset that crosses an 8-byte word (halfword at 7,
+                       word at 5 to 7, doubleword at 1 to 7), each crossing a word inside a
+                       line, a line inside a page and a page, on both threads with the
+                       random delays, misses, evictions and rare flushes. Each case loads
+                       the bytes, stores them, loads them whole and by their two words and
+                       loads them again behind FENCE W,R. Values against the model, final
+                       memory, and no exception
+split_faults           Crossing loads and stores of every size whose second half has a page
+                       or an access fault (the exception value must be the first byte of
+                       the next word), whose halves both fault (the first half's fault, the
+                       access's own address), and whose first half alone faults. Between
+                       them, crossing ops whose second half misses the TLB (the first page
+                       translated ahead, the second not) or the cache (second line absent,
+                       which must then be requested), and clean ops after every faulting
+                       one. Cause and value of each exception, the exception count, and no
+                       cache read, line write or miss request on the lines only faulting
+                       ops use, including the good half of a faulting op
+split_fault_effects    A doubleword store faulting on its second half (every fourth round an
+                       aligned store on a page-fault page), its exception held back by an
+                       older load whose base is late. A younger load of its first word
+                       passes it, and a load of that word and a byte load of its first
+                       byte follow after it completes. All three must return memory (or
+                       their own page fault), so nothing forwards. The same PCs every round
+                       with the predictor on: no violation request, and the violation,
+                       predicted-store wait and forwarding counters stay zero. Then random
+                       programs on both threads after the eight flushes
+split_forward          With commit held, a split store forwards to the largest aligned load
+                       inside each half, to a load of its own bytes and to a halfword split
+                       load inside it. The forwarding counter must count every one. Then
+                       aligned stores under one half or both halves of split loads (values
+                       only, the load may forward or wait). Last, partial overlaps (an
+                       aligned halfword under a split load's second half, a split store
+                       under an aligned load, a split store under a split load): the load
+                       is written back only after the store's line write, and the
+                       partial-overlap counter counts each
+split_latency          Lone loads with warm lines and TLB: aligned, split across a word, a
+                       line and a page. Then, with a fill latency of 10, an aligned miss and
+                       split loads with only the first or only the second half's line
+                       absent. Nine of each, see the measurements
+split_replay           A split load executed ahead of an older doubleword store to the
+                       first word of its second half's line must be named by one violation
+                       request and flushed. A split load written back and held from commit
+                       by an older load must be named by a snoop request in the cycle after
+                       an L2 invalidation, with another hart's write, of its second half's
+                       line. Six rounds of each, and the violation and snoop counters
+fault_aligned          Aligned page and access faults of every size, loads and stores, on
+                       both threads, each followed by a store and loads misaligned inside one
+                       word, which execute normally. Cause and value of each exception, the
+                       exception count, and the port monitor
+=====================  ======================================================================
+
+The random mix turns its crossing accesses into split ones with
+``+split_crossing``: 40 % of them then cross a line and some of those cross
+into the next page when it is mapped. The list runs it on the default and the
+``tlb`` profiles. The compiled program ``misaligned`` (packed records of 15
+bytes, a copy between odd offsets eight bytes at a time, and every doubleword
+offset across a page) is replayed through ``iss_replay`` like every other
+program. A trace replays under the split rule, because the instruction-set
+simulator performs each access whole.
+
+On the build with split accesses we ran every test above once (seeds 101 to
+108, ``split_values`` twice), ``random`` 14 and 15 with ``+split_crossing``,
+``iss_replay`` of ``misaligned`` on one thread and on both, ``random`` 2 and
+``exceptions`` 1:
+
+* ``split_values``, ``split_faults``, ``split_replay``, ``fault_aligned``,
+  ``split_latency``, both random runs and both replays pass. No faulting TLB
+  answer was used at the cache ports (396 in ``split_faults``, 356 in
+  ``fault_aligned``). ``split_latency`` measured a split load at 4 cycles on
+  hits across a word, a line and a page (an aligned hit also takes 4), and at
+  19 cycles with either half missing at a fill latency of 10, the same as an
+  aligned miss.
+* ``split_fault_effects`` stopped at its exception count, which did not include
+  the loads of its two aligned rounds. Those loads fault on their own page
+  again after the store's flush, so 14 is right and the test now expects it.
+  Every check before the count passed.
+* ``split_forward`` stopped at the partial-overlap counter (2 after 6
+  overlaps), because the store could drain before the load searched the SQ.
+  The test now holds commit under each overlap and requires the load to wait.
+* ``exceptions`` 1 fails, because it still counts its word-crossing loads and
+  stores as faulting ops, which the split rule now performs.
+
+The corrected ``split_fault_effects`` and ``split_forward`` have not been run
+yet, and neither has the full list.
+
 Measurements
 ------------
 
@@ -785,6 +890,13 @@ strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of  
                             base with dispatch or 1 to 3 cycles late and in
                             cycles of both owners. A smaller value also fails
                             the test
+split_load_to_use_hit       Cycles from the base to the value of a lone split    at most 4
+                            load, warm lines and TLB, median of 27 (nine each
+                            across a word, a line and a page)
+split_load_*_half_miss      The same with only the first or only the second      aligned
+                            half's line absent and a fill latency of 10, median  miss
+                            of nine, against an aligned load's miss measured
+                            the same way
 ==========================  ===================================================  ========
 
 The fairness test has five runs: thread 1 measured beside thread 0 on misses
@@ -1345,8 +1457,5 @@ These need parts that are not built yet, or are not written yet:
 
 * Store-set predictor clear by the register bit and by the clear interval,
   and a predicted store that is flushed before it resolves.
-* Directed split accesses: halves on two pages, a fault on either half and on
-  both, and a split load waiting on each half. The random mix crosses words
-  only inside a page.
 * Fairness at the write port: a thread with a ready write granted within two
   cycles while the other thread writes continuously.

@@ -2524,6 +2524,7 @@ task automatic run_test();
       if (!found) run_strict_test(test_name, found);
       if (!found) run_snoop_test(test_name, found);
       if (!found) run_atomic_test(test_name, found);
+      if (!found) run_split_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase
