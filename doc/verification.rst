@@ -1071,7 +1071,8 @@ instead of making it readable. The L1 models keep their random evictions
 and L2 invalidations of present lines, and the directory adds L2
 invalidations of the lines under test at 15 per mille and cycle. A notice
 whose line has already left the L1 is dropped, so no absent line is
-reported.
+reported. The testbench fails if a line is ever writable in one L1 and present
+in the other, or if an ownership fill would find another copy.
 
 The ``snoop`` profile (``+profile=snoop``) raises the notice traffic. The L1
 models evict at 20 and invalidate at 10 per mille a cycle, as in
@@ -1079,8 +1080,7 @@ models evict at 20 and invalidate at 10 per mille a cycle, as in
 test at 40 and evictions of them at 20 per mille a cycle
 (``+knob_focus_inval``, ``+knob_focus_evict``). Random evictions spread over
 every present line, most of them left from earlier iterations, so only the
-directory's notices keep hitting the lines under test. The testbench fails if a line is ever writable in one L1 and present
-in the other, or if an ownership fill would find another copy.
+directory's notices keep hitting the lines under test.
 
 Every effective line write of both blocks is recorded with its hart and
 cycle (``blsu_ref_cache_write``) in one global order, whose order per line is
@@ -1141,9 +1141,9 @@ each forbidden and relaxed outcome. It fails if any forbidden outcome was
 seen, naming the first iteration and its outcome.
 
 The summary line also gives how many of the allowed outcomes were seen. An
-allowed outcome is a combination of values that the registers and final
-locations can hold (the initial value or a value the test stores there) and
-that no forbid line names. The allowed outcomes never seen follow on a
+allowed outcome is a combination of values that no forbid line names, where a
+register holds the initial value or a value the test stores to its location,
+and a final location holds a value stored there. The allowed outcomes never seen follow on a
 second line. The runner copies both ``LITMUS`` lines of each run into its
 output, for example::
 
@@ -1194,8 +1194,10 @@ of the record log of ``corr`` (seed 123), with the second of two loads of one
 hart changed from 1 to 0, fails ``rvwmo_test --log`` with one violation that
 names both loads and their commit cycles (286 and 288).
 
-Every run saw at least two outcomes, so the skew and the delays were left as
-they are. The ``snoop`` profile roughly triples the notices on the lines under
+The 14 runs with final values were run once more after a fix to the report,
+which had counted the initial value as a possible final value, and gave the
+same outcomes and RVWMO results. Every run saw at least two outcomes, so the
+skew and the delays were left as they are. The ``snoop`` profile roughly triples the notices on the lines under
 test (167 against 53 in ``corr``). The allowed outcomes that a run never saw
 are these:
 
