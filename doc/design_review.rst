@@ -207,25 +207,31 @@ snoop replay, with the findings A-9 to A-16.
        both pipes for about 20 cycles, so thread 1's loads-only stream keeps
        about 0.85 of its solo rate.
      - medium
-     - Not fixed in this build. A thread should leave "on misses" only after
-       the hold and 64 of its own clean loads with no miss outcome.
-     - Known issue ``fair-share-byte-streams``.
+     - A thread leaves "on misses" only after the hold and 64 write-backs of
+       its own first-time loads with no miss outcome between them. A load
+       counts at its P3 outcome, so the first load of each new line clears
+       the count.
+     - ``fairness`` runs 1 to 5 (``fairness_loads_only_byte_misses`` and
+       ``fairness_loads_only_halfword_misses``), issue unit testbench.
    * - A-3
      - Both threads' loads all fall on bank 0. The thread on misses can never
        use pipe 1, so its owed pick every 8 cycles takes pipe 0 from the other
        thread, which keeps 7/8 of its solo rate.
      - medium
-     - Not fixed in this build. An owed pick after 15 idle cycles (one in 16)
-       leaves the other thread at least 0.9375 of its rate on one pipe.
-     - Known issue ``fair-share-same-bank``.
+     - The owed pick comes after 15 idle cycles (one in 16), which leaves the
+       other thread at least 0.9375 of its rate on one pipe.
+     - ``fairness`` runs 1 to 5 (``fairness_same_bank_strided_misses``),
+       issue unit testbench (streams on one bank).
    * - A-4
      - The held-back thread borrows the whole LQ pool and the other thread
        keeps its 16 reserved entries, too few for two loads per cycle once
        the ROB commits two cycles late.
      - medium
-     - Not fixed in this build. While exactly one thread is on misses, its
-       LQ pool borrowing should be capped at half the pool.
-     - Known issue ``fair-share-lq-share``.
+     - While exactly one thread is on misses, its LQ pool borrowing is
+       capped at half the pool, so it holds at most 32 entries.
+     - ``fairness`` run 5 (commit 2 cycles after write-back) and the LQ
+       check of every fairness run. Assertions ``CappedPoolOne`` and
+       ``CappedPoolTwo`` in the random run of the allocation harness.
    * - A-5
      - A load is picked in the cycle its thread is flushed, its entry is freed
        and allocated again, and the registered pick mark moves the new entry

@@ -696,19 +696,18 @@ also fails the run if the thread on misses holds more than 32 LQ entries
 (``status_o``) in its measurement window. Whether the thread on misses has an
 eligible load is read inside the issue unit, because no port shows it.
 
-Runs 2 and 4 meet every ratio, pick figure and LQ check. The runs with a fill
-latency of 1 cycle (runs 1, 3 and 5) fail the LQ check in the byte phase, where
-the thread on misses reaches 36 entries while it briefly leaves the miss state
-at each line (see the fair share in the design notes). The failure ends those
-runs before the halfword and same-bank phases, and the figures measured before
-it are met. They are listed as known issues.
+All five runs meet every ratio, pick figure and LQ check. Beside the thread on
+misses the 2:1 stream keeps 0.997 to 1.005 of its solo rate, the loads-only
+stream 0.969 in every pattern and the same-bank stream 0.937. The thread on
+misses gets at least one pick in every 16 cycles with an eligible load and holds
+at most 32 LQ entries in every phase.
 
 The issue unit testbench checks the same rules cycle by cycle against its
 model, and has directed cases for the owed pick after 15 idle cycles, for a
-thread that stays behind after a miss outcome until its 64th first-time pick
-without a miss (replays not counted), and
-for streams on one bank in which the thread not on misses must keep 15 of every
-16 cycles on pipe 0.
+thread that stays behind after a miss outcome until 64 of its first-time loads
+have been written back without a miss (picks without a result and replays not
+counted), and for streams on one bank in which the thread not on misses must
+keep 15 of every 16 cycles on pipe 0.
 
 The strict-mode comparison holds only while the models do not couple the
 threads through anything the specification leaves to the cache. ``strict_trace``
