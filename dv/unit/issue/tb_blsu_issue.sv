@@ -1476,7 +1476,7 @@ module tb_blsu_issue;
              seen_bound_above_count);
     $display("  cap kept by a write-back %0d, wait results %0d, woken wait results %0d,",
              seen_leave_credit, seen_wait_result, seen_wait_woken);
-    $display("  P3 kills %0d, P3 ops of freed entries %0d, held by the pick count %0d",
+    $display("  P3 kills %0d, P3 ops of freed entries %0d, held by the write-back count %0d",
              seen_p3_kill, seen_stale_p3, seen_miss_clear);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
         || seen_below_cap_single == 0 || seen_fair_behind == 0 || seen_fair_owed == 0
