@@ -706,6 +706,16 @@ The SQ unit testbench models the two passes, the second-half fault value,
 forwarding from either half and the two transfers, in a directed case and in
 the random phase.
 
+==============================================  ==================================
+Run                                             Result
+==============================================  ==================================
+``make lint elab``                              clean
+LQ unit testbench, seeds 1 and 2                1,200,154 and 1,201,084 checks
+                                                passed
+SQ unit testbench, seeds 1 and 2                5,613,091 and 5,637,595 checks
+                                                passed
+==============================================  ==================================
+
 Miss tracking
 -------------
 
