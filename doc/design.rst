@@ -714,7 +714,26 @@ LQ unit testbench, seeds 1 and 2                1,200,154 and 1,201,084 checks
                                                 passed
 SQ unit testbench, seeds 1 and 2                5,613,091 and 5,637,595 checks
                                                 passed
+issue unit testbench, seed 1                    731,966 checks passed
+``latency``, ``throughput``                     passed, 4 cycles, 2.00 loads and
+                                                1.00 stores per cycle
+``violation_*`` (6 runs), ``snoop_corr``,       passed
+``snoop_evict``, ``snoop_csb_write``,
+``snoop_storm``, ``snoop_ownership_hold``,
+``dr2_snoop_commit``
+``random`` 1 to 4, ``strict_trace`` 1,          fail on the testbench's drain
+``snoop_random`` 1, ``exceptions`` 1            check, see below
 ==============================================  ==================================
+
+The runs that fail stop at a line write that holds only the first half of a
+split store. The testbench's drain check takes each committed store as one
+record and accepts a line write only as a union of whole records, so it cannot
+match a split store that crosses a line, nor one whose halves the CSB writes
+apart. Both are legal drains. The check needs to record a crossing store as its
+two halves. The ``exceptions`` test also still counts crossing loads and stores
+as faulting ops. Until both are changed these runs do not check the split
+accesses past the first such write, and the random runs have not run to the
+end in split mode.
 
 Miss tracking
 -------------
