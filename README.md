@@ -86,8 +86,8 @@ its runs, so a listed run does not fail `make test`. In short:
 
 - AMO, LR and SC are not built. Dispatching an atomic is a protocol error.
 - In split mode the testbench's drain check cannot match a split store drained
-  in two line writes, so the random runs, ``strict_trace`` 1, ``snoop_random``
-  1 and ``exceptions`` 1 stop at the first such write.
+  in two line writes, so the random runs, `strict_trace` 1, `snoop_random`
+  1 and `exceptions` 1 stop at the first such write.
 - Review findings not yet fixed: strict-mode couplings through a load's wait
   for an MSHR, the shared invalidation port, the cache's partition rules and
   the miss-request choice; fair-share cases with byte or same-bank streams and
