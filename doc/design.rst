@@ -715,6 +715,8 @@ LQ unit testbench, seeds 1 and 2                1,200,154 and 1,201,084 checks
 SQ unit testbench, seeds 1 and 2                5,613,091 and 5,637,595 checks
                                                 passed
 issue unit testbench, seed 1                    731,966 checks passed
+LQ unit testbench, seed 1, against a copy of    fails, 1,784 checks (12 of them
+the entry without the second-half compare       in the directed case)
 ``latency``, ``throughput``                     passed, 4 cycles, 2.00 loads and
                                                 1.00 stores per cycle
 ``violation_*`` (6 runs), ``snoop_corr``,       passed
