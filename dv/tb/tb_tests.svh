@@ -634,7 +634,8 @@ task automatic test_exceptions();
           default: op = env.store(good + 5, SizeDouble, rng.next());
         endcase
         env.add(thread, op);
-        expected[thread]++;
+        // word-crossing kinds are split and must not fault
+        if (kind < 4) expected[thread]++;
         env.add(thread, env.store(good, SizeDouble, rng.next()));
         env.add(thread, env.load(good + 4, SizeWord, 1));
       end
