@@ -898,9 +898,9 @@ strict-mode lead)
 SQ unit testbench, seed 1                           5,513,801 checks passed
 top-level ``random`` 1 to 4, ``latency``,           passed (2.00 loads and 1.00
 ``throughput``, ``violation_*``, ``snoop_*``        stores per cycle), except
-                                                    ``snoop_stages`` 1, which fails
-                                                    with the message of its known
-                                                    issue
+                                                    ``snoop_stages`` 1 and
+                                                    ``snoop_random`` 2, which fail
+                                                    as their known issues say
 ==================================================  ==================================
 
 The top-level runs above were made with a testbench binary built before the
