@@ -88,8 +88,8 @@ its runs, so a listed run does not fail `make test`. In short:
 
 - The splitting of accesses that cross an 8-byte boundary is not built. A
   crossing access raises address-misaligned.
-- AMO, LR and SC are checked by their unit testbench only. The top-level
-  testbench has no atomic test yet.
+- AMO, LR and SC are checked by their unit testbench. The top-level atomic
+  tests and litmus runs have not yet run against the atomics unit.
 - Review findings not yet fixed: strict-mode couplings through a load's wait
   for an MSHR, the shared invalidation port, the cache's partition rules and
   the miss-request choice; fair-share cases with byte or same-bank streams and
