@@ -12,7 +12,10 @@ of the architecture (loads passing stores with the registered pick, and the new
 fair share) were read the same way by a reviewer who had no part in them, who
 worked concrete cases through the changed specification. Those findings are
 A-1 to A-8. A second such reading covered the strict-mode slot alignment and
-snoop replay, with the findings A-9 to A-16.
+snoop replay, with the findings A-9 to A-16. A third reading covered the fair
+share with its count of clean write-backs, the registered store-set prediction,
+the atomics unit and split accesses, with the findings B-1 to B-11. Only B-1 is
+fixed so far, in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -361,3 +364,98 @@ snoop replay, with the findings A-9 to A-16.
      - Known issue ``snoop-head-progress``. ``snoop_storm`` shows progress
        within 150 cycles per commit under a notice after every writeback,
        but it sends no notice between a fill done and the head's retry.
+   * - B-1
+     - An atomic reads a line that is present but not writable and sends an
+       ownership request. The interface says an ownership fill leaves the line
+       writable, and also that a request for a present line leaves it as it
+       is, so a cache that follows the second rule makes the atomic retry
+       forever with ``atomic_busy_o`` high.
+     - high
+     - Fixed in the specification. An ownership request always leaves the
+       line writable. A read request for a present line leaves it as it is.
+     - Not yet written. The testbench's cache already makes the line writable
+       on an ownership request.
+   * - B-2
+     - An LR has no read-write window end, and a set and a clear of the
+       reservation in one cycle have no stated priority. An invalidation
+       accepted in the cycle after the LR's read, or the other thread's write
+       granted in its read cycle, can be lost, so a later SC succeeds.
+     - high
+     - Not fixed. The window of an LR (and of a failed SC) must run from its
+       read through the next cycle, and a clear must win over a set.
+     - Known issue ``lr-window``. Test not yet written.
+   * - B-3
+     - Strict mode. The two threads' atomics are serialized and the window
+       holds the invalidation ready for every line, so thread 0's atomics move
+       thread 1's atomic starts and notices (as A-13).
+     - medium
+     - Not fixed. One sequencer per thread in strict mode, serialization only
+       for one line, and the ready held only for the window's line.
+     - Known issue ``strict-atomics``. ``strict_trace`` run 2 (thread 0 runs
+       atomics) has thread 1 without atomics or notices, so it does not show
+       the case.
+   * - B-4
+     - Shared mode. The atomic's held pick cycle takes both pipes from the
+       other thread, and an ownership-miss AMO stream with 1-cycle fills holds
+       two cycles in 17, which leaves a loads-only partner about 0.88 of
+       solo, under the fairness target.
+     - medium
+     - Not fixed. Hold pipe 0 only, keep pipe 1 off the atomic's bank and
+       count the held cycle as a pick of the atomic's thread.
+     - Known issue ``fair-share-atomics``. Test not yet written.
+   * - B-5
+     - Every flush of a thread clears its reservation, so a violation replay
+       of a load younger than an SC makes the SC fail where the
+       instruction-set simulator succeeds, and a loop can fail every time.
+     - high
+     - Not fixed. Only a flush that kills the LR or names the ROB head (a
+       trap or interrupt) must clear the reservation.
+     - Known issue ``reservation-flush``. Test not yet written.
+   * - B-6
+     - A split load whose first half misses in the TLB (and would fault) and
+       whose second half faults is written back at once with the second
+       half's fault, where the first half's fault must be reported.
+     - medium
+     - Not fixed. The merge order must be the first half's fault, the first
+       half's TLB miss, then the second half's fault and TLB miss.
+     - Known issue ``split-fault-order``. Test not yet written.
+   * - B-7
+     - Two harts run LR/SC loops on one line with an invalidation latency
+       shorter than the LR-to-SC distance, each LR taking the line from the
+       other before its SC, so neither makes progress.
+     - medium
+     - Not fixed. After an LR hit, hold the ready low for a notice on the
+       reserved line until the SC reads or a stated bound ends.
+     - Known issue ``lrsc-progress``. ``mp_litmus`` run 137 (LR/SC counter)
+       does not force the timing.
+   * - B-8
+     - The half-pool cap leaves the partner 32 LQ entries, which carries 2
+       loads per cycle only while the ROB commits within about 9 cycles of
+       writeback, and it applies while the partner is idle too.
+     - medium
+     - Not fixed. Cap the thread on misses at its reserve while the partner
+       allocates, and not at all while the partner is idle.
+     - Known issue ``fair-share-lq-share``. Fairness runs use commit delays
+       of 0 and 2 only.
+   * - B-9
+     - A load whose PC hits the SSIT is written back in t+6 with no store to
+       wait for, where the requirements give four cycles for a hit.
+     - medium
+     - Not fixed. Pick such loads as usual and turn a P3 outcome into a
+       store-set wait when the named store's address is still unresolved.
+     - Known issue ``ssit-load-to-use``.
+   * - B-10
+     - An owed pick of a crossing load takes both pipes, so the thread not on
+       misses loses two picks in 16 cycles, more than the guarantee.
+     - low
+     - Not fixed. An owed crossing pick must count as two owed picks.
+     - Known issue ``fair-share-split``. Test not yet written.
+   * - B-11
+     - The texts disagree on when a load behind an AMO or SC wakes
+       (completion or commit), when ``atomic_busy_o`` falls (the commit cycle
+       or the next), and how long the hold after an atomic's fill lasts, and
+       the fair-share hold and count leave "since then", MSHR waits and split
+       loads open.
+     - low
+     - Not fixed. One text must state each rule.
+     - Known issue ``atomic-spec-wording``.

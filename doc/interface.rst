@@ -303,9 +303,10 @@ ends and presented again in the owner's next slot. In strict mode
 must not depend on the other thread's requests. The cache must therefore decide
 ready in the cycle of the request. The cache presents fill done for an index only after its request
 was accepted, exactly once, and the line's data is visible to reads from the
-next cycle. After an ownership fill the line is writable. A miss request for a
-line that is already present completes with fill done and leaves the line as it
-is. A fill done for an index that the block does not hold (after a reset) is
+next cycle. After an ownership fill the line is writable, also when the line
+was present but not writable before the request. A read request for a line that
+is already present completes with fill done and leaves the line as it is. A
+fill done for an index that the block does not hold (after a reset) is
 ignored.
 
 Invalidation
