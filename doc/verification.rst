@@ -154,8 +154,9 @@ credits                        a thread below its reserve (its half in strict mo
                                cycles without an allocation has "can take one"
 load writeback                 names a live load of the thread with its ROB ID and LQ index,
                                once per allocation, no earlier than four cycles after the base,
-                               data zero on an exception. A load whose youngest older
-                               overlapping op is an AMO or SC only after that op's completion
+                               data zero on an exception. A committed load whose youngest
+                               older overlapping op is an AMO or SC was written back after that
+                               op's completion
 completion                     names a live SQ op of the thread, once, data zero except for an
                                atomic. A store no earlier than five cycles after its base and
                                after its data. A fence only once the ROB head named it, and a
@@ -164,7 +165,8 @@ completion                     names a live SQ op of the thread, once, data zero
                                data and only once it was the ROB head, an SC with 0 or 1, and a
                                faulting atomic without a cache read of its word
 TLB                            the VA lies in the thread's page map. Load pipes ask with load
-                               access, the store-address pipe with store access
+                               access, the store-address pipe with store access, or with load
+                               access for an LR
 cache read                     PA in the thread's pages. The two reads of a cycle on different
                                banks. Need-writable only on the word of a live AMO or SC of the
                                thread, which must be at the ROB head
@@ -553,10 +555,11 @@ atomic_amo             Every AMO function on word and double, with each aq and r
                        limits, so the word results show their sign extension. Each AMO is
                        followed by loads of its word. Values and final memory against the
                        model, and every AMO committed exactly once
-atomic_lost_update     Thread 0 runs 80 ``amoadd.d`` of 1 on a word while thread 1 stores 200
-                       new values to it. The word must end as thread 1's last value plus the
-                       AMOs written after that store, and at least one AMO must have met a
-                       committed store of thread 1 that was held over its window
+atomic_lost_update     Thread 0 runs 80 ``amoswap.d`` on a word while thread 1 stores 120 new
+                       values to it, every byte value written once, so the RVWMO checker can
+                       place every write and finds a store between an AMO's read and write.
+                       The word must end as the last write, and at least one AMO must have
+                       met a committed store of thread 1 that was held over its window
 r3_atomic_read_cycle   An AMO of thread 0 and a store of thread 1 to the same word, dispatched
                        10 cycles apart either way, so that thread 1's line write falls in
                        every cycle around the AMO's cache read. The AMO's old value and the

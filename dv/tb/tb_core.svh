@@ -417,6 +417,7 @@ class tb_core;
       fail($sformatf("%0s completed without an exception; the model expects cause %0d tval %h",
                      flight.text(), cause, tval));
     end
+    if (flight.op.op == OpLoad) check_atomic_wait(thread, flight);
     if (flight.op.op == OpLoad && check_values) begin
       if (value != flight.value && !flight.snoop_kept && !unchecked_words.exists(pa >> WordOffW)) begin
         fail($sformatf("%0s returned %h, the model expects %h (written back in cycle %0d)",
@@ -832,7 +833,6 @@ class tb_core;
     if (wb.cause != ExcNone && wb.data != 0) begin
       fail($sformatf("%0s written back with cause %0d and nonzero data", flight.text(), wb.cause));
     end
-    if (wb.cause == ExcNone) check_atomic_wait(thread, flight);
     if (verbose > 0) note($sformatf("writeback pipe %0d %0s data %h cause %0d", pipe, flight.text(), wb.data, wb.cause));
     if (thread.keep_done) thread.done_log.push_back('{cycle, 0, wb.rob_id, wb.data, wb.cause});
     flight.done_cycle = cycle;
@@ -929,21 +929,28 @@ class tb_core;
     return mask;
   endfunction
 
-  // A load whose youngest older overlapping op is an AMO or SC is written back
-  // only after that op has completed.
+  // A committed load whose youngest older overlapping op is an AMO or SC was
+  // written back after that op completed. A load that passed the atomic
+  // before its address was known is replayed, so only commits are judged.
   function void check_atomic_wait(tb_thread thread, tb_flight load);
-    int position;
-    position = -1;
-    foreach (thread.rob[index]) if (thread.rob[index] == load) position = index;
-    for (int index = position - 1; index >= 0; index--) begin
+    for (int index = load.index - 1; index >= 0 && index >= load.index - 64; index--) begin
       tb_flight older;
-      older = thread.rob[index];
+      if (!thread.incarnation.exists(index)) continue;
+      older = thread.incarnation[index];
       if (!(older.op.op inside {OpStore, OpSc, OpAmo}) || !overlaps(older.op, load.op)) continue;
-      if (older.op.op != OpStore && (older.done_cycle < 0 || older.done_cycle >= cycle)) begin
-        fail($sformatf("%0s written back before the older %0s completed", load.text(), older.text()));
+      if (older.op.op != OpStore && (older.done_cycle < 0 || older.done_cycle >= load.done_cycle)) begin
+        fail($sformatf("%0s committed with its writeback in cycle %0d, not after the completion of the older %0s (cycle %0d)",
+                       load.text(), load.done_cycle, older.text(), older.done_cycle));
       end
       break;
     end
+  endfunction
+
+  function bit live_lr(int thread, longint unsigned va);
+    foreach (threads[thread].rob[index]) begin
+      if (threads[thread].rob[index].op.op == OpLr && threads[thread].rob[index].op.va == va) return 1;
+    end
+    return 0;
   endfunction
 
   function void check_atomic_completion(tb_thread thread, tb_flight flight, completion_t complete);

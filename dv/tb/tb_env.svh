@@ -99,6 +99,7 @@ class tb_env;
     core = new(lsu);
     csr = new();
     l1.core = core;
+    tlb.core = core;
     foreach (core.threads[thread]) blsu_ref_bind(core.threads[thread].hart, 0);
     void'($value$plusargs("mix_atomic=%d", mix_atomic));
   endfunction

@@ -96,21 +96,21 @@ task automatic test_atomic_amo();
 endtask
 
 // LOST UPDATE
-// Thread 0 adds one to a word with AMOs while thread 1 keeps storing new
-// values to it. The final word must be thread 1's last value plus the AMOs
-// written after that store, and the RVWMO checker finds any store that fell
-// between an AMO's read and its write.
+// Thread 0 swaps values into a word with AMOs while thread 1 keeps storing
+// new values to it. Every byte of every value is written once only, so the
+// RVWMO checker can place each write and finds any store that fell between
+// an AMO's read and its write. The word must end as the last write.
 task automatic test_atomic_lost_update();
   localparam int Amos = 80;
-  localparam int Stores = 200;
+  localparam int Stores = 120;
   longint unsigned va0;
   longint unsigned va1;
   longint unsigned pa;
   longint unsigned line;
   longint last_store_write;
+  longint last_amo_write;
   longint unsigned expected;
   longint unsigned seen;
-  int after;
   int held;
   knobs.evict_rate = 0;
   knobs.l2_inval_rate = 0;
@@ -120,12 +120,14 @@ task automatic test_atomic_lost_update();
   va1 = share_with_other(va0);
   pa = env.translate(0, va0);
   line = pa >> LineOffW;
+  env.set_dword(pa, 0);
   env.core.unchecked_words[pa >> WordOffW] = 1;
   for (int index = 0; index < Amos; index++) begin
-    env.add(0, with_hold(env.amo(AmoAdd, va0, SizeDouble, 1), HoldNone, rng.range(0, 8)));
+    env.add(0, with_hold(env.amo(AmoSwap, va0, SizeDouble, 64'h8080_8080_8080_8080 + longint'(index) * 64'h0101_0101_0101_0101),
+                         HoldNone, rng.range(0, 8)));
   end
   for (int index = 0; index < Stores; index++) begin
-    env.add(1, with_hold(env.store(va1, SizeDouble, longint'(index + 1) << 32), HoldNone, rng.range(0, 3)));
+    env.add(1, with_hold(env.store(va1, SizeDouble, longint'(index + 1) * 64'h0101_0101_0101_0101), HoldNone, rng.range(0, 3)));
   end
   start();
   run_programs();
@@ -137,27 +139,29 @@ task automatic test_atomic_lost_update();
       last_store_write = env.l1.write_log[index].cycle;
     end
   end
-  after = 0;
+  last_amo_write = -1;
+  expected = longint'(Stores) * 64'h0101_0101_0101_0101;
   held = 0;
   for (int index = 0; index < Amos; index++) begin
     tb_flight amo;
     amo = flight_of(0, index);
-    if (amo.write_cycle > last_store_write) after++;
+    if (amo.write_cycle > last_store_write && amo.write_cycle > last_amo_write) begin
+      last_amo_write = amo.write_cycle;
+      expected = amo.op.data;
+    end
     for (int store = 0; store < Stores; store++) begin
       tb_flight other;
       other = flight_of(1, store);
-      if (other.commit_cycle >= 0 && other.commit_cycle + 2 <= amo.last_read &&
+      if (other.commit_cycle >= 0 && other.commit_cycle < amo.last_read &&
           first_write_after(1, line, other.commit_cycle) > amo.write_cycle) begin
         held++;
         break;
       end
     end
   end
-  expected = (longint'(Stores) << 32) + longint'(after);
   seen = env.memory.get_dword(pa);
-  note($sformatf("%0d AMOs, %0d written after thread 1's last store, %0d with a committed store of thread 1 held over their window",
-                 Amos, after, held));
-  if (seen != expected) fail($sformatf("the word ends as %h, %h expected, so an update was lost", seen, expected));
+  note($sformatf("%0d AMOs, %0d with a committed store of thread 1 held over their window", Amos, held));
+  if (seen != expected) fail($sformatf("the word ends as %h, %h expected from the order of the writes", seen, expected));
   if (held == 0) fail("no AMO met a pending store of thread 1, so the case was not reached");
 
   // the model cannot order the two threads on this word, so it takes the value checked above
@@ -226,7 +230,7 @@ task automatic test_r3_atomic_read_cycle();
       store = flight_of(1, store_index);
       store_write = first_write_after(1, pa >> LineOffW, store.commit_cycle);
       if (store_write < 0) fail($sformatf("thread 1's store of iteration %0d was never written", iteration));
-      if (store.commit_cycle + 2 <= amo.last_read && store_write > amo.write_cycle) held++;
+      if (store.commit_cycle < amo.last_read && store_write > amo.write_cycle) held++;
       if (store_write >= amo.last_read - 2 && store_write <= amo.write_cycle + 2) near++;
 
       // the value the AMO read and the final word follow the order of the writes

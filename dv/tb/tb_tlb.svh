@@ -35,6 +35,7 @@ class tb_tlb_space;
 endclass
 
 class tb_tlb;
+  tb_core core;  // an LR asks on the store-address pipe with load access
   tb_tlb_space spaces[NumThreads];
 
   // requests of the last cycle, answered now
@@ -139,7 +140,8 @@ class tb_tlb;
         fail($sformatf("TLB port %0d: thread %0d request for VA %h outside its mapped pages",
                        port, req[port].thread, req[port].va));
       end
-      if (port == TlbStaPort && req[port].access != AccessStore) begin
+      if (port == TlbStaPort && req[port].access != AccessStore &&
+          !(core != null && core.live_lr(int'(req[port].thread), longint'(req[port].va)))) begin
         fail($sformatf("TLB port %0d (store-address pipe) request with load access", port));
       end
       if (port != TlbStaPort && req[port].access != AccessLoad) begin
