@@ -135,6 +135,7 @@ class tb_core;
   bit check_values = 1;  // cleared where harts share memory and a load has more than one legal value
   bit unchecked_words[longint unsigned];  // PA words both threads write, left to the RVWMO checker
   tb_flight atomic_checks[$];  // committed atomics, their writes counted at the end of the cycle
+  tb_tlb tlb;  // page maps, to find the word of an atomic
   longint lr_line[NumThreads];  // PA line of the thread's last committed LR, -1 once an SC follows
   int atomic_commits;
 
@@ -974,11 +975,16 @@ class tb_core;
     end
   endfunction
 
+  function longint unsigned pa_of(int thread, longint unsigned va);
+    if (tlb == null || !tlb.spaces[thread].pages.exists(va >> PageBits)) return '1;
+    return (tlb.spaces[thread].pages[va >> PageBits].ppn << PageBits) | (va & (PageBytes - 1));
+  endfunction
+
   function tb_flight atomic_at(int thread, longint unsigned pa);
     foreach (threads[thread].rob[index]) begin
       tb_flight flight;
       flight = threads[thread].rob[index];
-      if (is_atomic_op(flight.op.op) && ((flight.op.va ^ pa) & (PageBytes - WordBytes)) == 0) return flight;
+      if (is_atomic_op(flight.op.op) && (pa_of(thread, flight.op.va) >> WordOffW) == (pa >> WordOffW)) return flight;
     end
     return null;
   endfunction
@@ -1012,8 +1018,8 @@ class tb_core;
     foreach (threads[thread].rob[index]) begin
       tb_flight flight;
       flight = threads[thread].rob[index];
-      if (!(flight.op.op inside {OpSc, OpAmo})) continue;
-      if (((flight.op.va ^ (longint'(line) << LineOffW)) & (PageBytes - LineBytes)) != 0) continue;
+      if (!(flight.op.op inside {OpSc, OpAmo}) || flight.first_access < 0) continue;
+      if ((pa_of(thread, flight.op.va) >> LineOffW) != longint'(line)) continue;
       if (access_mask(flight.op.va, flight.op.size) == mask) return flight;
     end
     return null;

@@ -100,6 +100,7 @@ class tb_env;
     csr = new();
     l1.core = core;
     tlb.core = core;
+    core.tlb = tlb;
     foreach (core.threads[thread]) blsu_ref_bind(core.threads[thread].hart, 0);
     void'($value$plusargs("mix_atomic=%d", mix_atomic));
   endfunction
