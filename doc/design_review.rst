@@ -32,9 +32,9 @@ snoop replay, with the findings A-9 to A-16.
        overlapping op is one of them waits until it completes.
      - Model run ``make model`` (protocol model). RTL: ``dr1_atomic_forward``
        (loads behind AMOs, failed and successful SCs of the same bytes wait for
-       the completion and read memory, checked at every writeback of every
-       test), ``atomic_amo``. Both fail in this build, because atomics are not
-       built.
+       the completion and read memory, checked at every commit of every test),
+       ``atomic_amo``. Both stop at an LQ assertion in this build (known
+       issue).
    * - DR-2
      - A store completes at S2 and the ROB commits it together with a younger
        stale load one cycle before the S3 violation request arrives. For snoops,
@@ -101,8 +101,7 @@ snoop replay, with the findings A-9 to A-16.
      - Model run ``make model`` (protocol model). RTL: ``atomic_lost_update``
        (thread 1 stores to the word of thread 0's AMOs), ``atomic_lrsc`` (an SC
        after an invalidation, an eviction or thread 1's write fails). The
-       window is checked at every atomic write of every test. They fail in
-       this build, because atomics are not built.
+       window is checked at every atomic write of every test. Both pass.
    * - DR-8
      - Thread 0's store at SQ 9 waits for data. A flush frees SQ 9 and thread 1
        takes it. Thread 0's late data arrives and is written into thread 1's
@@ -159,8 +158,7 @@ snoop replay, with the findings A-9 to A-16.
        ROB commits a completed atomic before taking an interrupt.
      - Model run ``make model`` (protocol model). RTL: ``r2_atomic_interrupt``
        (an interrupt in every cycle from an AMO's, SC's or LR's completion to
-       its commit, and before the completion). It fails in this build, because
-       atomics are not built.
+       its commit, and before the completion), which passes.
    * - R-3
      - Thread 0's AMO reads X in cycle c while thread 1's CSB writes X in c.
        The read sees the old value, the window starts only in c+1, and the
@@ -169,8 +167,8 @@ snoop replay, with the findings A-9 to A-16.
      - The window starts in the cycle of the atomic's cache read, so the other
        thread's writes to the line are held from the read through the write.
      - Model run ``make model`` (protocol model). RTL: ``r3_atomic_read_cycle``
-       (thread 1's line write moved across the AMO's cache read). It fails in
-       this build, because atomics are not built.
+       (thread 1's line write moved across the AMO's cache read), which
+       passes.
    * - R-4
      - A flushed load waits for a base from a 30-cycle divide. Its LQ entry is
        allocated twice in the meantime, so the one-bit generation matches again
@@ -190,8 +188,7 @@ snoop replay, with the findings A-9 to A-16.
        once, for at most 4 cycles after the fill.
      - ``r5_ownership_hold``, ``write_miss``, model run ``make model``. The
        atomic part: ``r5_atomic_ownership`` (each AMO needs one ownership fill
-       and reads within 4 cycles of it), which fails in this build, because
-       atomics are not built.
+       and reads within 4 cycles of it), which passes.
    * - R-6
      - Thread 0's quota is set to 16 and it takes every MSHR. Thread 1's first
        miss waits for its own thread to free an entry, which never happens.

@@ -599,13 +599,24 @@ directed tests each reach one case of the review with a condition that shows
 the case was met: a store of thread 1 held over an AMO's window, one ownership
 fill per AMO, an interrupt taken with the atomic's commit.
 
-This build has no atomics unit. We ran every atomic line of
-``dv/tests/tests.txt`` and ``dv/tests/mp_tests.txt`` once, and each stops at
-the SQ's assertion that no atomic is dispatched, in the cycle of the first
-atomic. They are listed as known issues. The atomic checks have therefore been
-read and compiled but have not yet judged an atomic, and the litmus files with
-atomics have been parsed and placed on the harts but have not produced an
-outcome. ``mp_fence`` still passes on the changed core model.
+We ran every atomic line of ``dv/tests/tests.txt`` and
+``dv/tests/mp_tests.txt`` once on the build with the atomics unit:
+
+* ``r3_atomic_read_cycle``, ``r5_atomic_ownership``, ``atomic_lost_update``,
+  ``atomic_lrsc``, ``r2_atomic_interrupt`` and ``atomic_exceptions`` pass.
+* The litmus runs ``mp_amo`` and ``sb_amo`` pass with no forbidden outcome in
+  200 iterations, and ``lrsc_counter`` passes with the counter equal to the
+  successful SCs in all 200 (158 distinct outcomes).
+* ``atomic_amo``, ``dr1_atomic_forward``, the random lines 14 and 15 and both
+  ``corr_amo`` runs stop at the LQ's assertion ``a_result_reason``, a few
+  cycles after an AMO that has loads of its word behind it. This is under
+  diagnosis and listed as a known issue.
+* ``strict_trace`` 2 stops because thread 0's atomic traffic commits only 170
+  ops while thread 1 runs its program, below the test's floor of 200, so the
+  traces are not compared.
+
+``random`` 2, ``write_miss``, ``snoop_corr`` and ``mp_fence`` were run again
+on the changed core and cache models.
 
 The traces come from the single-thread programs, as described under program
 replay traces. The make target writes one line per trace and variant into
