@@ -135,6 +135,7 @@ class tb_core;
   bit check_values = 1;  // cleared where harts share memory and a load has more than one legal value
   bit unchecked_words[longint unsigned];  // PA words both threads write, left to the RVWMO checker
   tb_flight atomic_checks[$];  // committed atomics, their writes counted at the end of the cycle
+  tb_tlb tlb;  // page maps, to find the word of an atomic
   longint lr_line[NumThreads];  // PA line of the thread's last committed LR, -1 once an SC follows
   int atomic_commits;
 
@@ -417,6 +418,7 @@ class tb_core;
       fail($sformatf("%0s completed without an exception; the model expects cause %0d tval %h",
                      flight.text(), cause, tval));
     end
+    if (flight.op.op == OpLoad) check_atomic_wait(thread, flight);
     if (flight.op.op == OpLoad && check_values) begin
       if (value != flight.value && !flight.snoop_kept && !unchecked_words.exists(pa >> WordOffW)) begin
         fail($sformatf("%0s returned %h, the model expects %h (written back in cycle %0d)",
@@ -841,7 +843,6 @@ class tb_core;
     if (wb.cause != ExcNone && wb.data != 0) begin
       fail($sformatf("%0s written back with cause %0d and nonzero data", flight.text(), wb.cause));
     end
-    if (wb.cause == ExcNone) check_atomic_wait(thread, flight);
     if (verbose > 0) note($sformatf("writeback pipe %0d %0s data %h cause %0d", pipe, flight.text(), wb.data, wb.cause));
     if (thread.keep_done) thread.done_log.push_back('{cycle, 0, wb.rob_id, wb.data, wb.cause});
     flight.done_cycle = cycle;
@@ -938,21 +939,28 @@ class tb_core;
     return mask;
   endfunction
 
-  // A load whose youngest older overlapping op is an AMO or SC is written back
-  // only after that op has completed.
+  // A committed load whose youngest older overlapping op is an AMO or SC was
+  // written back after that op completed. A load that passed the atomic
+  // before its address was known is replayed, so only commits are judged.
   function void check_atomic_wait(tb_thread thread, tb_flight load);
-    int position;
-    position = -1;
-    foreach (thread.rob[index]) if (thread.rob[index] == load) position = index;
-    for (int index = position - 1; index >= 0; index--) begin
+    for (int index = load.index - 1; index >= 0 && index >= load.index - 64; index--) begin
       tb_flight older;
-      older = thread.rob[index];
+      if (!thread.incarnation.exists(index)) continue;
+      older = thread.incarnation[index];
       if (!(older.op.op inside {OpStore, OpSc, OpAmo}) || !overlaps(older.op, load.op)) continue;
-      if (older.op.op != OpStore && (older.done_cycle < 0 || older.done_cycle >= cycle)) begin
-        fail($sformatf("%0s written back before the older %0s completed", load.text(), older.text()));
+      if (older.op.op != OpStore && (older.done_cycle < 0 || older.done_cycle >= load.done_cycle)) begin
+        fail($sformatf("%0s committed with its writeback in cycle %0d, not after the completion of the older %0s (cycle %0d)",
+                       load.text(), load.done_cycle, older.text(), older.done_cycle));
       end
       break;
     end
+  endfunction
+
+  function bit live_lr(int thread, longint unsigned va);
+    foreach (threads[thread].rob[index]) begin
+      if (threads[thread].rob[index].op.op == OpLr && threads[thread].rob[index].op.va == va) return 1;
+    end
+    return 0;
   endfunction
 
   function void check_atomic_completion(tb_thread thread, tb_flight flight, completion_t complete);
@@ -976,11 +984,16 @@ class tb_core;
     end
   endfunction
 
+  function longint unsigned pa_of(int thread, longint unsigned va);
+    if (tlb == null || !tlb.spaces[thread].pages.exists(va >> PageBits)) return '1;
+    return (tlb.spaces[thread].pages[va >> PageBits].ppn << PageBits) | (va & (PageBytes - 1));
+  endfunction
+
   function tb_flight atomic_at(int thread, longint unsigned pa);
     foreach (threads[thread].rob[index]) begin
       tb_flight flight;
       flight = threads[thread].rob[index];
-      if (is_atomic_op(flight.op.op) && ((flight.op.va ^ pa) & (PageBytes - WordBytes)) == 0) return flight;
+      if (is_atomic_op(flight.op.op) && (pa_of(thread, flight.op.va) >> WordOffW) == (pa >> WordOffW)) return flight;
     end
     return null;
   endfunction
@@ -1014,8 +1027,8 @@ class tb_core;
     foreach (threads[thread].rob[index]) begin
       tb_flight flight;
       flight = threads[thread].rob[index];
-      if (!(flight.op.op inside {OpSc, OpAmo})) continue;
-      if (((flight.op.va ^ (longint'(line) << LineOffW)) & (PageBytes - LineBytes)) != 0) continue;
+      if (!(flight.op.op inside {OpSc, OpAmo}) || flight.first_access < 0) continue;
+      if ((pa_of(thread, flight.op.va) >> LineOffW) != longint'(line)) continue;
       if (access_mask(flight.op.va, flight.op.size) == mask) return flight;
     end
     return null;

@@ -100,6 +100,8 @@ class tb_env;
     core = new(lsu);
     csr = new();
     l1.core = core;
+    tlb.core = core;
+    core.tlb = tlb;
     foreach (core.threads[thread]) blsu_ref_bind(core.threads[thread].hart, 0);
     void'($value$plusargs("mix_atomic=%d", mix_atomic));
     if ($test$plusargs("split_crossing")) set_split_crossing();
