@@ -753,7 +753,7 @@ module blsu_lq
     `BLSU_ASSERT(a_result_reason,
                  result_i[p].valid && result_i[p].outcome == LoadWait |->
                  result_i[p].reason inside {WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial,
-                                            WaitBusy, WaitSnoop})
+                                            WaitAtomic, WaitBusy, WaitSnoop})
     `BLSU_ASSERT_KNOWN(a_read_known, pick_i[p].valid ? read_o[p] : '0)
     `BLSU_COVER(c_wake_at_result,
                 result_i[p].valid && result_i[p].outcome == LoadWait && result_i[p].reason != WaitBusy

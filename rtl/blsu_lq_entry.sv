@@ -399,7 +399,8 @@ module blsu_lq_entry
   `BLSU_ASSERT(a_commit_done, commit_i |-> done_o && !kill)
   `BLSU_ASSERT(
       a_wait_reason,
-      waiting_o |-> reason_q inside {WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial})
+      waiting_o |-> reason_q inside {WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial,
+                                     WaitAtomic})
   `BLSU_ASSERT_KNOWN(a_valid_known, valid_q)
   `BLSU_COVER(c_drain_end, drain_end)
   `BLSU_COVER(c_kill_flight, kill && state_q == StateFlight)
