@@ -287,12 +287,9 @@ module blsu_csb
     for (int t = 0; t < NumThreads; t++) begin
       hold_d[t]     = hold_q[t];
       hold_age_d[t] = hold_age_q[t];
-      if (hold_start[t]) begin
-        hold_d[t]     = 1'b1;
-        hold_age_d[t] = HoldW'(1);
-      end else if (hold_q[t] && window_held[t]) begin
-        // An atomic window on the line holds the retry and the invalidation port alike, so
-        // the hold starts again behind it.
+      // An atomic window on the line holds the retry and the invalidation port alike, so
+      // the hold starts again behind it.
+      if (hold_start[t] || (hold_q[t] && window_held[t])) begin
         hold_d[t]     = 1'b1;
         hold_age_d[t] = HoldW'(1);
       end else if (hold_q[t]) begin
