@@ -338,4 +338,6 @@ snoop replay, with the findings A-9 to A-16.
      - low
      - Not fixed. The hold after a fill that the CSB head waits on would also
        have to cover the head load, or the L2 must not repeat the pattern.
-     - Known issue ``snoop-head-progress``.
+     - Known issue ``snoop-head-progress``. The stop of ``snoop_stages`` in
+       round 5 was not this case but a held base in the test (verification
+       notes, snoop monitor).

@@ -201,11 +201,20 @@ snoop replay counter (0x50) of each thread must equal the requests with reason
 snoop that the monitor saw, except in ``snoop_random``, where a flush can drop
 a pending request and the counter is only printed.
 
-With snoop replay built, every snoop run of the list passes except two, which
-are listed as known issues. ``snoop_stages`` stops because thread 0's round 5
-is not done within 300 cycles, which is under diagnosis. ``snoop_random`` with
-seed 2 stops because its monitor exempts the oldest uncommitted memory op of a
-thread, while the specification now exempts the thread's ROB head.
+With snoop replay built, every snoop run of the list passes except
+``snoop_random`` with seed 2, which is listed as a known issue. It stops
+because its monitor exempts the oldest uncommitted memory op of a thread, while
+the specification now exempts the thread's ROB head.
+
+``snoop_stages`` used to stop in round 5, the first round whose load is
+written back before the notice. The block named the load in the cycle after
+the notice, as specified, and the core model replayed it. The replayed load was
+dispatched again from the program with the same held base (1,000 cycles late),
+which the test had released only for the first dispatch, so the round could
+not end within its 300 cycles. This was a fault of the test, not a livelock.
+The test now gives the load its base with dispatch once the first base is
+released. The 300-cycle limit of a round is the test's own guard against a
+hang, not a figure of the specification.
 
 With the replay checks of the monitor turned off in a local build, which is
 not part of the tree, ``snoop_corr`` and ``snoop_csb_write`` go on to read new

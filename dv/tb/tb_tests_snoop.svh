@@ -532,6 +532,10 @@ task automatic test_snoop_stages();
     // base in cycle base, notice in base + offset
     release_operands(0, head + 1, head + 1);
     base = cycle + 1;
+
+    // A replayed load is dispatched again from the program. Its base then comes with
+    // dispatch, where the held base of the first dispatch would keep it waiting.
+    env.core.threads[0].ops[head + 1].base_delay = OperandWithDispatch;
     take_notice(pa >> LineOffW, InvalL2, 1, pa, base + offset, taken, new_value);
     if (load.base_cycle != base || taken != base + offset) begin
       fail($sformatf("round %0d: base in cycle %0d and notice taken in %0d, planned %0d and %0d", round,
