@@ -787,7 +787,9 @@ its interrupt. The test checks that every writeback and completion of both
 threads before the interrupt equals the reference run's in cycle, ROB ID, data
 and cause. The other thread's program is cut four ops after the last one it
 dispatches by the end of the window, so it runs through the whole window and
-stops soon after. The cache model keeps its random busy answers, misses,
+stops soon after. Every dispatch of the reference run counts here, because an
+op that a replay dispatches again after the window end was first dispatched
+before it. The cache model keeps its random busy answers, misses,
 evictions and invalidations, and the core model its random stalls and late
 operands, but no flush other than the interrupt.
 
@@ -834,10 +836,17 @@ Run                    Swept thread    Window        Runs    Flush-to-quiet     
 =====================  ==============  ============  ======  =================  ====================
 
 These figures were taken before loads passed stores. On the present build
-``iss_sweep.1`` gives the same maximum and median for thread 0, and
-``iss_sweep.2`` stops at the interrupt 217 cycles after the reset, because
-thread 0's writebacks before it differ from the reference run. That run is
-listed as a known issue.
+``iss_sweep.1`` gives the same maximum and median for thread 0.
+
+``iss_sweep.2`` stopped at the interrupt 217 cycles after the reset, because
+thread 0's writebacks before it differed from the reference run. The block was
+not at fault. In the reference run (window cycles 6 to 224) a replay of
+thread 0 flushed in cycle 222 and dispatched ops 224 and later again, and the
+test cut thread 0's program by the latest dispatch of each op. Ops 234 and 235,
+which the reference run had dispatched in cycle 209, were cut, so from that
+cycle the runs drew different random stalls and commits than the reference
+run. Every load value still
+matched the reference model and the trace. The cut now counts every dispatch.
 
 Every interrupt killed ops, 36 on average in the first run and 41 in the
 second. Most of them killed an op still waiting for a late operand, so the

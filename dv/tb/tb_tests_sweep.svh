@@ -419,12 +419,17 @@ task automatic test_iss_sweep();
 
   // The other thread's program is cut a few ops after those dispatched by the
   // window end. No dispatch up to then looks past the cut, so runs still repeat
-  // the reference run until their interrupt.
+  // the reference run until their interrupt. Every dispatch counts, because an op
+  // that a replay dispatched again after the window end was first dispatched
+  // before it.
   other_count = 0;
-  for (int index = 0; index < sweep_segment[other].size(); index++) begin
+  foreach (env.core.flights[index]) begin
     tb_flight flight;
-    flight = flight_of(other, index);
-    if (flight.dispatch_cycle - sweep_release <= window_end + 1) other_count = index + 1;
+    flight = env.core.flights[index];
+    if (flight.thread == other && flight.dispatch_cycle - sweep_release <= window_end + 1 &&
+        flight.index >= other_count) begin
+      other_count = flight.index + 1;
+    end
   end
   other_count += SweepOtherMargin;
   if (other_count >= sweep_segment[other].size()) begin
