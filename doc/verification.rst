@@ -846,7 +846,9 @@ test cut thread 0's program by the latest dispatch of each op. Ops 234 and 235,
 which the reference run had dispatched in cycle 209, were cut, so from that
 cycle the runs drew different random stalls and commits than the reference
 run. Every load value still
-matched the reference model and the trace. The cut now counts every dispatch.
+matched the reference model and the trace. The cut now counts every dispatch,
+and ``iss_sweep.2`` passes all 219 runs of its window (flush-to-quiet max 34,
+median 34).
 
 Every interrupt killed ops, 36 on average in the first run and 41 in the
 second. Most of them killed an op still waiting for a late operand, so the
