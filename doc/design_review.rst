@@ -360,7 +360,9 @@ fixed so far, in the specification.
        have to cover the head load, or the L2 must not repeat the pattern.
      - Known issue ``snoop-head-progress``. ``snoop_storm`` shows progress
        within 150 cycles per commit under a notice after every writeback,
-       but it sends no notice between a fill done and the head's retry.
+       but it sends no notice between a fill done and the head's retry. The
+       stop of ``snoop_stages`` in round 5 was not this case but a held base
+       in the test (verification notes, snoop monitor).
    * - B-1
      - An atomic reads a line that is present but not writable and sends an
        ownership request. The interface says an ownership fill leaves the line

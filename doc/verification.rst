@@ -224,15 +224,23 @@ snoop replay counter (0x50) of each thread must equal the requests with reason
 snoop that the monitor saw, except in ``snoop_random``, where a flush can drop
 a pending request and the counter is only printed.
 
-With snoop replay built, every snoop run of the list passes except
-``snoop_stages``, which stops because thread 0's round 5 is not done within
-300 cycles. It is listed as a known issue and is under diagnosis. The monitor
-used to exempt the oldest op left after the commits of c as well, and
+With snoop replay built, every snoop run of the list passes. The monitor used
+to exempt the oldest op left after the commits of c as well, and
 ``snoop_random`` with seed 2 failed on it, because the block named such a load
 in c+1 as the specification asks. With only the ROB head of c exempt, both
 ``snoop_random`` runs of the list pass, and so do seeds 3 to 6 run by hand.
 ``snoop_storm`` commits its 40 loads under 40 notices in 739 cycles, each
 commit within 150 cycles of the previous one.
+
+``snoop_stages`` used to stop in round 5, the first round whose load is
+written back before the notice. The block named the load in the cycle after
+the notice, as specified, and the core model replayed it. The replayed load was
+dispatched again from the program with the same held base (1,000 cycles late),
+which the test had released only for the first dispatch, so the round could
+not end within its 300 cycles. This was a fault of the test, not a livelock.
+The test now gives the load its base with dispatch once the first base is
+released. The 300-cycle limit of a round is the test's own guard against a
+hang, not a figure of the specification.
 
 With the replay checks of the monitor turned off in a local build, which is
 not part of the tree, ``snoop_corr`` and ``snoop_csb_write`` go on to read new
@@ -1018,7 +1026,9 @@ its interrupt. The test checks that every writeback and completion of both
 threads before the interrupt equals the reference run's in cycle, ROB ID, data
 and cause. The other thread's program is cut four ops after the last one it
 dispatches by the end of the window, so it runs through the whole window and
-stops soon after. The cache model keeps its random busy answers, misses,
+stops soon after. Every dispatch of the reference run counts here, because an
+op that a replay dispatches again after the window end was first dispatched
+before it. The cache model keeps its random busy answers, misses,
 evictions and invalidations, and the core model its random stalls and late
 operands, but no flush other than the interrupt.
 
@@ -1065,10 +1075,19 @@ Run                    Swept thread    Window        Runs    Flush-to-quiet     
 =====================  ==============  ============  ======  =================  ====================
 
 These figures were taken before loads passed stores. On the present build
-``iss_sweep.1`` gives the same maximum and median for thread 0, and
-``iss_sweep.2`` stops at the interrupt 217 cycles after the reset, because
-thread 0's writebacks before it differ from the reference run. That run is
-listed as a known issue.
+``iss_sweep.1`` gives the same maximum and median for thread 0.
+
+``iss_sweep.2`` stopped at the interrupt 217 cycles after the reset, because
+thread 0's writebacks before it differed from the reference run. The block was
+not at fault. In the reference run (window cycles 6 to 224) a replay of
+thread 0 flushed in cycle 222 and dispatched ops 224 and later again, and the
+test cut thread 0's program by the latest dispatch of each op. Ops 234 and 235,
+which the reference run had dispatched in cycle 209, were cut, so from that
+cycle the runs drew different random stalls and commits than the reference
+run. Every load value still
+matched the reference model and the trace. The cut now counts every dispatch,
+and ``iss_sweep.2`` passes all 219 runs of its window (flush-to-quiet max 34,
+median 34).
 
 Every interrupt killed ops, 36 on average in the first run and 41 in the
 second. Most of them killed an op still waiting for a late operand, so the
