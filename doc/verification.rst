@@ -829,7 +829,7 @@ program. A trace replays under the split rule, because the instruction-set
 simulator performs each access whole.
 
 On the build with split accesses we ran every test above once (seeds 101 to
-108, ``split_values`` twice), ``random`` 14 and 15 with ``+split_crossing``,
+108, ``split_values`` twice), ``random`` 16 and 17 with ``+split_crossing``,
 ``iss_replay`` of ``misaligned`` on one thread and on both, ``random`` 2 and
 ``exceptions`` 1:
 

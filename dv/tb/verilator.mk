@@ -12,9 +12,15 @@ TB_SOURCES := dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c 
 TB_BIN := $(TB_BUILD)/tb_sim
 
 # Random initial state needs unique X values; +verilator+rand+reset+2 picks them at run time.
-TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+TB_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
   --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
-  -CFLAGS "-O1 -I$(CURDIR)/dv/model" -Mdir $(TB_BUILD)/obj -o tb_sim
+  -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(TB_BUILD)/obj -o tb_sim
+TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+
+# Verilator inlines every test task into one initial block, a C++ function of several
+# megabytes that gcc needs well over ten minutes for at -O1. Generated files that large are
+# compiled at -O0 ahead of the rest. They hold the test sequences, not the per-cycle models.
+TB_LARGE_CPP := 4M
 
 .PHONY: tb-build tb-test
 
@@ -24,6 +30,12 @@ $(TB_BIN): $(TB_RTL_FILES) $(TB_SOURCES)
 	@mkdir -p $(TB_BUILD)
 	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_RTL_ARGS) -f dv/tb/tb.f \
 	  $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
+	$(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
+	large="$$(cd $(TB_BUILD)/obj && find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +$(TB_LARGE_CPP) \
+	  | sed 's/\.cpp$$/.o/')"; \
+	  test -z "$$large" || $(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) OPT_FAST=-O0 OPT_SLOW=-O0 \
+	  -j$(TB_JOBS) $$large
+	$(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) -j$(TB_JOBS)
 	cp $(TB_BUILD)/obj/tb_sim $@
 
 # One replay run per program trace, on one thread and on both. ISS_TRACES is
