@@ -153,7 +153,8 @@ endfunction
 
 // PORT MONITOR
 // A store's S3 is two cycles after its store-address TLB request that hits. A
-// store crossing its word may own the request too, so it makes the match ambiguous.
+// split store searches in the S3 of its second pass, which translates the first
+// byte of the next word, so its first pass only makes a match ambiguous.
 function automatic void note_resolve(tlb_req_t request, longint s3);
   tb_thread thread;
   tb_flight candidates[$];
@@ -162,10 +163,14 @@ function automatic void note_resolve(tlb_req_t request, longint s3);
   crossing = 0;
   foreach (thread.rob[position]) begin
     tb_flight flight;
+    bit split;
     flight = thread.rob[position];
     if (flight.op.op != OpStore || flight.resolve_cycle != -1 || flight.done_cycle >= 0) continue;
-    if (flight.op.va != request.va || flight.base_cycle < 0 || flight.base_cycle > s3 - 4) continue;
-    if (crosses_word(flight.op.size, WordOffW'(flight.op.va))) crossing = 1;
+    if (flight.base_cycle < 0 || flight.base_cycle > s3 - 4) continue;
+    split = crosses_word(flight.op.size, WordOffW'(flight.op.va));
+    if (split && request.va == ((flight.op.va | longint'(WordBytes - 1)) + 1)) candidates.push_back(flight);
+    else if (flight.op.va != request.va) continue;
+    else if (split) crossing = 1;
     else candidates.push_back(flight);
   end
   if (candidates.size() == 0) return;

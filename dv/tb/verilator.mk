@@ -19,7 +19,8 @@ TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
 
 # Verilator inlines every test task into one initial block, a C++ function of several
 # megabytes that gcc needs well over ten minutes for at -O1. Generated files that large are
-# compiled at -O0 ahead of the rest. They hold the test sequences, not the per-cycle models.
+# compiled at -O0 ahead of the rest, without the precompiled header, which is built for -O1.
+# They hold the test sequences, not the per-cycle models.
 TB_LARGE_CPP := 4M
 
 .PHONY: tb-build tb-test
@@ -34,7 +35,7 @@ $(TB_BIN): $(TB_RTL_FILES) $(TB_SOURCES)
 	large="$$(cd $(TB_BUILD)/obj && find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +$(TB_LARGE_CPP) \
 	  | sed 's/\.cpp$$/.o/')"; \
 	  test -z "$$large" || $(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) OPT_FAST=-O0 OPT_SLOW=-O0 \
-	  -j$(TB_JOBS) $$large
+	  VK_PCH_I_FAST= VK_PCH_I_SLOW= -j$(TB_JOBS) $$large
 	$(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) -j$(TB_JOBS)
 	cp $(TB_BUILD)/obj/tb_sim $@
 
