@@ -56,7 +56,8 @@ independent of the other's.
   order, strict-mode halves).
 - Snoop replay. Invalidation and eviction notices and the other thread's
   writes cancel loads in flight on the line and replay written-back
-  uncommitted loads through the ROB, with the ROB head exempt.
+  uncommitted loads through the ROB, with the ROB head exempt. The RVWMO
+  checker of the reference model judges every single-LSU and two-LSU run.
 - Load pipes with a four-cycle load-to-use on a hit and on a full forward
   (five in strict mode, and six for a load whose PC hits the SSIT),
   byte-masked forwarding from the youngest older store of the same thread (SQ,
@@ -73,7 +74,8 @@ independent of the other's.
   need-writable read, an ALU stage of its own, the read-write window that holds
   invalidations and the other thread's writes to the line, ownership retry
   with the hold after the fill, one reservation per thread and atomic-busy up
-  to the commit.
+  to the commit. Misaligned atomics raise address-misaligned without a cache
+  access.
 - The CSB with 8 line entries per thread, coalescing, in-order drain per
   thread, alternating write-port arbitration, write misses with ownership
   retry and the invalidation hold after the fill.
@@ -90,13 +92,19 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- AMO, LR and SC are checked by their unit testbench only. The top-level
-  testbench has no atomic test yet.
-- Review findings not yet fixed: strict-mode couplings through the shared
-  invalidation port and the cache's partition rules; fair-share cases with byte or same-bank streams and
-  with a late-committing ROB; the rule for which cycle's ROB head a snoop
-  exempts. Each is a row of `doc/design_review.rst`.
+- Failing runs: `random` 15 (atomic-busy against the core model's first
+  access of an LR, under diagnosis), `strict_trace` 2 (thread 0's atomic
+  traffic too short for the comparison) and the two-LSU `corr_amo` runs.
+- Review findings not yet fixed, each a row of `doc/design_review.rst`: the
+  LR window and reservation priority (B-2), the clearing of a reservation by
+  every flush (B-5), LR/SC progress between harts (B-7), the fault order of a
+  split load (B-6), strict-mode couplings through atomics (B-3), the shared
+  invalidation port and the cache's partition rules, the fair share beside
+  atomics and crossing loads and with a late ROB (B-4, B-8, B-10), and the
+  snoop exemption's cycle and head-load progress.
 - A load whose PC hits the SSIT takes six cycles from operand to value.
+- A split store whose halves fall in one line may be written in two line
+  writes.
 - Timing is not met (see Timing). Coverage, formal proofs in CI and the placed
   and routed build are not run.
 
@@ -111,28 +119,33 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use in strict mode, both threads | `strict_load_to_use` | 5 cycles | none stated |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
-| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles | `fairness` | 0.997 to 1.007 | at least 0.9 |
-| The same with the measured thread on loads only (2.0 loads per cycle alone) | `fairness` | 0.936 to 0.946 | at least 0.9 |
-| Load-pipe picks of the thread on misses per cycle with an eligible load, loads-only stream | `fairness` | 0.126 to 0.141 | at least 0.125 (the specification's minimum) |
+| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0 and 2 | `fairness` | 0.997 to 1.005 | at least 0.9 |
+| The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` | 0.969 | at least 0.9 |
+| The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` | 0.937 | at least 0.9 |
+| Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` | 1.000 to 1.005 | at least 1 (the specification's minimum) |
+| Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
+| The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, thread 0, over every cycle of a window of a compiled program | `iss_sweep` | max 39, median 34 cycles | none stated |
 | Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds, with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 
 The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
 for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
-`fairness_solo_rate`). The review findings A-2 to A-4 in
-`doc/design_review.rst` describe streams that these runs do not cover and for
-which the bound is not met.
+`fairness_solo_rate`). The review findings B-4, B-8 and B-10 in
+`doc/design_review.rst` describe streams that these runs do not cover (atomics,
+a ROB that commits more than 9 cycles late, crossing loads on the thread on
+misses) and for which the bound is not met.
 
-The litmus suite (`make test`, two-LSU runs `mp_litmus`) runs 28 tests, plain,
-fenced and with FENCE.TSO, 200 iterations each, across both LSUs and within
-one. No forbidden outcome was seen in the last run, and each run prints the
-allowed outcomes it saw.
+The litmus suite (`make test`, two-LSU runs `mp_litmus`) runs 32 tests, plain,
+fenced, with FENCE.TSO and with AMOs and LR/SC, 200 iterations each, across
+both LSUs and within one, and seven of them again under a profile of frequent
+evictions and invalidations. The RVWMO checker judges every two-LSU run. Each
+run prints the allowed outcomes it saw and those it never saw.
 
-The mutant campaign (`make mutants`) applies 30 deliberate one-line faults of
+The mutant campaign (`make mutants`) applies 34 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
-its named test. In the last run all 30 were killed and none is waived. One
-row of the first draw left the table because the fair-share rewrite removed
-its line, and a later draw added one for the same unit.
+its named test. One row of the first draw left the table because the
+fair-share rewrite removed its line, and later draws added one for the same
+unit and four for the atomics unit, one of them waived as equivalent.
 
 `make model` runs both Murphi models to completion with no error (protocol
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
@@ -212,7 +225,7 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the chip build, waivers in `rtl/lint/waivers.vlt` and the Makefile, each with its reason |
 | `make test` | unit testbenches, then the top-level tests and program replays, closing with `N passed, N failed` |
 | `make elab` | Yosys elaboration with checks for latches, logic loops, undriven and multiply driven nets |
-| `make mutants` | the 30 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
+| `make mutants` | the 34 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make formal` | the SymbiYosys proofs (outside CI) |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
