@@ -691,7 +691,18 @@ static void resolve_group(checker_t *c, byte_t *byte, int begin, int end) {
           break;
         }
       }
-      chosen = pick_source(c, byte, access, lower, upper, last_store_access != NONE ? last_store_pos : NONE);
+      /* An AMO reads the write right before its own whenever that write holds the value read,
+         because any other choice puts a write between its read and its write. */
+      chosen = NONE;
+      if ((access->kinds & WRITES) && upper == access->write_pos && upper - 1 >= lower) {
+        int pos = upper - 1;
+        const instance_t *instance = pos > 0 ? &c->instances[byte->instance_begin + pos - 1] : NULL;
+        if (instance == NULL ? byte->initial == access->read_value
+                             : instance->value == access->read_value && instance->visible)
+          chosen = pos;
+      }
+      if (chosen == NONE)
+        chosen = pick_source(c, byte, access, lower, upper, last_store_access != NONE ? last_store_pos : NONE);
       if (chosen == NONE) {
         int pos;
         c->resolve_failures++;
