@@ -628,7 +628,12 @@ atomic_exceptions      Misaligned AMO and SC (cause 6) and LR (cause 4), and ato
 The random test takes ``+mix_atomic=N`` for N per mille of atomics among its
 ops, drawn over every AMO function, LR and SC with random aq and rl, one in
 twenty misaligned. ``strict_trace`` with ``+atomic_kind`` adds a sixth run in
-which thread 0's traffic holds one atomic in six.
+which thread 0's traffic comes in groups of ten ops on one of its eight hot
+lines. Each group holds an aligned doubleword atomic (seven in ten an AMO of
+any function, one an LR, two an SC, aq and rl random), then nine plain loads
+and stores to the other words of that line. The plain ops never touch the
+atomic's own word, because loads behind an AMO of their word meet the LQ
+assertion listed as a known issue.
 
 Atomics
 ~~~~~~~
@@ -651,9 +656,11 @@ We ran every atomic line of ``dv/tests/tests.txt`` and
   ``corr_amo`` runs stop at the LQ's assertion ``a_result_reason``, a few
   cycles after an AMO that has loads of its word behind it. This is under
   diagnosis and listed as a known issue.
-* ``strict_trace`` 2 stops because thread 0's atomic traffic commits only 170
-  ops while thread 1 runs its program, below the test's floor of 200, so the
-  traces are not compared.
+* ``strict_trace`` 2 passes. Thread 0's atomic traffic commits 397 ops while
+  thread 1 runs its program, and thread 1's trace beside it matches the run
+  alone in all 400 entries. Thread 1 runs no atomics and the run sees a
+  single invalidation, so the coupling through serialized atomics and the
+  held invalidation port is not reached by this run.
 
 ``random`` 2, ``write_miss``, ``snoop_corr`` and ``mp_fence`` were run again
 on the changed core and cache models.
@@ -904,9 +911,9 @@ flush_to_quiet_max          Most cycles from an interrupt until the thread's    
 strict_trace_differences    Entries of thread 1's writeback and completion       0
                             trace (cycle from its start, ROB ID, data, cause)
                             that differ between its run alone and its runs
-                            beside four kinds of thread 0 traffic, strict
-                            mode, summed over the four. Any difference fails
-                            the test
+                            beside four kinds of thread 0 traffic (five
+                            with ``+atomic_kind``), strict mode, summed over
+                            the kinds. Any difference fails the test
 strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of   exactly 5
                             the thread in strict mode, the smallest of 16, the
                             base with dispatch or 1 to 3 cycles late and in

@@ -111,6 +111,8 @@ function automatic void randomize_lines(int thread);
   end
 endfunction
 
+localparam int AtomicGroup = 10;  // ops per atomic in the atomics traffic
+
 // Appends one kind of traffic to thread 0's program. Every choice is made here,
 // so the run itself draws nothing that could change thread 1's timing.
 function automatic void add_strict_traffic(string kind, int count);
@@ -164,7 +166,37 @@ function automatic void add_strict_traffic(string kind, int count);
       end
     end
 
-    "atomics": add_atomic_traffic(count);
+    // an atomic on a hot line, then plain loads and stores to its other words
+    "atomics": begin
+      amo_func_e functions[9];
+      functions = '{AmoSwap, AmoAdd, AmoXor, AmoAnd, AmoOr, AmoMin, AmoMax, AmoMinu, AmoMaxu};
+      randomize_lines(0);
+      for (int index = 0; index < count; index += AtomicGroup) begin
+        longint unsigned line;
+        int word;
+        tb_op_t op;
+        line = env.hot_lines[0][rng.range(0, env.hot_lines[0].size() - 1)];
+        word = rng.range(0, Banks - 1);
+        case (rng.range(0, 9))
+          7: op = env.lr(line + longint'(word * WordBytes), SizeDouble);
+          8, 9: op = env.sc(line + longint'(word * WordBytes), SizeDouble, rng.next());
+          default: op = env.amo(functions[rng.range(0, 8)], line + longint'(word * WordBytes), SizeDouble, rng.next());
+        endcase
+        op.aq = 1'(rng.range(0, 1));
+        op.rl = 1'(rng.range(0, 1));
+        env.add(0, with_operands(op, OperandWithDispatch, OperandWithDispatch));
+
+        // Plain ops skip the atomic's own word, to keep clear of the LQ fault
+        // listed for loads behind an AMO of their word.
+        for (int plain = 1; plain < AtomicGroup && index + plain < count; plain++) begin
+          longint unsigned va;
+          va = line + longint'((word + rng.range(1, Banks - 1)) % Banks * WordBytes);
+          if (rng.chance(400)) op = env.store(va, SizeDouble, rng.next());
+          else op = env.load(va, SizeDouble);
+          env.add(0, with_operands(op, OperandWithDispatch, OperandWithDispatch));
+        end
+      end
+    end
 
     // mispredict flushes, interrupts and exceptions
     "flushes": begin
