@@ -1010,10 +1010,11 @@ class tb_core;
     if (flight == null) return "";
     if (!need_writable && !(flight.op.op == OpLr && threads[thread].rob[0] == flight && flight.done_cycle < 0)) return "";
     if (!need_writable) begin
-      // a younger load of the word may be the reader
+      // A younger load anywhere in the word may be the reader, even one whose bytes
+      // miss the LR's, because reads are matched to atomics by word.
       foreach (threads[thread].rob[index]) begin
         if (threads[thread].rob[index].op.op == OpLoad && threads[thread].rob[index].done_cycle < 0 &&
-            overlaps(threads[thread].rob[index].op, flight.op)) return "";
+            (pa_of(thread, threads[thread].rob[index].op.va) >> WordOffW) == (pa >> WordOffW)) return "";
       end
     end
     if (threads[thread].rob[0] != flight) return $sformatf("%0s read the cache while not at the ROB head", flight.text());
