@@ -145,7 +145,9 @@ The mutant campaign (`make mutants`) applies 34 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
 its named test. One row of the first draw left the table because the
 fair-share rewrite removed its line, and later draws added one for the same
-unit and four for the atomics unit, one of them waived as equivalent.
+unit and four for the atomics unit. In the last run 32 were killed. Rows 32 and
+35, both in the atomics unit, survive and are waived as equivalent, each with
+its reason in the table.
 
 `make model` runs both Murphi models to completion with no error (protocol
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
