@@ -168,35 +168,32 @@ Timing is not met.
 | First RTL | 69,573 um2 | -818 ps | -353,886 ps |
 | RTL before loads passed stores | 69,870 um2 | -431 ps | -148,164 ps |
 | RTL with loads passing stores and the store-set predictor | 86,972 um2 | -947 ps | -343,828 ps |
+| The same with snoop replay, the strict-mode hold stage and the registered store-set prediction | 95,092 um2 | -409 ps | -29,849 ps |
 
 The worst path of the second run, from the SQ's address-resolved vector
 through the LQ's older-store check and both load picks into the LQ's in-flight
 marking, is gone: the ready bits that the pickers read come from flops, a pick
 sets a registered mark, and the store-set check reads a registered SQ vector.
-The third run shows the new worst paths. They start at the SQ's registered
-release vector, pass the LFST's release check and the prediction of the cycle
-after dispatch, and end in the LQ entry's store-set wait (-603 ps at the ready
-flop, -591 ps at the named SQ index) and in the LQ's registered event counts
-(-947 ps). The prediction is now registered in the LQ before its entries take
-it, and the waits are counted from a registered flag, at the cost of one cycle
-of load-to-use for a load whose PC hits the SSIT. The third run was made before
-the new fair share, snoop replay and the strict-mode hold stage were added, so
-the present RTL has not been timed. No placement or routing has been run.
+The third run's worst paths ran from the SQ's registered release vector
+through the LFST's release check and the prediction into the LQ entry's
+store-set wait (-603 ps) and the LQ's event counts (-947 ps). The fourth run
+registers the prediction in the LQ before its entries take it and counts the
+waits from a registered flag, and those paths no longer fail. It costs one
+cycle of load-to-use for a load whose PC hits the SSIT.
 
-Of the 907 failing endpoints of the third run, 516 are on the store-set paths.
-The other groups are listed here with their worst slack:
+The fourth run's failing paths:
 
-| Endpoints of the third run | Worst slack | Owner |
+| Endpoints of the fourth run | Worst slack | Path |
 | --- | --- | --- |
-| SQ allocation credits and the pool-share flop, from the SQ's release vector | -551 ps | `blsu_alloc_queue` |
-| Load pipes' P1 operation register and TLB request | -254 ps | `blsu_load_pipe` |
-| LQ entries' pick flops (`issued_q`, `mark_q`, state), from the issue pickers | -174 ps | `blsu_issue` into `blsu_lq_entry` |
-| Mode register of the CSR, from the SQ's release vector | -122 ps | `blsu_csr` |
+| SQ allocation queue's `favor_q` flop and credits | -409 to -389 ps | from the SQ's release vector through the allocation count |
+| LQ entries' ready flops | -259 ps | from the CSR's strict-mode register through load pipe 0's result into the entry's wait state |
 
-In that netlist every bit of the SQ's release vector drives 254 loads through
-one small inverter, which alone takes about 1,180 ps. The hierarchical
-synthesis leaves this net unbuffered. The repair of long nets after placement
-should shorten these paths, which no run has checked yet.
+In the third run's netlist every bit of the SQ's release vector drives 254
+loads through one small inverter, which alone takes about 1,180 ps. The
+hierarchical synthesis leaves this net unbuffered, and the repair of long nets
+after placement has not been run. The fourth run was made before the atomics
+unit, split accesses and the last fair-share changes were added, so the
+present RTL has not been timed. No placement or routing has been run.
 
 ## Documents
 
