@@ -92,16 +92,16 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- Failing runs: `random` 15 (atomic-busy against the core model's first
-  access of an LR, under diagnosis), `strict_trace` 2 (thread 0's atomic
-  traffic too short for the comparison) and the two-LSU `corr_amo` runs.
+- No run of the lists fails today.
 - Review findings not yet fixed, each a row of `doc/design_review.rst`: the
   LR window and reservation priority (B-2), the clearing of a reservation by
   every flush (B-5), LR/SC progress between harts (B-7), the fault order of a
   split load (B-6), strict-mode couplings through atomics (B-3), the shared
   invalidation port and the cache's partition rules, the fair share beside
-  atomics and crossing loads and with a late ROB (B-4, B-8, B-10), and the
-  snoop exemption's cycle and head-load progress.
+  atomics and crossing loads and with a late ROB (B-4, B-8, B-10), a thread
+  that misses rarely (A-8), the snoop exemption's cycle and head-load
+  progress, and wording that differs between the interface and the design
+  notes (B-11).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - A split store whose halves fall in one line may be written in two line
   writes.
@@ -125,8 +125,8 @@ Measured by `make test`, targets from the requirements:
 | Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` | 1.000 to 1.005 | at least 1 (the specification's minimum) |
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
-| Flush-to-quiet after an interrupt, thread 0, over every cycle of a window of a compiled program | `iss_sweep` | max 39, median 34 cycles | none stated |
-| Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds, with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
+| Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
+| Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds (five with atomics in run 2), with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 
 The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
 for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
