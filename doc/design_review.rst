@@ -257,10 +257,11 @@ fixed so far, in the specification.
      - An AMO with a late base and a younger load of the same word: the load
        passes the unresolved AMO and reads the value from before it.
      - low
-     - Atomics are not built. Their address resolution on the store-address
-       pipe must run the same violation search, which the rules for the
-       units still to come now state.
-     - Not yet written (atomics not built).
+     - Fixed. An AMO or SC resolves its address on the store-address pipe,
+       and its S3 runs the same violation search as a store's. An LR makes
+       no search.
+     - No directed case yet. ``random`` 14 and 15 mix atomics with loads of
+       their words.
    * - A-7
      - A load whose PC folds onto a trained SSIT entry of its thread takes
        five cycles from its operand to its value, even when no store is
@@ -329,9 +330,12 @@ fixed so far, in the specification.
        not start inside the other's read-write window, and the window's hold
        of the invalidation ready for every line, couple the threads.
      - medium
-     - Atomics are not built. Their strict-mode rules must serialize only
-       atomics to one line and hold ready only for that line.
-     - Not yet written (atomics not built).
+     - Not fixed. The atomics unit serializes every atomic of both threads
+       and holds the ready for every line. Serializing only atomics to one
+       line and holding the ready only for that line would remove the
+       coupling (finding B-3).
+     - Known issue ``strict-atomics``. ``strict_trace`` run 2 shows no
+       difference, but its thread 1 runs no atomics and sees one notice.
    * - A-14
      - A load committed in c-1 and still held in c, when a notice arrives in
        c, is marked and named in c+1 instead of a younger marked load, which

@@ -751,10 +751,9 @@ cache read one cycle after P2. An invalidation accepted in cycle c makes a load
 that reads the cache after c miss, and cancels a load that read the cache in c
 or earlier and is not yet written back.
 
-Features not yet built
-----------------------
+Build status
+------------
 
-The ports of every feature are present. In the present build the following
-behave differently from the text above, and the README lists them as known
-issues:
+Every feature of this text is built. Review findings that are not yet fixed
+are listed with the known issues of the README.
 
