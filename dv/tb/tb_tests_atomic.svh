@@ -614,20 +614,6 @@ task automatic test_atomic_exceptions();
   pass();
 endtask
 
-// Strict-mode traffic for thread 0: random ops with one in six an atomic.
-function automatic void add_atomic_traffic(int count);
-  randomize_lines(0);
-  env.mix_atomic = 160;
-  for (int index = 0; index < count; index++) begin
-    tb_op_t op;
-    op = env.random_op(0);
-    op.base_delay = OperandWithDispatch;
-    op.data_delay = OperandWithDispatch;
-    env.add(0, op);
-  end
-  env.mix_atomic = 0;
-endfunction
-
 task automatic run_atomic_test(string name, output bit found);
   found = 1;
   case (name)
