@@ -158,11 +158,7 @@ module blsu_atomic
     end
     start = '0;
     if (step_q == StepIdle) begin
-      if (&eligible) begin
-        start[~last_thread_q] = 1'b1;
-      end else begin
-        start = eligible;
-      end
+      start = thread_grant(config_i.strict, slot_thread_i, eligible, last_thread_q);
     end
     start_thread = thread_t'(start[1]);
   end
@@ -285,14 +281,7 @@ module blsu_atomic
     for (int t = 0; t < NumThreads; t++) begin
       own_req[t] = own_q[t] == OwnNeed;
     end
-    own_sel = '0;
-    if (config_i.strict) begin
-      own_sel[slot_thread_i] = own_req[slot_thread_i];
-    end else if (&own_req) begin
-      own_sel[~last_own_q] = 1'b1;
-    end else begin
-      own_sel = own_req;
-    end
+    own_sel    = thread_grant(config_i.strict, slot_thread_i, own_req, last_own_q);
     own_thread = thread_t'(own_sel[1]);
   end
 

@@ -156,20 +156,6 @@ module blsu_csb
   // WRITE PORT ARBITER
   // Shared mode alternates between two requests. Strict mode follows the slot.
   // Strict mode grants the slot owner, shared mode alternates when both threads ask
-  function automatic logic [NumThreads-1:0] thread_grant(
-      logic strict, thread_t slot, logic [NumThreads-1:0] request, thread_t last);
-    logic [NumThreads-1:0] grant;
-    grant = '0;
-    if (strict) begin
-      grant[slot] = request[slot];
-    end else if (&request) begin
-      grant[~last] = 1'b1;
-    end else begin
-      grant = request;
-    end
-    return grant;
-  endfunction
-
   // An atomic runs with its thread's ring empty, so it asks for the port in the ring's place.
   always_comb begin
     port_grant   = thread_grant(config_i.strict, slot_thread_i, write_req | atomic_req,

@@ -604,6 +604,21 @@ package blsu_pkg;
     return (va | {{(VaW - WordOffW) {1'b0}}, {WordOffW{1'b1}}}) + va_t'(1);
   endfunction
 
+  // Port shared by the threads: the slot owner in strict mode, otherwise alternating
+  function automatic logic [NumThreads-1:0] thread_grant(
+      logic strict, thread_t slot, logic [NumThreads-1:0] request, thread_t last);
+    logic [NumThreads-1:0] grant;
+    grant = '0;
+    if (strict) begin
+      grant[slot] = request[slot];
+    end else if (&request) begin
+      grant[~last] = 1'b1;
+    end else begin
+      grant = request;
+    end
+    return grant;
+  endfunction
+
   function automatic logic is_sq_op(op_class_e op);
     return op != OpLoad;
   endfunction
