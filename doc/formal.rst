@@ -74,7 +74,10 @@ The inputs are free except for these rules:
   nothing was transferred, as the register block requires.
 
 The cache answer, ownership grants, MSHR indices, fills, invalidations and the
-strict-mode slot are free in every cycle.
+strict-mode slot are free in every cycle. The atomics unit's write and window
+inputs are tied off, so the proof covers the ring without atomics. The atomic
+write's share of the port and the window's hold are checked by the assertions
+in the CSB and by simulation only.
 
 Properties:
 
@@ -85,7 +88,7 @@ Property              Rule
                       each thread's line writes leave in transfer order
 ``p_done_reported``   the write-done output matches the answer to the granted write
 ``p_write_wait``      in shared mode a thread whose write request was not granted is
-                      granted in the next cycle, as no atomic window exists yet
+                      granted in the next cycle, with the atomic ports tied off
 ``p_no_rewrite``      an entry whose write completed is never sent again
 ``p_no_late_merge``   no store merges into an entry after its first grant
 ``p_valid_matches``   the valid bits are exactly the entries not yet written

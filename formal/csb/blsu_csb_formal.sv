@@ -53,7 +53,11 @@ module blsu_csb_formal
       .fill_mshr_i,
       .inval_valid_i,
       .inval_ready_o   (inval_ready),
+      .atomic_write_i  ('0),
+      .atomic_grant_o  (),
+      .atomic_window_i ('0),
       .write_done_o    (write_done),
+      .write_line_o    (),
       .empty_o         (empty),
       .csb_count_o     (csb_count)
   );
@@ -164,8 +168,8 @@ module blsu_csb_formal
   end
 
   // BOUNDED WAIT
-  // No atomic window exists in this build, so a shared-mode request never waits two
-  // cycles in a row.
+  // The atomic ports are tied off, so no atomic write or window delays the ring, and a
+  // shared-mode request never waits two cycles in a row.
   logic [NumThreads-1:0] write_waiting;
   logic [NumThreads-1:0] write_waited_q;
 
