@@ -153,8 +153,9 @@ its reason in the table.
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
 allocation exclusivity and the reserve guarantee (allocation queue at 8
 entries) and per-thread drain order and the write-port wait (CSB at full size)
-by k-induction. Neither target is part of CI, and neither was rerun on the
-present RTL.
+by k-induction, with the atomics unit's ports of the CSB tied off. Neither
+target is part of CI. `make formal` passes on the present RTL, and `make model`
+was not rerun on it.
 
 ## Timing
 
