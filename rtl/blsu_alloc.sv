@@ -15,7 +15,7 @@ module blsu_alloc
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [NumThreads-1:0]                     flush_valid_i,
     input  lq_vec_t                                           lq_release_i,
-    input  sq_vec_t                                           sq_release_i,
+    input  sq_vec_t                                           sq_release_next_i,
     input  logic         [NumThreads-1:0]                     fair_yield_i,
     output credit_t      [NumThreads-1:0]                     credit_o,
     output alloc_tag_t   [NumThreads-1:0][LanesPerThread-1:0] dispatch_tag_o,
@@ -85,6 +85,20 @@ module blsu_alloc
     end
   end
 
+  // SQ RELEASE COPY
+  // The SQ's release vector is registered here a second time. The SQ's own register drives
+  // the LQ entries, the load pipes and the store-set predictor, and behind that fanout the
+  // credits did not close timing.
+  sq_vec_t sq_release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_release_q <= '0;
+    end else begin
+      sq_release_q <= sq_release_next_i;
+    end
+  end
+
   // QUEUES
   // A thread held back by the fair share keeps its loads in the LQ, so its pool
   // borrowing is capped there. The SQ pool stays open.
@@ -122,7 +136,7 @@ module blsu_alloc
       .pool_cap_i    ('0),
       .lane_second_i (lane_second),
       .lane_take_i   (sq_take),
-      .release_i     (sq_release_i),
+      .release_i     (sq_release_q),
       .lane_index_o  (sq_index),
       .lane_gen_o    (sq_gen),
       .credit_one_o  (credit_one[QueueSq]),

@@ -37,6 +37,7 @@ module blsu_sq
     output sq_vec_t                                             sq_valid_o,
     output sq_vec_t                                             sq_addr_ready_o,
     output sq_vec_t                                             sq_release_o,
+    output sq_vec_t                                             sq_release_next_o,
     output sq_vec_t                                             sq_data_arrive_o,
     output logic         [  NumThreads-1:0][      SqCountW-1:0] sq_count_o,
     output events_t      [  NumThreads-1:0]                     events_o
@@ -599,6 +600,7 @@ module blsu_sq
   end
 
   assign sq_release_o = release_q;
+  assign sq_release_next_o = release_event;
   assign sq_data_arrive_o = data_write;
 
   // ATOMIC AT THE ROB HEAD

@@ -101,6 +101,7 @@ module blsu_top
   lane_alloc_t [NumThreads-1:0][LanesPerThread-1:0]     lane_alloc;
   lq_vec_t                                              lq_release;
   sq_vec_t                                              sq_release;
+  sq_vec_t                                              sq_release_next;
 
   // LOAD QUEUE TO ISSUE
   lq_vec_t                                              lq_ready;
@@ -225,7 +226,7 @@ module blsu_top
     .dispatch_op_i,
     .flush_valid_i,
     .lq_release_i   (lq_release),
-    .sq_release_i   (sq_release),
+    .sq_release_next_i (sq_release_next),
     .fair_yield_i   (fair_yield),
     .credit_o,
     .dispatch_tag_o,
@@ -352,6 +353,7 @@ module blsu_top
     .sq_valid_o       (sq_valid),
     .sq_addr_ready_o  (sq_addr_ready),
     .sq_release_o     (sq_release),
+    .sq_release_next_o (sq_release_next),
     .sq_data_arrive_o (sq_data_arrive),
     .sq_count_o       (sq_count),
     .events_o         (events[EventSq])

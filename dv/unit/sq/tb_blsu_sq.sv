@@ -50,6 +50,7 @@ module tb_blsu_sq;
   sq_vec_t                                             sq_valid_o;
   sq_vec_t                                             sq_addr_ready_o;
   sq_vec_t                                             sq_release_o;
+  sq_vec_t                                             sq_release_next_o;
   sq_vec_t                                             sq_data_arrive_o;
   logic         [  NumThreads-1:0][      SqCountW-1:0] sq_count_o;
   events_t      [  NumThreads-1:0]                     events_o;
@@ -90,6 +91,7 @@ module tb_blsu_sq;
       .sq_valid_o,
       .sq_addr_ready_o,
       .sq_release_o,
+      .sq_release_next_o,
       .sq_data_arrive_o,
       .sq_count_o,
       .events_o
@@ -1236,6 +1238,14 @@ module tb_blsu_sq;
     return !kill_now[j] && complete_candidate(j, done_now);
   endfunction
 
+  // The next-cycle release vector feeds the allocator's own copy
+  task automatic check_release_next();
+    for (int j = 0; j < SqEntries; j++) begin
+      check(sq_release_next_o[j] == release_next[j], $sformatf(
+            "sq_release_next[%0d] expected %0d", j, release_next[j]));
+    end
+  endtask
+
   task automatic update_model();
     int chosen   [NumThreads];
     bit done_now [ SqEntries];
@@ -1410,6 +1420,7 @@ module tb_blsu_sq;
       #1;
       check_outputs();
       update_model();
+      check_release_next();
     end
   end
 
