@@ -15,6 +15,7 @@ module blsu_csb
     input  write_status_e                                 cache_wr_resp_i,
     output mshr_req_t                                     mshr_req_o,
     input  mshr_resp_t                                    mshr_resp_i,
+    input  logic                                          mshr_fill_i,  // granted entry filled now
     input  logic                                          fill_valid_i,
     input  mshr_idx_t                                     fill_mshr_i,
     input  logic                                          inval_valid_i,
@@ -226,7 +227,7 @@ module blsu_csb
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       own_grant[t]  = own_sel[t] && mshr_resp_i.granted;
-      fill_now[t]   = own_grant[t] && fill_valid_i && (fill_mshr_i == mshr_resp_i.index);
+      fill_now[t]   = own_sel[t] && mshr_fill_i;
       fill_later[t] = (state_q[t] == HeadWaitFill) && fill_valid_i && (fill_mshr_i == mshr_q[t]);
       hold_start[t] = fill_now[t] || fill_later[t];
     end

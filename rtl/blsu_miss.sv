@@ -10,6 +10,7 @@ module blsu_miss
     input  thread_t                                     slot_thread_i,
     input  mshr_req_t  [Requesters-1:0]                 req_i,
     output mshr_resp_t [Requesters-1:0]                 resp_o,
+    output logic       [Requesters-1:0]                 fill_join_o,  // granted entry filled now
     output logic                                        miss_valid_o,
     output miss_req_t                                   miss_o,
     input  logic                                        miss_ready_i,
@@ -163,6 +164,25 @@ module blsu_miss
       if (req_i[r].valid && (req_i[r].kind == MissOwn)) begin
         group_own[RequesterW'(leader[r])] = 1'b1;
       end
+    end
+  end
+
+  // FILL IN THE GRANT CYCLE
+  // A request that joins the entry filled in this cycle is told so apart from its answer.
+  // The compare uses the filled entry's line rather than the answer's index, which keeps
+  // the same-cycle merge and the allocation ranks off the CSB's and the atomics unit's
+  // path into the invalidation port.
+  line_addr_t fill_line;
+  thread_t    fill_owner;
+  logic       fill_held;
+
+  always_comb begin
+    fill_line  = line_q[fill_mshr_i];
+    fill_owner = owner_q[fill_mshr_i];
+    fill_held  = fill_valid_i && valid_q[fill_mshr_i];
+    for (int r = 0; r < Requesters; r++) begin
+      fill_join_o[r] = req_i[r].valid && fill_held && (req_i[r].line == fill_line)
+          && (!config_i.strict || (fill_owner == req_i[r].thread));
     end
   end
 
@@ -352,6 +372,8 @@ module blsu_miss
     `BLSU_ASSERT(a_alloc_below_quota, alloc[r] |-> (held[req_i[r].thread] < quota[req_i[r].thread]))
     `BLSU_ASSERT(a_alloc_free, alloc[r] |-> !valid_q[alloc_index[r]])
     `BLSU_ASSERT_KNOWN(a_req_known, req_i[r].valid)
+    `BLSU_ASSERT(a_fill_join_answer, fill_join_o[r] == (resp_o[r].granted && fill_held
+                 && (resp_o[r].index == fill_mshr_i)))
   end
 
   // the miss port holds its request until taken, and in strict mode keeps to the slot

@@ -152,6 +152,9 @@ module blsu_top
   // MISS TRACKING
   mshr_req_t    [MshrRequesters-1:0]                    mshr_req;
   mshr_resp_t   [MshrRequesters-1:0]                    mshr_resp;
+  /* verilator lint_off UNUSEDSIGNAL */  // the load pipes take a fill in P3 by their wake tag
+  logic         [MshrRequesters-1:0]                    mshr_fill_join;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // COMMITTED-STORE BUFFER
   csb_xfer_t    [NumThreads-1:0]                        csb_xfer;
@@ -472,6 +475,7 @@ module blsu_top
     .cache_wr_resp_i,
     .mshr_req_o       (mshr_req[MshrCsbPort]),
     .mshr_resp_i      (mshr_resp[MshrCsbPort]),
+    .mshr_fill_i      (mshr_fill_join[MshrCsbPort]),
     .fill_valid_i,
     .fill_mshr_i,
     .inval_valid_i,
@@ -506,6 +510,7 @@ module blsu_top
     .window_o         (atomic_window),
     .mshr_req_o       (mshr_req[MshrAtomicPort]),
     .mshr_resp_i      (mshr_resp[MshrAtomicPort]),
+    .mshr_fill_i      (mshr_fill_join[MshrAtomicPort]),
     .fill_valid_i,
     .fill_mshr_i,
     .inval_valid_i    (inval_take),
@@ -527,6 +532,7 @@ module blsu_top
     .slot_thread_i (slot_thread),
     .req_i         (mshr_req),
     .resp_o        (mshr_resp),
+    .fill_join_o   (mshr_fill_join),
     .miss_valid_o,
     .miss_o,
     .miss_ready_i,

@@ -33,6 +33,10 @@ module blsu_csb_formal
   logic          [NumThreads-1:0]                write_done;
   logic          [NumThreads-1:0]                empty;
   logic          [NumThreads-1:0][CsbCountW-1:0] csb_count;
+  logic                                          mshr_fill;
+
+  // The miss table flags a grant whose entry is filled in the same cycle
+  assign mshr_fill = mshr_resp_i.granted && fill_valid_i && (fill_mshr_i == mshr_resp_i.index);
 
   // UNIT UNDER PROOF
   blsu_csb u_csb (
@@ -49,6 +53,7 @@ module blsu_csb_formal
       .cache_wr_resp_i,
       .mshr_req_o      (mshr_req),
       .mshr_resp_i,
+      .mshr_fill_i     (mshr_fill),
       .fill_valid_i,
       .fill_mshr_i,
       .inval_valid_i,

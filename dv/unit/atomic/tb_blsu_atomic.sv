@@ -33,6 +33,7 @@ module tb_blsu_atomic;
   atomic_window_t                                  window_o;
   mshr_req_t                                       mshr_req_o;
   mshr_resp_t                                      mshr_resp_i;
+  logic                                            mshr_fill_i;
   logic                                            fill_valid_i;
   mshr_idx_t                                       fill_mshr_i;
   logic                                            inval_valid_i;
@@ -63,6 +64,7 @@ module tb_blsu_atomic;
       .window_o,
       .mshr_req_o,
       .mshr_resp_i,
+      .mshr_fill_i,
       .fill_valid_i,
       .fill_mshr_i,
       .inval_valid_i,
@@ -73,6 +75,9 @@ module tb_blsu_atomic;
       .done_o,
       .atomic_busy_o
   );
+
+  // The miss table's flag for a grant whose entry is filled in the same cycle
+  assign mshr_fill_i = mshr_resp_i.granted && fill_valid_i && (fill_mshr_i == mshr_resp_i.index);
 
   // RESULTS
   typedef enum int {
