@@ -100,6 +100,12 @@ writeback to commit. The cap acts on the credits two cycles after the thread
 goes on misses, and entries already held above 32 are kept until they are freed.
 The SQ pool is not capped.
 
+The SQ's release vector is registered twice. The SQ's own register feeds the
+LQ entries, the load pipes and the store-set predictor, about 250 loads in all,
+while the allocation unit keeps its own register of the SQ's next-cycle release
+vector for the SQ queue's free vector and held counts. Both registers hold the
+same value in every cycle, so the credits are unchanged.
+
 In strict mode the queues split by index halves (LQ 0 to 31 and 32 to 63, SQ 0 to
 23 and 24 to 47) and each thread's credits depend on its own half only. While a
 mode write is pending every credit is low.
@@ -799,6 +805,18 @@ the load's thread. A wake-up on the other thread's fill would let the load take
 a pipe slot from a younger load of its thread, so the thread's timing would
 follow the other thread's fills. The miss table gives the threads whose wait a
 fill ends (``mshr_freed``) from the owner of the filled entry.
+
+A request of the CSB or the atomics unit can join an entry that is filled in
+the same cycle, and the requester then starts its ownership hold at once. The
+miss table flags this per requester (``fill_join``) by comparing the request
+with the line and owner of the filled entry, rather than leaving the requester
+to compare the answer's index with the fill. The flag is the same as a grant of
+the filled entry, because an allocated entry is never the one being filled,
+and an assertion checks that. It keeps the same-cycle merge and the
+allocation order off the path from the requester's port pick through the
+invalidation port's ready into the load pipes' snoop cancel. A fill of a free
+entry, left over from before a reset, does not count as the fill of an entry
+allocated in the same cycle.
 
 Store-set predictor
 -------------------
