@@ -182,19 +182,49 @@ registers the prediction in the LQ before its entries take it and counts the
 waits from a registered flag, and those paths no longer fail. It costs one
 cycle of load-to-use for a load whose PC hits the SSIT.
 
-The fourth run's failing paths:
+The fourth run's failing endpoints, from OpenSTA on its netlist with every
+failing endpoint reported:
 
 | Endpoints of the fourth run | Worst slack | Path |
 | --- | --- | --- |
-| SQ allocation queue's `favor_q` flop and credits | -409 to -389 ps | from the SQ's release vector through the allocation count |
-| LQ entries' ready flops | -259 ps | from the CSR's strict-mode register through load pipe 0's result into the entry's wait state |
+| SQ allocation queue's `favor_q` flop, credits and held counts | -409 to -16 ps | from the SQ's release vector through the allocation count |
+| LQ entries' ready flops | -259 ps | from the CSR's strict-mode register through the CSB's ownership pick, the miss table's answer, the CSB's invalidation ready and load pipe 0's snoop cancel |
+| STA pipe's S1 valid flop | -152 ps | from the strict-mode register through the issue unit's store-address pick and the SQ read |
+| LQ entries' state flops | -134 ps | as the ready flops |
+| `load_wb_valid_o` | -123 ps | as the ready flops, to the port |
+| `replay_o` | -112 ps | from `commit_tag_i` through the LQ's replay select, input to output |
+| issue unit's replay-cap flops | -86 to -9 ps | as the ready flops |
+| load pipe 1's P1 op flops | -47 ps | from the strict-mode register through the issue unit's load pick and the LQ read |
+| CSR's strict-mode register | -1 ps | from the SQ's release vector through the SQ's counts and the quiet check |
 
-In the third run's netlist every bit of the SQ's release vector drives 254
-loads through one small inverter, which alone takes about 1,180 ps. The
-hierarchical synthesis leaves this net unbuffered, and the repair of long nets
-after placement has not been run. The fourth run was made before the atomics
-unit, split accesses and the last fair-share changes were added, so the
-present RTL has not been timed. No placement or routing has been run.
+In the third and fourth runs' netlists every bit of the SQ's release vector
+drives about 254 loads through one small inverter, which alone takes about
+1,180 ps. The strict-mode input of the issue unit is buffered as a chain of
+16 buffers of fanout 10, about 800 ps. The hierarchical synthesis leaves such
+nets as they are, and the repair of long nets after placement has not been
+run. No placement or routing has been run.
+
+Two changes after the fourth run act on these paths, with no change of
+latency:
+
+- The allocation unit registers its own copy of the SQ's release vector from
+  the SQ's next-cycle vector, so the credits no longer wait for the release
+  net.
+- The miss table flags a request that joins the entry filled in the same
+  cycle, from a compare with the filled entry's line. The CSB and the atomics
+  unit start their ownership hold from that flag instead of comparing the
+  answer's index with the fill, which takes the same-cycle merge and the
+  allocation order off the path into the invalidation port's ready.
+
+The present RTL, with these changes and with the atomics unit, split accesses
+and the last fair-share changes, has not been timed. A `make synth` of the
+full block takes about three hours on the shared build machine, and no run of
+the present RTL has finished. From the fourth run's path delays we expect the
+credit paths to pass with about 600 ps to spare and the ready, state, port and
+replay-cap paths with about 300 ps or more, but these are estimates and not results.
+The paths through the issue unit's strict-mode input (-152 and -47 ps), the
+replay port (-112 ps) and the release net into the CSR (-1 ps) are not
+changed.
 
 ## Documents
 
