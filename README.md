@@ -197,9 +197,9 @@ failing endpoint reported:
 | load pipe 1's P1 op flops | -47 ps | from the strict-mode register through the issue unit's load pick and the LQ read |
 | CSR's strict-mode register | -1 ps | from the SQ's release vector through the SQ's counts and the quiet check |
 
-In the third and fourth runs' netlists every bit of the SQ's release vector
-drives about 254 loads through one small inverter, which alone takes about
-1,180 ps. The strict-mode input of the issue unit is buffered as a chain of
+In the third run's netlist every bit of the SQ's release vector drives 254
+loads through one small inverter, which alone takes about 1,180 ps. In the
+fourth run's it drives 253 loads and takes about 1,040 ps. The strict-mode input of the issue unit is buffered as a chain of
 16 buffers of fanout 10, about 800 ps. The hierarchical synthesis leaves such
 nets as they are, and the repair of long nets after placement has not been
 run. No placement or routing has been run.
@@ -221,8 +221,8 @@ and the last fair-share changes, has not been timed. A `make synth` of the
 full block takes about three hours on the shared build machine, and no run of
 the present RTL has finished. From the fourth run's path delays we expect the
 credit paths to pass with about 600 ps to spare and the ready, state, port and
-replay-cap paths with about 300 ps or more, but these are estimates and not results.
-The paths through the issue unit's strict-mode input (-152 and -47 ps), the
+replay-cap paths with about 300 ps or more, but these are estimates and not
+results. The paths through the issue unit's strict-mode input (-152 and -47 ps), the
 replay port (-112 ps) and the release net into the CSR (-1 ps) are not
 changed.
 
