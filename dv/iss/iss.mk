@@ -5,7 +5,7 @@ ISS_BUILD ?= $(or $(BUILD),build)/iss
 ISS_CC ?= riscv64-unknown-elf-gcc
 ISS_QEMU ?= qemu-riscv64
 ISS_PYTHON ?= python3
-ISS_CFLAGS := -march=rv64imc -mabi=lp64 -O1 -static -nostdlib -nostartfiles -Wall -Werror
+ISS_CFLAGS := -march=rv64imac -mabi=lp64 -O1 -static -nostdlib -nostartfiles -Wall -Werror
 
 ISS_PROGRAMS := $(sort $(basename $(notdir $(wildcard $(ISS_CASES)/*.c))))
 ISS_ELFS := $(ISS_PROGRAMS:%=$(ISS_BUILD)/%.elf)

@@ -10,14 +10,26 @@
 extern "C" {
 #endif
 
+/* op kinds, returned in place of is_store */
+enum { ISS_LOAD = 0, ISS_STORE = 1, ISS_AMO = 2, ISS_LR = 3, ISS_SC = 4 };
+
 typedef struct {
-  int is_store;
+  int is_store;  /* one of the op kinds */
   int size;
   int is_signed;
+  int func;      /* atomics: AMO function in bits 4:0, rl in bit 5, aq in bit 6 */
   int64_t pc;
   int64_t addr;
   int64_t value;
+  int64_t data;  /* AMO or SC operand */
 } blsu_iss_op_t;
+
+/* A doubleword after the last op, for the bytes of mask. */
+typedef struct {
+  int64_t addr;
+  int mask;
+  int64_t value;
+} blsu_iss_final_t;
 
 typedef struct {
   int64_t addr;
@@ -44,10 +56,18 @@ static blsu_iss_flow_t *flow_table;
 static int flow_count;
 static int flow_capacity;
 
+static blsu_iss_final_t *final_table;
+static int final_count;
+static int final_capacity;
+
 static void release_tables(void) {
   free(init_table);
   free(op_table);
   free(flow_table);
+  free(final_table);
+  final_table = NULL;
+  final_count = 0;
+  final_capacity = 0;
   init_table = NULL;
   op_table = NULL;
   flow_table = NULL;
@@ -92,23 +112,54 @@ static int parse_hex(char **cursor, int64_t *result) {
   return 1;
 }
 
-static int parse_line(char *line, int *seen_op) {
+static int parse_line(char *line, int *seen_op, int *seen_final) {
   char *cursor = line + 1;
-  int64_t fields[5];
+  int64_t fields[6];
   int field_count;
+  int kind = -1;
   int index;
 
-  switch (line[0]) {
-    case 'M': field_count = 2; break;
-    case 'L': field_count = 5; break;
-    case 'S': field_count = 4; break;
-    case 'C':
-    case 'R': field_count = 2; break;
-    default: return 0;
+  if (line[0] == 'L' && line[1] == 'R') {
+    kind = ISS_LR;
+    field_count = 5;
+    cursor++;
+  } else if (line[0] == 'S' && line[1] == 'C') {
+    kind = ISS_SC;
+    field_count = 6;
+    cursor++;
+  } else {
+    switch (line[0]) {
+      case 'M': field_count = 2; break;
+      case 'L': kind = ISS_LOAD; field_count = 5; break;
+      case 'S': kind = ISS_STORE; field_count = 4; break;
+      case 'A': kind = ISS_AMO; field_count = 6; break;
+      case 'F': field_count = 3; break;
+      case 'C':
+      case 'R': field_count = 2; break;
+      default: return 0;
+    }
   }
   for (index = 0; index < field_count; index++)
     if (!parse_hex(&cursor, &fields[index])) return 0;
   if (*cursor != '\0') return 0;
+
+  /* final doublewords close the trace */
+  if (*seen_final && line[0] != 'F') return 0;
+  if (line[0] == 'F') {
+    blsu_iss_final_t *entry;
+    if ((fields[0] & 7) != 0 || fields[1] <= 0 || fields[1] > 0xff) return 0;
+    if (final_count == final_capacity) {
+      void *bigger = grow(final_table, &final_capacity, sizeof(blsu_iss_final_t));
+      if (bigger == NULL) return 0;
+      final_table = (blsu_iss_final_t *)bigger;
+    }
+    entry = &final_table[final_count++];
+    entry->addr = fields[0];
+    entry->mask = (int)fields[1];
+    entry->value = fields[2];
+    *seen_final = 1;
+    return 1;
+  }
 
   if (line[0] == 'M') {
     blsu_iss_init_t *entry;
@@ -142,23 +193,32 @@ static int parse_line(char *line, int *seen_op) {
 
   {
     blsu_iss_op_t *op;
-    int is_store = line[0] == 'S';
+    int atomic = kind >= ISS_AMO;
     int64_t size = fields[2];
-    int64_t is_signed = is_store ? 0 : fields[3];
+    int64_t is_signed = kind == ISS_LOAD ? fields[3] : atomic;
     if (size != 1 && size != 2 && size != 4 && size != 8) return 0;
     if (is_signed != 0 && is_signed != 1) return 0;
+    if (atomic && ((size != 4 && size != 8) || (fields[1] & (size - 1)) != 0)) return 0;
+    if (atomic && (fields[3] & ~(int64_t)0x7f) != 0) return 0;
     if (op_count == op_capacity) {
       void *bigger = grow(op_table, &op_capacity, sizeof(blsu_iss_op_t));
       if (bigger == NULL) return 0;
       op_table = (blsu_iss_op_t *)bigger;
     }
     op = &op_table[op_count++];
-    op->is_store = is_store;
+    op->is_store = kind;
     op->pc = fields[0];
     op->addr = fields[1];
     op->size = (int)size;
     op->is_signed = (int)is_signed;
-    op->value = is_store ? fields[3] : fields[4];
+    op->func = atomic ? (int)fields[3] : 0;
+    op->data = kind == ISS_AMO || kind == ISS_SC ? fields[4] : 0;
+    switch (kind) {
+      case ISS_STORE: op->value = fields[3]; break;
+      case ISS_LR: op->value = fields[4]; break;
+      case ISS_LOAD: op->value = fields[4]; break;
+      default: op->value = fields[5]; break;
+    }
     *seen_op = 1;
     return 1;
   }
@@ -169,6 +229,7 @@ int blsu_iss_open(const char *path) {
   char line[256];
   int line_number = 0;
   int seen_op = 0;
+  int seen_final = 0;
   FILE *file;
 
   release_tables();
@@ -189,7 +250,7 @@ int blsu_iss_open(const char *path) {
       fclose(file);
       return -1;
     }
-    if (!parse_line(line, &seen_op)) {
+    if (!parse_line(line, &seen_op, &seen_final)) {
       fprintf(stderr, "blsu_iss_open: %s:%d: bad record \"%s\"\n", path, line_number, line);
       release_tables();
       fclose(file);
@@ -246,6 +307,34 @@ void blsu_iss_op_get(int index, int *is_store, int64_t *pc, int64_t *addr, int *
   *size = op->size;
   *is_signed = op->is_signed;
   *value = op->value;
+}
+
+/* AMO function and ordering bits and the operand of an atomic op. */
+void blsu_iss_op_atomic(int index, int *func, int64_t *data) {
+  if (index < 0 || index >= op_count) {
+    fprintf(stderr, "blsu_iss_op_atomic: index %d outside 0..%d\n", index, op_count - 1);
+    *func = 0;
+    *data = 0;
+    return;
+  }
+  *func = op_table[index].func;
+  *data = op_table[index].data;
+}
+
+int blsu_iss_final_count(void) { return final_count; }
+
+/* An index out of range returns mask 0. */
+void blsu_iss_final_get(int index, int64_t *addr, int *mask, int64_t *value) {
+  if (index < 0 || index >= final_count) {
+    fprintf(stderr, "blsu_iss_final_get: index %d outside 0..%d\n", index, final_count - 1);
+    *addr = 0;
+    *mask = 0;
+    *value = 0;
+    return;
+  }
+  *addr = final_table[index].addr;
+  *mask = final_table[index].mask;
+  *value = final_table[index].value;
 }
 
 int blsu_iss_flow_count(void) { return flow_count; }

@@ -31,10 +31,12 @@ def bits(word, high, low):
 
 
 # DECODE
-# Each decoder returns (kind, detail). Kinds: "load", "store", "branch",
-# "jump", "ecall", "other". Memory details are (mnemonic, size, signed,
-# base, offset, reg) where reg is rd for loads and rs2 for stores. Jump
-# details are (base, offset, link), base None for a PC-relative jump.
+# Each decoder returns (kind, detail). Kinds: "load", "store", "atomic",
+# "branch", "jump", "ecall", "other". Memory details are (mnemonic, size,
+# signed, base, offset, reg) where reg is rd for loads and rs2 for stores.
+# Atomic details are (mnemonic, size, funct5, order, base, rs2, rd), order
+# holding rl in bit 0 and aq in bit 1. Jump details are (base, offset, link),
+# base None for a PC-relative jump.
 
 LOADS = {
     0: ("lb", 1, 1),
@@ -46,6 +48,19 @@ LOADS = {
     6: ("lwu", 4, 0),
 }
 STORES = {0: ("sb", 1), 1: ("sh", 2), 2: ("sw", 4), 3: ("sd", 8)}
+AMO_NAMES = {
+    0x00: "amoadd",
+    0x01: "amoswap",
+    0x04: "amoxor",
+    0x08: "amoor",
+    0x0C: "amoand",
+    0x10: "amomin",
+    0x14: "amomax",
+    0x18: "amominu",
+    0x1C: "amomaxu",
+}
+FUNCT5_LR = 0x02
+FUNCT5_SC = 0x03
 LINK_REGISTERS = (1, 5)
 
 
@@ -67,7 +82,22 @@ def decode_32(word):
         name, size = STORES[funct3]
         offset = sign_extend((bits(word, 31, 25) << 5) | rd, 12)
         return "store", (name, size, 0, rs1, offset, rs2)
-    if opcode in (0x07, 0x27, 0x2F):
+    if opcode == 0x2F:
+        funct5 = bits(word, 31, 27)
+        order = bits(word, 26, 25)
+        if funct3 not in (2, 3) or (funct5 == FUNCT5_LR and rs2 != 0):
+            raise TraceError("reserved atomic encoding %08x" % word)
+        if funct5 == FUNCT5_LR:
+            name = "lr"
+        elif funct5 == FUNCT5_SC:
+            name = "sc"
+        elif funct5 in AMO_NAMES:
+            name = AMO_NAMES[funct5]
+        else:
+            raise TraceError("reserved atomic encoding %08x" % word)
+        size = 4 if funct3 == 2 else 8
+        return "atomic", ("%s.%s" % (name, "w" if size == 4 else "d"), size, funct5, order, rs1, rs2, rd)
+    if opcode in (0x07, 0x27):
         raise TraceError("unsupported memory instruction %08x" % word)
 
     if opcode == 0x63:
@@ -251,10 +281,13 @@ def expected_next_pc(pc, encoding, kind, detail, registers):
 def collect_ops(states, encodings, statistics):
     """Turn consecutive register states into memory ops and calls and returns.
 
-    An op is [is_store, pc, addr, size, signed, value, rd]. A load with rd = x0
-    gets value None here and is filled in from the rebuilt memory later. A call
-    or return is (position, kind, pc, target), position being the number of
-    memory ops before it.
+    An op is [kind, pc, addr, size, signed, value, reg, func, data], kind one
+    of LOAD, STORE, AMO, LR and SC. Value is rd after a load, LR, AMO or SC and
+    the source register of a store. Func holds funct5 and the ordering bits as
+    the trace writes them, data the source register of an AMO or SC. A load,
+    LR or AMO with rd = x0 gets value None here and is filled in from the
+    rebuilt memory later. A call or return is (position, kind, pc, target),
+    position being the number of memory ops before it.
     """
     ops = []
     flows = []
@@ -280,9 +313,25 @@ def collect_ops(states, encodings, statistics):
                 address = (before[base] + offset) & MASK64
                 if kind == "load":
                     value = registers[reg] if reg != 0 else None
-                    ops.append([0, before_pc, address, size, signed, value, reg])
+                    ops.append([LOAD, before_pc, address, size, signed, value, reg, 0, 0])
                 else:
-                    ops.append([1, before_pc, address, size, 0, before[reg], reg])
+                    ops.append([STORE, before_pc, address, size, 0, before[reg], reg, 0, 0])
+                statistics[name] = statistics.get(name, 0) + 1
+            elif kind == "atomic":
+                name, size, funct5, order, base, source, reg = detail
+                address = before[base]
+                if address % size:
+                    raise TraceError("%s at %x to misaligned address %x" % (name, before_pc, address))
+                value = registers[reg] if reg != 0 else None
+                func = (funct5 if funct5 in AMO_NAMES else 0) | ((order & 1) << 5) | ((order >> 1) << 6)
+                if funct5 == FUNCT5_SC:
+                    if value is None:
+                        raise TraceError("sc at %x writes its result to x0" % before_pc)
+                    ops.append([SC, before_pc, address, size, 1, value, reg, func, before[source]])
+                elif funct5 == FUNCT5_LR:
+                    ops.append([LR, before_pc, address, size, 1, value, reg, func, 0])
+                else:
+                    ops.append([AMO, before_pc, address, size, 1, value, reg, func, before[source]])
                 statistics[name] = statistics.get(name, 0) + 1
             elif kind == "jump":
                 # the usual hints: link in ra or t0 is a call, a jump through them without link a return
@@ -306,41 +355,78 @@ def collect_ops(states, encodings, statistics):
 
 
 # MEMORY REBUILD
-def check_load_value(op, raw):
-    """Check that the value in rd is raw extended as the load does."""
-    _, pc, address, size, signed, value, _ = op
+LOAD, STORE, AMO, LR, SC = range(5)
+RECORD = {LOAD: "L", STORE: "S", AMO: "A", LR: "LR", SC: "SC"}
+READS = (LOAD, AMO, LR)
+
+
+def extend(raw, size, signed):
+    return sign_extend(raw, 8 * size) & MASK64 if signed else raw
+
+
+def amo_result(func, old, operand, size):
+    """New memory value of an AMO, both operands cut to the access size."""
     width = 8 * size
-    expected = sign_extend(raw, width) & MASK64 if signed else raw
+    mask = (1 << width) - 1
+    old &= mask
+    operand &= mask
+    funct5 = func & 0x1F
+    if funct5 == 0x00:
+        return (old + operand) & mask
+    if funct5 == 0x01:
+        return operand
+    if funct5 == 0x04:
+        return old ^ operand
+    if funct5 == 0x08:
+        return old | operand
+    if funct5 == 0x0C:
+        return old & operand
+    if funct5 in (0x10, 0x14):
+        smaller = sign_extend(old, width) < sign_extend(operand, width)
+        return old if smaller == (funct5 == 0x10) else operand
+    if funct5 in (0x18, 0x1C):
+        smaller = old < operand
+        return old if smaller == (funct5 == 0x18) else operand
+    raise TraceError("AMO function %02x" % funct5)
+
+
+def check_load_value(op, raw):
+    """Check that the value in rd is raw extended as the access does."""
+    kind, pc, address, size, signed, value = op[:6]
+    expected = extend(raw, size, signed)
     if value != expected:
         raise TraceError(
-            "load at %x from %x: rd holds %016x, memory gives %016x" % (pc, address, value, expected)
+            "%s at %x from %x: rd holds %016x, memory gives %016x" % (RECORD[kind], pc, address, value, expected)
         )
 
 
 def rebuild_initial_memory(ops):
-    """Derive initial bytes from loads of bytes not yet written."""
+    """Derive initial bytes from reads of bytes not yet written."""
     initial = {}
     written = set()
     for op in ops:
-        is_store, pc, address, size, signed, value, _ = op
-        if is_store:
-            written.update(range(address, address + size))
-            continue
-        if value is None:
-            continue
-        width = 8 * size
-        raw = value & ((1 << width) - 1)
-        if (sign_extend(raw, width) & MASK64 if signed else raw) != value:
-            raise TraceError("load at %x: rd %016x is not a %d-byte extension" % (pc, value, size))
-        for index in range(size):
-            byte_address = address + index
-            byte = (raw >> (8 * index)) & 0xFF
-            if byte_address in written:
-                continue
-            if initial.setdefault(byte_address, byte) != byte:
-                raise TraceError(
-                    "byte at %x changed to %02x without a store (load at %x)" % (byte_address, byte, pc)
-                )
+        kind, pc, address, size, signed, value = op[:6]
+        span = range(address, address + size)
+        if kind in READS and value is not None:
+            width = 8 * size
+            raw = value & ((1 << width) - 1)
+            if extend(raw, size, signed) != value:
+                raise TraceError("%s at %x: rd %016x is not a %d-byte extension" % (RECORD[kind], pc, value, size))
+            for index in range(size):
+                byte_address = address + index
+                byte = (raw >> (8 * index)) & 0xFF
+                if byte_address in written:
+                    continue
+                if initial.setdefault(byte_address, byte) != byte:
+                    raise TraceError(
+                        "byte at %x changed to %02x without a store (%s at %x)" % (byte_address, byte, RECORD[kind], pc)
+                    )
+        elif kind == AMO and (op[7] & 0x1F) != 0x01:
+            # the write of an AMO into x0 depends on bytes nothing else may reveal
+            if any(byte not in written and byte not in initial for byte in span):
+                raise TraceError("AMO at %x into x0 reads bytes of unknown value" % pc)
+        if kind in (STORE, AMO) or (kind == SC and value == 0):
+            written.update(span)
     doublewords = {}
     for byte_address, byte in initial.items():
         aligned = byte_address & ~7
@@ -349,30 +435,76 @@ def rebuild_initial_memory(ops):
 
 
 def replay(doublewords, ops, fill_unknown):
-    """Replay ops on a byte memory and check every load value."""
+    """Replay ops on a byte memory and check every value read.
+
+    An SC that succeeds needs an LR of its address since the last SC. One that
+    fails while an LR of its line holds is refused, because the reservation of
+    the LSU covers the whole line and would let it succeed. Returns the final
+    memory and the set of bytes written.
+    """
     memory = {}
+    written = set()
+    reserved = None
     for aligned, value in doublewords.items():
         for index in range(8):
             memory[aligned + index] = (value >> (8 * index)) & 0xFF
     for op in ops:
-        is_store, pc, address, size, signed, value, _ = op
-        if is_store:
-            for index in range(size):
-                memory[address + index] = (value >> (8 * index)) & 0xFF
+        kind, pc, address, size, signed, value, _, func, data = op
+        if kind == STORE:
+            store_bytes(memory, written, address, size, value)
+            continue
+        if kind == SC:
+            if value == 0 and reserved != address:
+                raise TraceError("sc at %x to %x succeeds without an LR of that address" % (pc, address))
+            if value == 1 and reserved is not None and reserved >> 6 == address >> 6:
+                raise TraceError("sc at %x to %x fails with an LR of its line held" % (pc, address))
+            if value not in (0, 1):
+                raise TraceError("sc at %x returns %x" % (pc, value))
+            if value == 0:
+                store_bytes(memory, written, address, size, data)
+            reserved = None
             continue
         raw = 0
         for index in range(size):
             raw |= memory.get(address + index, 0) << (8 * index)
         if value is None:
             if not fill_unknown:
-                raise TraceError("load at %x has no value" % pc)
-            op[5] = sign_extend(raw, 8 * size) & MASK64 if signed else raw
+                raise TraceError("%s at %x has no value" % (RECORD[kind], pc))
+            op[5] = extend(raw, size, signed)
+        else:
+            check_load_value(op, raw)
+        if kind == LR:
+            reserved = address
+        elif kind == AMO:
+            store_bytes(memory, written, address, size, amo_result(func, raw, data, size))
+    return memory, written
+
+
+def store_bytes(memory, written, address, size, data):
+    for index in range(size):
+        memory[address + index] = (data >> (8 * index)) & 0xFF
+        written.add(address + index)
+
+
+def final_doublewords(doublewords, memory, written):
+    """Doublewords holding a written byte: (mask of bytes known, value)."""
+    finals = {}
+    for byte_address in written:
+        aligned = byte_address & ~7
+        if aligned in finals:
             continue
-        check_load_value(op, raw)
+        mask = 0
+        value = 0
+        for index in range(8):
+            if aligned in doublewords or aligned + index in written:
+                mask |= 1 << index
+                value |= memory.get(aligned + index, 0) << (8 * index)
+        finals[aligned] = (mask, value)
+    return finals
 
 
 # OUTPUT
-def write_trace(path, doublewords, ops, flows):
+def write_trace(path, doublewords, ops, flows, finals):
     with open(path, "w") as out:
         for aligned in sorted(doublewords):
             out.write("M %x %x\n" % (aligned, doublewords[aligned]))
@@ -384,11 +516,17 @@ def write_trace(path, doublewords, ops, flows):
                 next_flow += 1
             if position == len(ops):
                 break
-            is_store, pc, address, size, signed, value, _ = ops[position]
-            if is_store:
+            kind, pc, address, size, signed, value, _, func, data = ops[position]
+            if kind == STORE:
                 out.write("S %x %x %d %x\n" % (pc, address, size, value))
-            else:
+            elif kind == LOAD:
                 out.write("L %x %x %d %d %x\n" % (pc, address, size, signed, value))
+            elif kind == LR:
+                out.write("LR %x %x %d %x %x\n" % (pc, address, size, func, value))
+            else:
+                out.write("%s %x %x %d %x %x %x\n" % (RECORD[kind], pc, address, size, func, data, value))
+        for aligned in sorted(finals):
+            out.write("F %x %x %x\n" % (aligned, finals[aligned][0], finals[aligned][1]))
 
 
 def read_trace(path):
@@ -396,26 +534,37 @@ def read_trace(path):
     doublewords = {}
     ops = []
     flows = []
+    finals = {}
     with open(path) as trace:
         for number, line in enumerate(trace, 1):
             fields = line.split()
             try:
                 numbers = [int(field, 16) for field in fields[1:]]
-                if fields[0] == "M" and len(numbers) == 2 and not ops and not flows and numbers[0] % 8 == 0:
+                record = fields[0]
+                if finals and record != "F":
+                    raise ValueError
+                if record == "M" and len(numbers) == 2 and not ops and not flows and numbers[0] % 8 == 0:
                     doublewords[numbers[0]] = numbers[1]
-                elif fields[0] in ("C", "R") and len(numbers) == 2:
-                    flows.append((len(ops), fields[0], numbers[0], numbers[1]))
-                elif fields[0] == "L" and len(numbers) == 5 and numbers[3] in (0, 1):
-                    ops.append([0] + numbers + [None])
-                elif fields[0] == "S" and len(numbers) == 4:
-                    ops.append([1] + numbers[:3] + [0, numbers[3], None])
+                elif record in ("C", "R") and len(numbers) == 2:
+                    flows.append((len(ops), record, numbers[0], numbers[1]))
+                elif record == "L" and len(numbers) == 5 and numbers[3] in (0, 1):
+                    ops.append([LOAD] + numbers + [None, 0, 0])
+                elif record == "S" and len(numbers) == 4:
+                    ops.append([STORE] + numbers[:3] + [0, numbers[3], None, 0, 0])
+                elif record == "LR" and len(numbers) == 5 and numbers[2] in (4, 8):
+                    ops.append([LR] + numbers[:3] + [1, numbers[4], None, numbers[3], 0])
+                elif record in ("A", "SC") and len(numbers) == 6 and numbers[2] in (4, 8):
+                    kind = AMO if record == "A" else SC
+                    ops.append([kind] + numbers[:3] + [1, numbers[5], None, numbers[3], numbers[4]])
+                elif record == "F" and len(numbers) == 3 and numbers[0] % 8 == 0 and 0 < numbers[1] < 256:
+                    finals[numbers[0]] = (numbers[1], numbers[2])
                 else:
                     raise ValueError
                 if ops and ops[-1][3] not in (1, 2, 4, 8):
                     raise ValueError
             except (ValueError, IndexError):
                 raise TraceError("%s line %d is malformed: %r" % (path, number, line)) from None
-    return doublewords, ops, flows
+    return doublewords, ops, flows, finals
 
 
 # MAIN
@@ -456,24 +605,29 @@ def run(arguments):
         raise TraceError("%s exited with status %d" % (arguments.program, status))
 
     doublewords = rebuild_initial_memory(ops)
-    replay(doublewords, ops, fill_unknown=True)
+    memory, written = replay(doublewords, ops, fill_unknown=True)
+    finals = final_doublewords(doublewords, memory, written)
     partial = arguments.output + ".tmp"
-    write_trace(partial, doublewords, ops, flows)
+    write_trace(partial, doublewords, ops, flows, finals)
 
     # SELF-CHECK
     written_flows = flows
-    doublewords, ops, flows = read_trace(partial)
-    replay(doublewords, ops, fill_unknown=False)
+    written_finals = finals
+    doublewords, ops, flows, finals = read_trace(partial)
+    memory, written = replay(doublewords, ops, fill_unknown=False)
     if flows != written_flows:
         raise TraceError("%s: calls and returns read back differ from those written" % partial)
+    if finals != written_finals or finals != final_doublewords(doublewords, memory, written):
+        raise TraceError("%s: final doublewords read back differ from the replay" % partial)
     os.replace(partial, arguments.output)
 
-    loads = sum(1 for op in ops if not op[0])
-    stores = len(ops) - loads
+    loads = sum(1 for op in ops if op[0] == LOAD)
+    stores = sum(1 for op in ops if op[0] == STORE)
+    atomics = len(ops) - loads - stores
     elapsed = time.monotonic() - start
     print(
-        "%s: %d instructions, %d loads, %d stores, %d calls, %d returns, %d initial doublewords, %.2f s"
-        % (arguments.output, statistics["instructions"], loads, stores,
+        "%s: %d instructions, %d loads, %d stores, %d atomics, %d calls, %d returns, %d initial doublewords, %.2f s"
+        % (arguments.output, statistics["instructions"], loads, stores, atomics,
            sum(1 for flow in flows if flow[1] == "C"), sum(1 for flow in flows if flow[1] == "R"),
            len(doublewords), elapsed)
     )
