@@ -468,6 +468,9 @@ class tb_core;
       fail($sformatf("%0s returned %h, the model expects %h (completed in cycle %0d)", flight.text(),
                      flight.value, expected, flight.done_cycle));
     end
+    if (flight.op.trace_check && flight.value != flight.op.trace_value) begin
+      fail($sformatf("%0s returned %h, the trace gives %h", flight.text(), flight.value, flight.op.trace_value));
+    end
     atomic_commits++;
     atomic_checks.push_back(flight);
   endfunction

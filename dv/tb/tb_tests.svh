@@ -1061,7 +1061,9 @@ task automatic test_iss_replay();
         void'(env.map_page(thread, longint'(addr) & ~longint'(PageBytes - 1), PageOk));
         mapped[longint'(addr) >> PageBits] = 1;
       end
-      if (is_store != 0) begin
+      if (is_store >= TraceAmo) begin
+        op = trace_atomic_op(index, is_store, addr, code, value);
+      end else if (is_store != 0) begin
         op = env.store(addr, code, value);
       end else begin
         op = env.load(addr, code, 1'(is_signed));
@@ -1081,10 +1083,15 @@ task automatic test_iss_replay();
       end
       env.set_dword(env.translate(thread, addr), value);
     end
+    trace_keep_finals(thread);
   end
+  fork
+    trace_notice_guard();
+  join_none
   start();
   run_programs();
   finish_checks();
+  trace_check_finals();
   note($sformatf("%0d trace ops replayed on %0d thread(s)", count, dual ? 2 : 1));
   pass();
 endtask
@@ -2525,6 +2532,7 @@ task automatic run_test();
       if (!found) run_strict_test(test_name, found);
       if (!found) run_snoop_test(test_name, found);
       if (!found) run_atomic_test(test_name, found);
+      if (!found) run_atomic2_test(test_name, found);
       if (!found) run_split_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end

@@ -368,6 +368,7 @@ module tb_top;
   `include "tb_tests_strict.svh"
   `include "tb_tests_snoop.svh"
   `include "tb_tests_atomic.svh"
+  `include "tb_tests_atomic2.svh"
   `include "tb_tests_split.svh"
 
   initial begin : control
