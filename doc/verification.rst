@@ -584,8 +584,9 @@ snoop_random           The random programs with evictions and L2 invalidations a
                        and never store, at 20 per mille a cycle (``+remote_rate``)
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
-                       with the random delays and flushes of the random test. Each load value
-                       is checked against the trace and against the model
+                       with the random delays and flushes of the random test. Each load, AMO,
+                       LR and SC value is checked against the trace and against the model,
+                       and the written doublewords against the trace's final records
 iss_sweep              An interrupt of one thread (``+swept=N``) in every cycle of a window
                        around a call and its return in a compiled program (``+program=``),
                        one run per cycle, beside the other thread running its own program
@@ -670,6 +671,86 @@ replay traces. The make target writes one line per trace and variant into
 ``build/tb/iss_tests.txt``. The interrupt sweep reads ``NAME.trace`` from the
 folder in ``BLSU_ISS_DIR`` (``build/iss`` when unset), which ``make tb-test``
 sets to the trace folder of its build.
+
+Atomic programs and reservation corners
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two compiled programs bring atomics into program replay. ``amo.c`` runs every
+AMO function in word and doubleword size with each of the four aq and rl
+pairs, on both halves of a doubleword and on operands around the sign and
+width limits, and then counter, bitmap and spin-lock idioms, some with rd =
+x0. ``lrsc.c`` runs LR/SC add loops of both sizes, compare-and-swap loops that
+leave an LR without its SC when the value differs, a lock-free stack, and an
+SC right after a successful SC, which must fail. Both check their own results,
+so a zero exit status under QEMU already confirms each program.
+
+In replay every AMO, LR and SC result is compared with the trace at commit,
+beside the model's check, and every doubleword the program wrote is compared
+with the trace's final record at the end. Random notices are held off while a
+thread has an LR or SC in its ROB or a committed LR without its SC, because a
+notice on the reserved line lets the SC fail where the trace shows a success.
+The directed tests below run with quiet core and memory settings and a fill
+latency of 20 cycles, and each notes how often it reached its case.
+
+==============================  ==================================================================
+Test                            What it checks
+==============================  ==================================================================
+atomic_replay                   Thread 0 replays one program (``+program=``, default ``lrsc``) and
+                                thread 1 another (``+other=``, default ``amo``), each on its own
+                                pages, traces from ``BLSU_ISS_DIR``. Run 2 swaps the programs and
+                                turns off random flushes
+b5_flush_keeps_reservation      A committed LR, a store whose base comes 24 cycles late, a younger
+                                load of the store's bytes and the SC, with the predictor off. The
+                                store's S3 replays the load, a flush that neither kills the LR nor
+                                names the head (the store is not yet committed). In odd rounds a
+                                directed flush names the SC instead. The SC must succeed. A round
+                                counts only when the flush came after the LR's commit and before
+                                the store's, and at least 8 of 16 must count
+b5_flush_clears_reservation     An LR behind a head load whose base is late, killed by a directed
+                                flush before it can read. The path after the flush holds the SC in
+                                its place (the SC must fail) or the LR again (the SC must succeed).
+                                Then a committed LR, a head load and an interrupt naming that load
+                                (the SC must fail). A failed SC makes no effective write
+b2_lr_window                    An L2 invalidation of the reserved line presented 1 to 3 cycles
+                                after the LR's read, then an SC, which must fail. Then thread 1's
+                                store to another word of the line, dispatched at offsets from -8 to
+                                16 cycles around the LR. The SC must fail when thread 1's line
+                                write was taken in or after the LR's read cycle and succeed when
+                                it was taken before. Fails if no store was pending at the read
+b1_atomic_readable              AMOs, and SCs after an LR, on a line present but not writable, on
+                                both threads. One ownership request for the line, no read request,
+                                and completion within the fill latency plus 40 cycles of reaching
+                                the ROB head
+a14_commit_notice               Loads A, M and B, A and B on one line. A alone commits in c-1 and
+                                a notice of the line with another hart's write is taken in c, with
+                                M the ROB head. The snoop monitor requires the request of c+1 to
+                                name B, and B must return the new value. Fails if no notice was
+                                taken exactly in c
+==============================  ==================================================================
+
+We ran these tests, the replays of both programs on one and two threads, and
+``random`` 14 and 15, ``iss_sweep`` 1 and 2 and every other ``iss_replay`` run
+once, on the present RTL:
+
+* ``b5_flush_clears_reservation``, ``b1_atomic_readable``,
+  ``a14_commit_notice`` and ``b2_lr_window`` pass. In ``a14_commit_notice``
+  all 12 notices were taken in the cycle after the older load's commit.
+* In ``b2_lr_window`` every notice was taken 3 cycles after the LR's read
+  whether it was presented 1, 2 or 3 cycles after it, and the 4 writes of
+  thread 1 that were pending at the read were taken 3 cycles after it, so the
+  present RTL holds both through R+2. The cases of a notice taken in R+1 and
+  a write taken in R are therefore not reached.
+* ``b5_flush_keeps_reservation`` fails in its first round, and both
+  ``atomic_replay`` runs and the ``lrsc`` replays fail at an SC that QEMU
+  completed with success. In each the thread had taken a flush after the LR's
+  read that neither killed the LR nor named the ROB head (a violation replay
+  or a mispredict flush of a younger op), which is finding B-5. These runs
+  are listed in the known issues until its fix.
+* The ``amo`` replays pass on one and two threads, and ``random`` 14 and 15,
+  both sweeps (flush-to-quiet 34 cycles as before) and the replays of the
+  other programs pass with the changed trace path. Their traces are unchanged
+  apart from the added final records, and the programs' code is the same
+  under RV64IMAC.
 
 Loads passing stores
 ~~~~~~~~~~~~~~~~~~~~

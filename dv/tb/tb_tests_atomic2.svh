@@ -354,6 +354,7 @@ task automatic test_b2_lr_window();
   int right_after;
   int notice_lags[$];
   int pending;
+  int write_lags[$];
   int at_read;
   int iteration;
   atomic2_setup();
@@ -436,7 +437,10 @@ task automatic test_b2_lr_window();
       store = flight_of(1, store_index);
       store_write = first_write_after(1, pa >> LineOffW, store.commit_cycle);
       if (store_write < 0) fail($sformatf("%0s: thread 1's store was never written", what));
-      if (store.commit_cycle < lr.last_read && store_write >= lr.last_read) pending++;
+      if (store.commit_cycle < lr.last_read && store_write >= lr.last_read) begin
+        pending++;
+        write_lags.push_back(int'(store_write - lr.last_read));
+      end
       if (store_write == lr.last_read) at_read++;
 
       env.add(0, env.sc(va0, SizeDouble, fresh_value(pa)));
@@ -449,8 +453,8 @@ task automatic test_b2_lr_window();
       env.core.threads[1].dispatch_enable = 0;
     end
   end
-  note($sformatf("%0d writes of thread 1 pending at the LR's read, %0d of them written in the read cycle", pending,
-                 at_read));
+  note($sformatf("%0d writes of thread 1 pending at the LR's read, %0d of them written in the read cycle, cycles from the read to each write %p",
+                 pending, at_read, write_lags));
   if (pending == 0) fail("thread 1's store was never pending at the LR's read, so the case was not reached");
   finish_checks();
   pass();
