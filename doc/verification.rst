@@ -752,6 +752,14 @@ once, on the present RTL:
   apart from the added final records, and the programs' code is the same
   under RV64IMAC.
 
+To see the LR/SC replay pass end to end, we also ran ``atomic_replay`` with
+``lrsc`` on thread 0 and ``amo`` on thread 1, random flushes off and every
+operand with dispatch (``+knob_flush_mispredict=0 +knob_flush_interrupt=0
++knob_base_late=0 +knob_data_late=0``), seeds 1 to 6. Five pass with 1,002
+atomics committed and 154 final doublewords matching the traces. Seed 3 fails
+at an SC after a violation replay of a younger load while the LR was the ROB
+head, which is again finding B-5. These runs are not in the lists.
+
 Loads passing stores
 ~~~~~~~~~~~~~~~~~~~~
 
