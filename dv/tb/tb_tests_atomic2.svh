@@ -210,7 +210,7 @@ task automatic wait_dispatched(int thread, int index, int limit, string what);
 endtask
 
 // B-5, FLUSHES THAT KEEP THE RESERVATION
-// A committed LR, then an older store whose base comes late, a younger load
+// A committed LR, then a store whose base comes late, a younger load
 // of the store's bytes and the SC. The store's address makes a violation
 // replay of the load, a flush that neither kills the LR nor names the ROB
 // head (the store is still uncommitted). In the odd rounds a directed flush
