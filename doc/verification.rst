@@ -745,7 +745,9 @@ once, on the present RTL:
   completed with success. In each the thread had taken a flush after the LR's
   read that neither killed the LR nor named the ROB head (a violation replay
   or a mispredict flush of a younger op), which is finding B-5. These runs
-  are listed in the known issues until its fix.
+  are listed in the known issues until its fix. In a scratch build whose SC
+  check only printed the result, all 16 rounds of
+  ``b5_flush_keeps_reservation`` reached the case and every SC returned 1.
 * The ``amo`` replays pass on one and two threads, and ``random`` 14 and 15,
   both sweeps (flush-to-quiet 34 cycles as before) and the replays of the
   other programs pass with the changed trace path. Their traces are unchanged
