@@ -610,10 +610,14 @@ end of that cycle, so it is visible to forwarding until the cycle after its
 write. On not writable the entry requests an MSHR for ownership under its
 thread's quota, waits for the fill and tries again. The other thread keeps
 draining meanwhile. From the cycle of the fill done that the head waits on, the
-invalidation port's ready is held low until the head has tried its write once,
-at most 4 cycles after the fill, so the line cannot be taken away between the
-fill and the retry. The hold covers the fill cycle itself because an
-invalidation accepted with the fill would remove the line before the retry.
+invalidation port's ready is held low for a notice of the head's line until the
+head has tried its write once, at most 4 cycles after the fill, so the line
+cannot be taken away between the fill and the retry. The hold covers the fill
+cycle itself because an invalidation accepted with the fill would remove the
+line before the retry. Notices of other lines pass, so in strict mode one
+thread's hold never delays a notice of the other thread's lines. The compare of
+the notice's line with both heads' lines puts a path from ``inval_i`` to
+``inval_ready_o`` in one cycle, which the cache must allow for.
 
 Split accesses
 --------------

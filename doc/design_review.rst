@@ -299,9 +299,14 @@ fixed so far, in the specification.
        shared invalidation port, so a load of thread 1 commits instead of
        being replayed.
      - medium
-     - Not fixed. Hold the ready only for the held line, and keep each
-       partition's eviction notices from delaying an L2 invalidation.
-     - Known issue ``strict-invalidation-port``.
+     - Fixed. The CSB holds the ready only for a notice of the held head's
+       line. In strict mode the cache presents a notice only in slots of the
+       thread whose ways hold its line and withdraws it at the end of the
+       slot, so neither partition's notices wait behind the other's.
+     - ``strict_invalidation`` (thread 1's notices, writebacks, completions
+       and commits alone and beside thread 0's ownership holds and
+       evictions must fall in the same cycles). CSB proof property
+       ``p_ready_other_line``.
    * - A-11
      - Strict mode. A line filled into thread 0's ways is hit by thread 1,
        and lines warmed in shared mode are evicted by the other thread's

@@ -81,18 +81,20 @@ in the CSB and by simulation only.
 
 Properties:
 
-====================  =================================================================
-Property              Rule
-====================  =================================================================
-``p_drain_oldest``    a write grant sends the oldest unwritten entry of its thread, so
-                      each thread's line writes leave in transfer order
-``p_done_reported``   the write-done output matches the answer to the granted write
-``p_write_wait``      in shared mode a thread whose write request was not granted is
-                      granted in the next cycle, with the atomic ports tied off
-``p_no_rewrite``      an entry whose write completed is never sent again
-``p_no_late_merge``   no store merges into an entry after its first grant
-``p_valid_matches``   the valid bits are exactly the entries not yet written
-====================  =================================================================
+======================  =================================================================
+Property                Rule
+======================  =================================================================
+``p_drain_oldest``      a write grant sends the oldest unwritten entry of its thread, so
+                        each thread's line writes leave in transfer order
+``p_done_reported``     the write-done output matches the answer to the granted write
+``p_write_wait``        in shared mode a thread whose write request was not granted is
+                        granted in the next cycle, with the atomic ports tied off
+``p_no_rewrite``        an entry whose write completed is never sent again
+``p_no_late_merge``     no store merges into an entry after its first grant
+``p_valid_matches``     the valid bits are exactly the entries not yet written
+``p_ready_other_line``  the invalidation ready is high for a notice of any line other
+                        than the two heads' lines
+======================  =================================================================
 
 The bounded wait is stated on the unit's write request (entry present and head
 ready). A head waiting for ownership does not request, so the time to refill
@@ -162,7 +164,8 @@ What is not proved
 * Merged write data and masks (the write carries the union of its stores), and
   the forwarding search of the CSB.
 * Progress of a refused write: the ownership request, the fill and the retry
-  depend on the miss table, and the invalidation hold is not proved.
+  depend on the miss table. That the invalidation hold keeps the head's line
+  until the retry is not proved, only that it keeps no other line.
 * The strict-mode slot rule of the write and ownership ports.
 * Anything across units. The harnesses assume the port rules that the
   allocation unit, the SQ and the register block keep, without proving them.

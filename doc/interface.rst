@@ -315,8 +315,9 @@ Invalidation
 =====================  =====  ===============================================================
 Port                   Dir    Content
 =====================  =====  ===============================================================
-``inval_valid_i``      in     valid, held with its content until ready
-``inval_ready_o``      out    ready
+``inval_valid_i``      in     valid, held with its content until ready (in strict mode until
+                              the end of the slot, see below)
+``inval_ready_o``      out    ready, may depend on ``inval_i`` of the same cycle
 ``inval_i``            in     ``inval_t``: line address, kind (L2 invalidation or L1
                               eviction)
 =====================  =====  ===============================================================
@@ -324,10 +325,11 @@ Port                   Dir    Content
 The cache reports every line that leaves it, by an L2 invalidation or by its own
 eviction, because a silently evicted line would escape snoop replay. The line is
 gone from the cache from the cycle after the notice is accepted. Ready is low in
-reset, during an atomic's read-write window, and from the cycle of a fill done
-for an MSHR that a CSB head waits on until that head has presented its retried
-write, for at most 4 cycles after the fill. The CSB cannot tell a read fill
-from an ownership fill, so the hold follows every fill it waits on. An atomic
+reset and during an atomic's read-write window. For a notice of the line of a
+CSB head that waits on a fill, ready is also low from the cycle of that fill
+done until the head has presented its retried write, for at most 4 cycles after
+the fill. Notices of other lines are accepted meanwhile. The CSB cannot tell a
+read fill from an ownership fill, so the hold follows every fill it waits on. An atomic
 that waits on a fill holds ready low in the same way until it has presented its
 retried read, and when both threads' atomics wait on one fill, until both
 have. ``atomic_busy_o`` of the waiting thread is high over that hold.
@@ -353,6 +355,14 @@ committed in c+1, so a commit in c+1 does not hide a younger marked load. A
 flush in c+1 that kills the named load drops the request. Notices in
 consecutive cycles give requests in consecutive cycles, each for its own
 notice.
+
+In strict mode the cache presents a notice only in slots of the thread whose
+ways hold its line (see Partition modes). A notice that is not accepted by the
+end of its slot is withdrawn and presented again in that thread's next slot, so
+one thread's notices never wait behind the other thread's. A CSB head waits only
+on a line of its own thread's ways, so its hold never delays a notice of the
+other thread's lines. The atomic window is the one exception, because it holds
+ready for every line.
 
 Registers
 ~~~~~~~~~
@@ -737,6 +747,7 @@ cache learns the owner of each cycle from ``slot_o`` and must:
 
 * write a thread's fills into the array, and present their fill done, only in
   cycles that the thread owns
+* present a notice only in cycles owned by the thread whose ways hold its line
 * be partitioned by thread (ways), so that one thread's fills never evict the
   other thread's lines
 * answer reads and writes with fixed latencies, whatever the other thread does

@@ -114,7 +114,9 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
   A request for a line already present leaves it unchanged.
 * Random evictions and L2 invalidations of present lines are presented on the
   invalidation port and held until taken. A fill for a line with a notice
-  pending waits for the notice.
+  pending waits for the notice. In strict mode a notice is presented only in
+  slots of the thread whose ways hold its line, and one not taken by the end of
+  the slot is withdrawn until that thread's next slot.
 * With ``+knob_bank_conflict=1`` a read and a write or fill of one cycle meet
   on the banks. A line write takes the banks of its byte mask and a fill takes
   every bank, and a read of the same cycle on a taken bank answers busy. The
@@ -542,6 +544,14 @@ strict_mshr_wake       Strict mode, a fixed fill latency of 40 cycles. Thread 1 
 strict_miss_request    The same program of thread 1, beside thread 0's misses with every miss
                        request in thread 0's slots refused by the L2 while thread 1 runs.
                        Thread 1's trace must be the same in both runs
+strict_invalidation    Strict mode, a fixed fill latency of 10 cycles. Thread 1 runs 240
+                       loads and stores on its lines, with an L2 invalidation of one of them
+                       every 7 cycles of its run. It runs alone, then beside thread 0 storing
+                       to absent lines, with an eviction of every line thread 0 gets for
+                       ownership, placed at once so that it meets the CSB's hold. Thread 1's
+                       writebacks, completions, commits and taken notices must fall in the
+                       same cycles in both runs, and at least one of thread 1's notices
+                       must be taken within 4 cycles of a thread 0 ownership fill
 latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below

@@ -52,6 +52,10 @@ MUTANTS = [
      "sealed_d[t][head_q[t]] = 1'b1;",
      "sealed_d[t][head_q[t]] = sealed_q[t][head_q[t]];",
      "p_no_late_merge"),
+    ("csb_hold_every_line", "csb", "blsu_csb.sv",
+     "assign inval_ready_o = rst_ni && !(|hold_line);",
+     "assign inval_ready_o = rst_ni && !(|hold_q) && !(|hold_start);",
+     "p_ready_other_line"),
 ]
 
 

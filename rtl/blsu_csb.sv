@@ -18,6 +18,7 @@ module blsu_csb
     input  logic                                          fill_valid_i,
     input  mshr_idx_t                                     fill_mshr_i,
     input  logic                                          inval_valid_i,
+    input  line_addr_t                                    inval_line_i,
     output logic                                          inval_ready_o,
     input  atomic_write_t                                 atomic_write_i,
     output logic                                          atomic_grant_o,
@@ -95,6 +96,7 @@ module blsu_csb
   logic        [NumThreads-1:0]                 fill_now;
   logic        [NumThreads-1:0]                 fill_later;
   logic        [NumThreads-1:0]                 hold_start;
+  logic        [NumThreads-1:0]                 hold_line;  // the notice names the held head line
   logic        [NumThreads-1:0]                 merge_ok;
   logic        [NumThreads-1:0]                 accept;
   logic        [NumThreads-1:0]                 merge;
@@ -267,8 +269,8 @@ module blsu_csb
   end
 
   // OWNERSHIP HOLD
-  // The invalidation port waits from the cycle after an ownership fill until the head has
-  // sent its retried write, so the fresh line cannot be taken away before the retry.
+  // A notice of the head's line waits from the cycle after an ownership fill until the head
+  // has sent its retried write, so the fresh line cannot be taken away before the retry.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       hold_d[t]     = hold_q[t];
@@ -289,8 +291,15 @@ module blsu_csb
   end
 
   // The hold covers the fill cycle too, or an invalidation taken with the fill would
-  // remove the line before the retry
-  assign inval_ready_o = rst_ni && !(|hold_q) && !(|hold_start);
+  // remove the line before the retry. Notices of other lines pass, so in strict mode one
+  // thread's hold never delays a notice of the other thread's lines.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      hold_line[t] = (hold_q[t] || hold_start[t]) && (line_q[t][head_q[t]] == inval_line_i);
+    end
+  end
+
+  assign inval_ready_o = rst_ni && !(|hold_line);
 
   // TRANSFER FROM THE STORE QUEUE
   // A store merges into the youngest entry of its line unless that entry has been
@@ -560,6 +569,7 @@ module blsu_csb
   `BLSU_COVER(c_refused, |write_refused)
   `BLSU_COVER(c_fill_in_grant_cycle, |fill_now)
   `BLSU_COVER(c_inval_held, inval_valid_i && !inval_ready_o)
+  `BLSU_COVER(c_inval_past_hold, inval_valid_i && inval_ready_o && |hold_q)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

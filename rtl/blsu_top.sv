@@ -473,6 +473,7 @@ module blsu_top
     .fill_valid_i,
     .fill_mshr_i,
     .inval_valid_i,
+    .inval_line_i     (inval_i.line),
     .inval_ready_o    (csb_inval_ready),
     .atomic_write_i   (atomic_write),
     .atomic_grant_o   (atomic_grant),

@@ -75,6 +75,8 @@ class tb_l1;
   tb_mshr_t mshr[MshrEntries];
   longint unsigned notices[$];  // L2 invalidations from other L1s, not yet presented
   tb_notice_t directed[$];  // test notices, ahead of the others from their due cycle
+  tb_notice_t parked[NumThreads];  // strict mode: a notice not taken, due again in its thread's slot
+  bit parked_valid[NumThreads];
   bit inval_write;  // the presented notice carries a write of another hart
   longint unsigned inval_pa;
   longint unsigned inval_value;
@@ -161,6 +163,22 @@ class tb_l1;
     bank = int'((pa >> WordOffW) & (Banks - 1));
     if (fill_index >= 0) return 1;
     return write_valid && write_req.mask[bank*WordBytes+:WordBytes] != 0;
+  endfunction
+
+  // Strict mode: a notice goes out only in slots of the thread whose ways hold its line.
+  function bit notice_in_slot(longint unsigned line);
+    int thread;
+    thread = line_thread(line);
+    return !slot.strict || thread < 0 || thread == int'(slot.owner);
+  endfunction
+
+  function void present_notice(tb_notice_t notice);
+    inval_valid = 1;
+    inval.line = line_addr_t'(notice.line);
+    inval.kind = notice.kind;
+    inval_write = notice.write;
+    inval_pa = notice.pa;
+    inval_value = notice.value;
   endfunction
 
   function bit fill_blocked(longint unsigned line);
@@ -274,20 +292,39 @@ class tb_l1;
 
     miss_ready = rng.chance(knobs.miss_ready) && !(slot.strict && refuse[slot.owner]);
 
+    // STRICT-MODE NOTICE SLOTS
+    // A notice not taken by the end of its slot is withdrawn, so that it never holds
+    // the port in the other thread's slots.
+    if (inval_valid && !notice_in_slot(inval.line)) begin
+      int thread;
+      thread = line_thread(inval.line);
+      parked[thread] = '{cycle, longint'(inval.line), inval.kind, inval_write, inval_pa, inval_value};
+      parked_valid[thread] = 1;
+      inval_valid = 0;
+      inval_write = 0;
+    end
+    for (int thread = 0; thread < NumThreads && !inval_valid; thread++) begin
+      if (parked_valid[thread] && notice_in_slot(parked[thread].line)) begin
+        parked_valid[thread] = 0;
+        if (line_state(parked[thread].line) != LineAbsent) present_notice(parked[thread]);
+        else if (parked[thread].write) remote_write(parked[thread].pa, parked[thread].value);
+      end
+    end
+
     // A directed write to a line this L1 does not hold needs no notice and lands at once.
-    while (!inval_valid && directed.size() > 0 && directed[0].due <= cycle) begin
+    for (int index = 0; !inval_valid && index < directed.size() && directed[index].due <= cycle;) begin
       tb_notice_t notice;
-      notice = directed.pop_front();
+      notice = directed[index];
+      if (!notice_in_slot(notice.line)) begin
+        index++;
+        continue;
+      end
+      directed.delete(index);
       if (line_state(notice.line) == LineAbsent) begin
         if (notice.write) remote_write(notice.pa, notice.value);
         continue;
       end
-      inval_valid = 1;
-      inval.line = line_addr_t'(notice.line);
-      inval.kind = notice.kind;
-      inval_write = notice.write;
-      inval_pa = notice.pa;
-      inval_value = notice.value;
+      present_notice(notice);
     end
 
     // invalidation notice, held until taken
@@ -298,9 +335,14 @@ class tb_l1;
         inval.kind = InvalL2;
       end else if (notices.size() > 0) begin
         // a notice whose line left meanwhile is dropped, so no absent line is reported
-        while (notices.size() > 0 && !inval_valid) begin
+        for (int index = 0; index < notices.size() && !inval_valid;) begin
           longint unsigned line;
-          line = notices.pop_front();
+          line = notices[index];
+          if (!notice_in_slot(line)) begin
+            index++;
+            continue;
+          end
+          notices.delete(index);
           if (line_state(line) == LineAbsent) continue;
           inval_valid = 1;
           inval.line = line_addr_t'(line);

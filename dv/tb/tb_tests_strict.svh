@@ -466,6 +466,174 @@ task automatic test_strict_coupling(string kind);
   pass();
 endtask
 
+// INVALIDATION PORT
+// Thread 1 hits on its lines while the L2 invalidates some of them at fixed
+// cycles of its run. Beside it, thread 0 stores to absent lines, so its CSB head
+// holds the invalidation port after every ownership fill, and an eviction of
+// that line follows at once. Thread 1's writebacks, completions, commits and
+// taken notices must fall in the same cycles as in its run alone.
+localparam int InvalOps = 240;
+localparam int InvalPeriod = 7;
+
+function automatic void inval_thread1_lines();
+  for (int index = 0; index < LinesPerPage; index++) begin
+    env.l1.set_line(env.translate(1, env.normal_pages[1][0] + longint'(index) * LineBytes) >> LineOffW, LineWritable);
+  end
+endfunction
+
+function automatic void inval_thread1_program();
+  for (int index = 0; index < InvalOps; index++) begin
+    longint unsigned va;
+    va = env.normal_pages[1][0] + longint'(index * 5 % LinesPerPage) * LineBytes + longint'(index % Banks * WordBytes);
+    if (index % 6 == 5) env.add(1, env.store(va, SizeDouble, rng.next()));
+    else env.add(1, env.load(va, SizeDouble));
+  end
+endfunction
+
+// Stores over every line of thread 0's pages, again and again.
+function automatic void inval_thread0_traffic(int count);
+  lines_absent(0);
+  for (int index = 0; index < count; index++) begin
+    longint unsigned va;
+    int line;
+    line = index % (2 * LinesPerPage);
+    va = env.normal_pages[0][line / LinesPerPage] + longint'(line % LinesPerPage) * LineBytes +
+        longint'(index % Banks * WordBytes);
+    if (index % 4 == 3) env.add(0, env.load(va, SizeDouble));
+    else env.add(0, env.store(va, SizeDouble, rng.next()));
+  end
+endfunction
+
+task automatic test_strict_invalidation();
+  localparam int Runs = 2;
+  string traces[Runs][$];
+  longint starts[Runs];
+  rob_id_t start_id;
+  int differences;
+  int thread1_notices[Runs];
+  int overlaps;
+  int evictions;
+  string problem;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.fill_min = 10;
+  knobs.fill_max = 10;
+  env.standard_pages(2, 0, 0);
+  env.warm_everything();
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+  start_id = env.core.threads[1].tail_id;
+  start();
+  set_mode(1);
+
+  overlaps = 0;
+  evictions = 0;
+  for (int run = 0; run < Runs; run++) begin
+    int seen_fills;
+    int seen_notices;
+    int next_notice;
+    inval_thread1_lines();
+    inval_thread1_program();
+    env.core.threads[1].tail_id = start_id;
+    env.core.threads[1].done_log.delete();
+    env.core.threads[1].keep_done = 1;
+    if (run > 0) begin
+      inval_thread0_traffic(2000);
+      env.core.threads[0].dispatch_enable = 1;
+      wait_cycles(100);
+    end
+    seen_fills = env.l1.fill_log.size();
+    seen_notices = env.l1.inval_log.size();
+    wait_slot_of(1);
+    env.core.threads[1].dispatch_enable = 1;
+    starts[run] = cycle + 1;
+    next_notice = 1;
+    thread1_notices[run] = 0;
+    while (!env.core.threads[1].finished()) begin
+      @(cycle_done);
+
+      // thread 1's notices at fixed cycles of its run
+      if (cycle + 1 == starts[run] + longint'(next_notice * InvalPeriod)) begin
+        tb_notice_t notice;
+        notice.due = cycle + 1;
+        notice.line = env.translate(1, env.normal_pages[1][0] + longint'(next_notice * 3 % LinesPerPage) * LineBytes)
+            >> LineOffW;
+        notice.kind = InvalL2;
+        env.l1.directed.push_back(notice);
+        next_notice++;
+      end
+
+      // an eviction of every line thread 0 gets ownership of
+      for (; seen_fills < env.l1.fill_log.size(); seen_fills++) begin
+        tb_notice_t notice;
+        if (env.l1.fill_log[seen_fills].thread != 0 || env.l1.fill_log[seen_fills].kind != MissOwn) continue;
+        notice.due = cycle + 1;
+        notice.line = env.l1.fill_log[seen_fills].line;
+        notice.kind = InvalEvict;
+        env.l1.directed.push_back(notice);
+        evictions++;
+      end
+
+      for (int lane = 0; lane < CommitLanes; lane++) begin
+        if (commit_valid_i[1][lane]) traces[run].push_back($sformatf("commit cycle %0d lane %0d", cycle - starts[run], lane));
+      end
+      for (; seen_notices < env.l1.inval_log.size(); seen_notices++) begin
+        tb_inval_log_t taken;
+        taken = env.l1.inval_log[seen_notices];
+        if (env.l1.line_thread(taken.line) != 1) continue;
+        traces[run].push_back($sformatf("notice cycle %0d line %h", taken.cycle - starts[run], taken.line));
+        thread1_notices[run]++;
+        foreach (env.l1.fill_log[index]) begin
+          if (env.l1.fill_log[index].thread == 0 && env.l1.fill_log[index].kind == MissOwn &&
+              env.l1.fill_log[index].cycle <= taken.cycle &&
+              taken.cycle - env.l1.fill_log[index].cycle <= OwnershipHoldCycles) begin
+            overlaps++;
+            break;
+          end
+        end
+      end
+      if (run > 0 && env.core.threads[0].finished()) fail("thread 0's stores ended before thread 1's program");
+    end
+    env.core.threads[1].keep_done = 0;
+    foreach (env.core.threads[1].done_log[index]) begin
+      tb_done_t done;
+      done = env.core.threads[1].done_log[index];
+      traces[run].push_back($sformatf("%0s cycle %0d ROB %h data %h cause %0d", done.sq ? "completion" : "writeback",
+                                      done.cycle - starts[run], done.rob_id, done.data, done.cause));
+    end
+
+    drop_unissued(0);
+    run_programs();
+    wait_quiet(4000);
+    env.core.threads[0].dispatch_enable = 0;
+    env.core.threads[1].dispatch_enable = 0;
+  end
+
+  // the coupling case must have happened
+  note($sformatf("%0d evictions of thread 0's lines, %0d of thread 1's notices taken within %0d cycles of a thread 0 ownership fill",
+                 evictions, overlaps, OwnershipHoldCycles));
+  if (evictions == 0) fail("thread 0 got no line for ownership, so nothing held the port");
+  if (overlaps == 0) fail("no notice of thread 1 met an ownership hold of thread 0");
+  if (thread1_notices[0] < InvalOps / InvalPeriod / 2) fail($sformatf("only %0d notices of thread 1 taken", thread1_notices[0]));
+  if (env.l1.late_fills != 0) fail($sformatf("%0d fills came late, so the cache model coupled the threads", env.l1.late_fills));
+
+  differences = traces[0].size() > traces[1].size() ? traces[0].size() - traces[1].size() : traces[1].size() - traces[0].size();
+  for (int index = 0; index < traces[0].size() && index < traces[1].size(); index++) begin
+    if (traces[0][index] == traces[1][index]) continue;
+    if (differences == 0) note($sformatf("first difference at entry %0d: alone %0s, beside %0s", index, traces[0][index],
+                                         traces[1][index]));
+    differences++;
+  end
+  note($sformatf("thread 1 trace: %0d entries alone, %0d beside thread 0, %0d differences", traces[0].size(),
+                 traces[1].size(), differences));
+  if (differences != 0) fail($sformatf("thread 1's trace differs in %0d entries beside thread 0's ownership holds", differences));
+  problem = slot_summary();
+  if (problem != "") fail(problem);
+  set_mode(0);
+  finish_checks();
+  pass();
+endtask
+
 task automatic run_strict_test(string name, output bit found);
   found = 1;
   case (name)
@@ -473,6 +641,7 @@ task automatic run_strict_test(string name, output bit found);
     "strict_random": test_strict_random();
     "strict_mshr_wake": test_strict_coupling("fills");
     "strict_miss_request": test_strict_coupling("refused");
+    "strict_invalidation": test_strict_invalidation();
     default: found = 0;
   endcase
 endtask

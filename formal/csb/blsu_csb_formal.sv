@@ -12,7 +12,8 @@ module blsu_csb_formal
     input mshr_resp_t                     mshr_resp_i,
     input logic                           fill_valid_i,
     input mshr_idx_t                      fill_mshr_i,
-    input logic                           inval_valid_i
+    input logic                           inval_valid_i,
+    input line_addr_t                     inval_line_i
 );
 
   localparam int unsigned SeqW = 4;  // twice the ring size
@@ -52,6 +53,7 @@ module blsu_csb_formal
       .fill_valid_i,
       .fill_mshr_i,
       .inval_valid_i,
+      .inval_line_i,
       .inval_ready_o   (inval_ready),
       .atomic_write_i  ('0),
       .atomic_grant_o  (),
@@ -63,7 +65,7 @@ module blsu_csb_formal
   );
 
   logic unused_outputs;
-  assign unused_outputs = ^{xfer_ready, found, cache_wr, mshr_req, inval_ready};
+  assign unused_outputs = ^{xfer_ready, found, cache_wr, mshr_req};
 
   // PORT EVENTS
   logic [NumThreads-1:0] grant;
@@ -236,6 +238,13 @@ module blsu_csb_formal
           || (seq_q[t][head[t]+csb_idx_t'(k)] == done_seq_q[t] + seq_t'(k)));
     end
   end
+
+  // INVALIDATION READY
+  // The ownership hold keeps back only a notice of a head's line.
+  p_ready_other_line :
+  assert property (@(posedge clk_i)
+      !rst_ni || inval_ready || (inval_line_i == u_csb.line_q[0][head[0]])
+      || (inval_line_i == u_csb.line_q[1][head[1]]));
 
   // COVER
   c_both_full :

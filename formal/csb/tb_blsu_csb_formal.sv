@@ -16,6 +16,7 @@ module tb_blsu_csb_formal;
   logic fill_valid;
   mshr_idx_t fill_mshr;
   logic inval_valid;
+  line_addr_t inval_line;
 
   blsu_csb_formal u_harness (
       .clk_i          (clk),
@@ -28,7 +29,8 @@ module tb_blsu_csb_formal;
       .mshr_resp_i    (mshr_resp),
       .fill_valid_i   (fill_valid),
       .fill_mshr_i    (fill_mshr),
-      .inval_valid_i  (inval_valid)
+      .inval_valid_i  (inval_valid),
+      .inval_line_i   (inval_line)
   );
 
   initial begin
@@ -72,6 +74,7 @@ module tb_blsu_csb_formal;
     fill_valid = 1'b0;
     fill_mshr = '0;
     inval_valid = 1'b0;
+    inval_line = '0;
     draining = 1'b0;
     quiet_seen = 1'b0;
     repeat (3) @(negedge clk);
@@ -114,6 +117,7 @@ module tb_blsu_csb_formal;
         default: fill_mshr = mshr_idx_t'($urandom);
       endcase
       inval_valid = 1'($urandom);
+      inval_line  = line_addr_t'({1'($urandom), 4'($urandom_range(0, 3))});
       for (int pipe = 0; pipe < LoadPipes; pipe++) begin
         search[pipe].valid  = 1'($urandom);
         search[pipe].thread = thread_t'($urandom);
