@@ -140,19 +140,20 @@ into the build directory, changes one line in the copy, and runs a bounded check
 its property. The random run of the same copy fires both forms of the property
 in every case except the one marked.
 
-==============================================  ===================  ==========
-Change in the copy                              Property that fails  Step
-==============================================  ===================  ==========
-taken entries stay in the free vector           ``p_take_free``      3
-pool of one entry offered to both threads       ``p_take_distinct``  4
-"can take one" needs two entries available      ``p_reserve_one``    7 (random run misses it)
-reserve owed computed one short                 ``p_reserve_one``    7
-releases not subtracted from the held count     ``p_held_count``     4
-entry freed on a refused write                  ``p_drain_oldest``   6
-a lone request of the last writer not granted   ``p_write_wait``     4
-head not advanced after a completed write       ``p_no_rewrite``     5
-granted entry not sealed against merging        ``p_no_late_merge``  4
-==============================================  ===================  ==========
+==============================================  ======================  ==========
+Change in the copy                              Property that fails     Step
+==============================================  ======================  ==========
+taken entries stay in the free vector           ``p_take_free``         3
+pool of one entry offered to both threads       ``p_take_distinct``     4
+"can take one" needs two entries available      ``p_reserve_one``       7 (random run misses it)
+reserve owed computed one short                 ``p_reserve_one``       7
+releases not subtracted from the held count     ``p_held_count``        4
+entry freed on a refused write                  ``p_drain_oldest``      6
+a lone request of the last writer not granted   ``p_write_wait``        4
+head not advanced after a completed write       ``p_no_rewrite``        5
+granted entry not sealed against merging        ``p_no_late_merge``     4
+ownership hold keeps back a notice of any line  ``p_ready_other_line``  5
+==============================================  ======================  ==========
 
 What is not proved
 ------------------

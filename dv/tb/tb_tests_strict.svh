@@ -471,7 +471,9 @@ endtask
 // cycles of its run. Beside it, thread 0 stores to absent lines, so its CSB head
 // holds the invalidation port after every ownership fill, and an eviction of
 // that line follows at once. Thread 1's writebacks, completions, commits and
-// taken notices must fall in the same cycles as in its run alone.
+// taken notices must fall in the same cycles as in its run alone. The stores
+// of the first run change the values that the second run loads, so values are
+// not compared.
 localparam int InvalOps = 240;
 localparam int InvalPeriod = 7;
 
@@ -598,8 +600,8 @@ task automatic test_strict_invalidation();
     foreach (env.core.threads[1].done_log[index]) begin
       tb_done_t done;
       done = env.core.threads[1].done_log[index];
-      traces[run].push_back($sformatf("%0s cycle %0d ROB %h data %h cause %0d", done.sq ? "completion" : "writeback",
-                                      done.cycle - starts[run], done.rob_id, done.data, done.cause));
+      traces[run].push_back($sformatf("%0s cycle %0d ROB %h cause %0d", done.sq ? "completion" : "writeback",
+                                      done.cycle - starts[run], done.rob_id, done.cause));
     end
 
     drop_unissued(0);

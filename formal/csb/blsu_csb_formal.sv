@@ -241,10 +241,17 @@ module blsu_csb_formal
 
   // INVALIDATION READY
   // The ownership hold keeps back only a notice of a head's line.
+  line_addr_t [NumThreads-1:0] head_line;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      head_line[t] = u_csb.line_q[t][head[t]];
+    end
+  end
+
   p_ready_other_line :
   assert property (@(posedge clk_i)
-      !rst_ni || inval_ready || (inval_line_i == u_csb.line_q[0][head[0]])
-      || (inval_line_i == u_csb.line_q[1][head[1]]));
+      !rst_ni || inval_ready || (inval_line_i == head_line[0]) || (inval_line_i == head_line[1]));
 
   // COVER
   c_both_full :

@@ -16,8 +16,15 @@ module blsu_csb_sva
     input logic     [NumThreads-1:0][CsbEntries-1:0]           written_q,
     input logic     [NumThreads-1:0][CsbEntries-1:0]           granted_q,
     input logic     [NumThreads-1:0][CsbEntries-1:0][SeqW-1:0] seq_q,
-    input logic     [NumThreads-1:0][      SeqW-1:0]           done_seq_q
+    input logic     [NumThreads-1:0][      SeqW-1:0]           done_seq_q,
+    input logic                                                inval_ready,
+    input line_addr_t                                          inval_line,
+    input line_addr_t [NumThreads-1:0]                         head_line
 );
+
+  s_ready_other_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !inval_ready |-> ((inval_line == head_line[0]) || (inval_line == head_line[1])));
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
     s_drain_oldest :
@@ -57,5 +64,8 @@ bind blsu_csb_formal blsu_csb_sva #(
     .written_q,
     .granted_q,
     .seq_q,
-    .done_seq_q
+    .done_seq_q,
+    .inval_ready,
+    .inval_line(inval_line_i),
+    .head_line
 );
