@@ -312,11 +312,14 @@ fixed so far, in the specification.
        and lines warmed in shared mode are evicted by the other thread's
        fills after the switch, so hits and misses depend on the other thread.
      - medium
-     - Not fixed in the specification of the cache. A thread's accesses in
-       strict mode must look up only its own ways, and lines outside their
-       thread's ways must be dropped when strict mode takes effect.
-     - Known issue ``strict-cache-partition``. The testbench's cache splits
-       its ways by page owner.
+     - Fixed in the specification of the cache. In strict mode a read or
+       write looks up only the ways of its request's thread, a fill goes into
+       the ways of its miss request's thread, and when strict mode takes
+       effect every line outside the ways of the thread whose miss brought it
+       in is dropped. The testbench's cache follows these rules.
+     - ``strict_switch_lines`` (thread 0 warms a page that thread 1 maps in
+       shared mode, and thread 1's misses and trace after the switch must be
+       those of its run alone).
    * - A-12
      - Strict mode. A miss request of thread 0 refused by the L2 keeps being
        chosen oldest first, so a younger pending entry of thread 1 waits on

@@ -748,9 +748,28 @@ cache learns the owner of each cycle from ``slot_o`` and must:
 * write a thread's fills into the array, and present their fill done, only in
   cycles that the thread owns
 * present a notice only in cycles owned by the thread whose ways hold its line
-* be partitioned by thread (ways), so that one thread's fills never evict the
-  other thread's lines
+* split its ways in two halves, one per thread, so that one thread's fills
+  never evict the other thread's lines
+* look up a read or a write only in the ways of its request's thread, and place
+  a fill in the ways of its miss request's thread
+* drop every line that sits outside the ways of the thread whose miss brought
+  it in, when strict mode takes effect
 * answer reads and writes with fixed latencies, whatever the other thread does
+
+The cache learns the thread of every access from the request itself
+(``thread`` of ``cache_rd_o``, ``cache_wr_o`` and ``miss_o``), which in strict
+mode is the cycle's owner, and keeps with each line the thread whose miss
+brought it in. It learns the change of mode from ``slot_o.strict``. In the first
+cycle with ``slot_o.strict`` high the block holds no op, so the lines it drops
+then need no notice. A cache may instead hide such lines from every strict-mode
+lookup.
+
+A line sits in the ways of one thread at a time. A fill of one thread for a
+line held in the other thread's ways moves it, and since the line stays in the
+cache and keeps its data, the move needs no notice. A thread's hits and misses
+in strict mode then depend only on its own accesses and on the lines it held
+when the mode took effect. Threads that share a line in strict mode are coupled
+through it.
 
 Because a read and a write of one cycle both belong to the owner, the cache may
 let them delay each other (a busy read answer, for example) without coupling

@@ -123,9 +123,15 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
   default leaves reads and writes independent.
 * The model takes the slot owner from ``slot_o`` at the start of every cycle.
   While ``slot_o.strict`` is set, a thread's fill done is presented, and its
-  line written, only in a cycle that thread owns. The ways are split by thread
-  (a line sits in the ways of the thread whose page holds it), so an eviction
-  notice in strict mode names only a line of the cycle's owner.
+  line written, only in a cycle that thread owns. Each line records the half
+  of the ways that holds it and the thread whose miss brought it in. A line
+  placed by a test sits in the half of the thread whose page holds it, a
+  strict-mode fill in its thread's half (moving the line if the other half held
+  it), and a shared-mode fill in a half chosen by address bits. In strict mode
+  a read or write finds only lines of its thread's half, and in the first
+  strict cycle every line whose half differs from the thread that brought it
+  in is dropped. A random eviction in strict mode names only a line of the
+  cycle's owner.
 * A test can place its own notices, each from a due cycle and ahead of the
   random ones. A notice can carry an 8-byte store of another hart (hart 6 in
   the reference model), which is written to memory in the cycle after the
@@ -552,6 +558,13 @@ strict_invalidation    Strict mode, a fixed fill latency of 10 cycles. Thread 1 
                        writebacks, completions, commits and taken notices must fall in the
                        same cycles in both runs, and at least one of thread 1's notices
                        must be taken within 4 cycles of a thread 0 ownership fill
+strict_switch_lines    Thread 1 maps a page of thread 0 as well. In shared mode thread 1
+                       loads the first half of its own page, and in the second run thread
+                       0 then loads every line of the shared page. After the switch to strict
+                       mode thread 1 loads every line of both pages. Its miss requests and
+                       trace must be the same in both runs, some lines that thread 0 warmed
+                       must still be in thread 0's ways after the switch, and thread 1 must
+                       hit on some of its own lines
 latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below

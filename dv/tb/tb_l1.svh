@@ -62,10 +62,15 @@ class tb_l1;
   int page_thread[longint unsigned];  // PA page to owning thread, -1 shared by every thread
   bit store_only[longint unsigned];  // lines no load reads, so every miss on them is a write miss
   bit shared_page[longint unsigned];  // PA pages both threads map
+  int line_ways[longint unsigned];  // thread whose half of the ways holds the line
+  int line_filler[longint unsigned];  // thread whose miss brought the line in
+  bit was_strict;  // slot_o.strict of the last cycle
+  int strict_drops;  // lines dropped as strict mode took effect
 
   // requests of the last cycle
   bit read_valid[LoadPipes];
   cache_rd_req_t read_req[LoadPipes];
+  bit read_strict[LoadPipes];
   bit write_valid;
   cache_wr_req_t write_req;
   bit write_ok;
@@ -133,10 +138,40 @@ class tb_l1;
     if (value == LineAbsent) begin
       state.delete(line);
       copy.delete(line);
+      line_ways.delete(line);
+      line_filler.delete(line);
     end else begin
-      if (!state.exists(line)) copy[line] = memory.read_line(line);
+      if (!state.exists(line)) begin
+        copy[line] = memory.read_line(line);
+        line_ways[line] = line_thread(line) < 0 ? 0 : line_thread(line);
+        line_filler[line] = line_ways[line];
+      end
       state[line] = value;
     end
+  endfunction
+
+  function int ways_of(longint unsigned line);
+    if (line_ways.exists(line)) return line_ways[line];
+    return line_thread(line) < 0 ? 0 : line_thread(line);
+  endfunction
+
+  // Strict mode: a thread looks up only its own half of the ways.
+  function bit visible(longint unsigned line, thread_t thread, bit strict);
+    return !strict || ways_of(line) == int'(thread);
+  endfunction
+
+  // Shared-mode fills take a half by address, as a replacement that ignores the thread would.
+  function int shared_half(longint unsigned line);
+    return int'((line ^ (line >> 6)) & 1);
+  endfunction
+
+  // As strict mode takes effect, every line outside the half of the thread that brought it in goes.
+  function void drop_foreign_lines();
+    longint unsigned foreign[$];
+    foreach (state[line]) if (line_ways[line] != line_filler[line]) foreign.push_back(line);
+    foreach (foreign[index]) set_line(foreign[index], LineAbsent);
+    strict_drops += foreign.size();
+    if (verbose > 0) note($sformatf("strict mode: %0d lines outside their thread's ways dropped", foreign.size()));
   endfunction
 
   function void l2_invalidate(longint unsigned line);
@@ -167,9 +202,7 @@ class tb_l1;
 
   // Strict mode: a notice goes out only in slots of the thread whose ways hold its line.
   function bit notice_in_slot(longint unsigned line);
-    int thread;
-    thread = line_thread(line);
-    return !slot.strict || thread < 0 || thread == int'(slot.owner);
+    return !slot.strict || ways_of(line) == int'(slot.owner);
   endfunction
 
   function void present_notice(tb_notice_t notice);
@@ -187,6 +220,9 @@ class tb_l1;
 
   // DRIVE
   function void drive();
+    if (slot.strict && !was_strict) drop_foreign_lines();
+    was_strict = slot.strict;
+
     // reads of the last cycle see the state before its write and fill
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       rd_resp[pipe].data = xdata_t'(rng.next());
@@ -197,7 +233,7 @@ class tb_l1;
         longint unsigned line;
         line_state_e current;
         line = read_req[pipe].pa >> LineOffW;
-        current = line_state(line);
+        current = visible(line, read_req[pipe].thread, read_strict[pipe]) ? line_state(line) : LineAbsent;
         reads++;
         if (rng.chance(knobs.read_busy)) begin
           rd_resp[pipe].status = CacheBusy;
@@ -237,7 +273,7 @@ class tb_l1;
     if (fill_index >= 0) begin
       longint unsigned line;
       line = mshr[fill_index].line;
-      apply_fill(line, mshr[fill_index].kind);
+      apply_fill(line, mshr[fill_index].kind, mshr[fill_index].thread);
       mshr[fill_index].busy = 0;
       fill_index = -1;
     end
@@ -297,7 +333,7 @@ class tb_l1;
     // the port in the other thread's slots.
     if (inval_valid && !notice_in_slot(inval.line)) begin
       int thread;
-      thread = line_thread(inval.line);
+      thread = ways_of(inval.line);
       parked[thread] = '{cycle, longint'(inval.line), inval.kind, inval_write, inval_pa, inval_value};
       parked_valid[thread] = 1;
       inval_valid = 0;
@@ -351,7 +387,7 @@ class tb_l1;
       end else if (state.num() > 0 && rng.chance(knobs.evict_rate + knobs.l2_inval_rate)) begin
         longint unsigned candidates[$];
         foreach (state[line]) begin
-          if (!slot.strict || line_thread(line) == int'(slot.owner)) candidates.push_back(line);
+          if (notice_in_slot(line)) candidates.push_back(line);
         end
         if (candidates.size() > 0) begin
           inval_valid = 1;
@@ -388,7 +424,9 @@ class tb_l1;
     if (verbose > 0) note($sformatf("remote write PA %h data %h", pa, value));
   endfunction
 
-  function void apply_fill(longint unsigned line, miss_kind_e kind);
+  // In strict mode a fill goes into its thread's half and moves a line held in the
+  // other half, which needs no notice because the line stays in the cache.
+  function void apply_fill(longint unsigned line, miss_kind_e kind, thread_t thread);
     line_state_e current;
     current = line_state(line);
     if (kind == MissOwn) begin
@@ -398,6 +436,13 @@ class tb_l1;
       end
     end else if (current == LineAbsent) begin
       set_line(line, LineReadable);
+    end
+    if (slot.strict) begin
+      line_ways[line] = int'(thread);
+      line_filler[line] = int'(thread);
+    end else if (current == LineAbsent) begin
+      line_ways[line] = shared_half(line);
+      line_filler[line] = int'(thread);
     end
   endfunction
 
@@ -410,6 +455,7 @@ class tb_l1;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       read_valid[pipe] = !in_reset && rd_valid[pipe];
       read_req[pipe] = rd_req[pipe];
+      read_strict[pipe] = slot.strict;
       if (!read_valid[pipe]) continue;
       if (!pa_owned(rd_req[pipe].pa, rd_req[pipe].thread)) begin
         fail($sformatf("cache read port %0d: thread %0d reads PA %h outside its pages", pipe,
@@ -442,7 +488,7 @@ class tb_l1;
       string problem;
       tb_write_log_t entry;
       tb_flight atomic;
-      write_ok = line_state(wr_req.line) == LineWritable;
+      write_ok = line_state(wr_req.line) == LineWritable && visible(wr_req.line, wr_req.thread, slot.strict);
       if (wr_req.line == last_own_line && cycle > last_own_fill) own_retried = 1;
       if (!pa_owned(longint'(wr_req.line) << LineOffW, wr_req.thread)) begin
         fail($sformatf("cache write: thread %0d writes line %h outside its pages", wr_req.thread,

@@ -636,6 +636,119 @@ task automatic test_strict_invalidation();
   pass();
 endtask
 
+// LINES AT THE SWITCH
+// Thread 1 warms half of its page in shared mode, and in the second run thread 0
+// warms a page that thread 1 maps as well. After the switch to strict mode
+// thread 1 reads its page and the shared one, and its misses and trace must be
+// those of the run without thread 0.
+localparam longint unsigned SwitchSharedVa = 64'h6000_0000;
+
+function automatic void switch_lines_absent();
+  for (int index = 0; index < LinesPerPage; index++) begin
+    env.l1.set_line(line_pa(1, env.normal_pages[1][0] + longint'(index) * LineBytes), LineAbsent);
+    env.l1.set_line(line_pa(1, SwitchSharedVa + longint'(index) * LineBytes), LineAbsent);
+  end
+endfunction
+
+function automatic int thread1_misses(longint from);
+  int count;
+  count = 0;
+  foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].thread == 1 && env.l1.miss_log[index].cycle >= from) count++;
+  return count;
+endfunction
+
+task automatic test_strict_switch_lines();
+  localparam int Runs = 2;
+  tb_done_t traces[Runs][$];
+  longint starts[Runs];
+  int misses[Runs];
+  int kept;
+  int differences;
+  rob_id_t start_id;
+  string problem;
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.fill_min = 10;
+  knobs.fill_max = 10;
+  env.standard_pages(2, 0, 0);
+  env.share_page(1, SwitchSharedVa, env.translate(0, env.normal_pages[0][0]));
+  env.warm_everything();
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+  start_id = env.core.threads[1].tail_id;
+  start();
+
+  kept = 0;
+  for (int run = 0; run < Runs; run++) begin
+    int drops;
+    switch_lines_absent();
+
+    // shared mode: thread 1 warms its lines, then thread 0 the shared page
+    for (int index = 0; index < LinesPerPage / 2; index++) begin
+      env.add(1, env.load(env.normal_pages[1][0] + longint'(index) * LineBytes, SizeDouble));
+    end
+    env.core.threads[1].dispatch_enable = 1;
+    run_programs();
+    if (run > 0) begin
+      for (int index = 0; index < LinesPerPage; index++) begin
+        env.add(0, env.load(env.normal_pages[0][0] + longint'(index) * LineBytes + longint'(index % Banks * WordBytes),
+                            SizeDouble));
+      end
+      env.core.threads[0].dispatch_enable = 1;
+      run_programs();
+    end
+    wait_quiet(4000);
+    env.core.threads[0].dispatch_enable = 0;
+    env.core.threads[1].dispatch_enable = 0;
+
+    drops = env.l1.strict_drops;
+    set_mode(1);
+    note($sformatf("run %0d: %0d lines dropped as strict mode took effect", run, env.l1.strict_drops - drops));
+    if (run > 0) begin
+      for (int index = 0; index < LinesPerPage; index++) begin
+        if (env.l1.line_state(line_pa(1, SwitchSharedVa + longint'(index) * LineBytes)) != LineAbsent) kept++;
+      end
+    end
+
+    // strict mode: thread 1 reads its page and the shared one
+    for (int index = 0; index < LinesPerPage; index++) begin
+      env.add(1, env.load(env.normal_pages[1][0] + longint'(index) * LineBytes + longint'(index % Banks * WordBytes),
+                          SizeDouble));
+      env.add(1, env.load(SwitchSharedVa + longint'(index) * LineBytes + longint'((index + 3) % Banks * WordBytes),
+                          SizeDouble));
+    end
+    env.core.threads[1].tail_id = start_id;
+    env.core.threads[1].done_log.delete();
+    env.core.threads[1].keep_done = 1;
+    wait_slot_of(1);
+    env.core.threads[1].dispatch_enable = 1;
+    starts[run] = cycle + 1;
+    run_programs();
+    env.core.threads[1].keep_done = 0;
+    traces[run] = env.core.threads[1].done_log;
+    misses[run] = thread1_misses(starts[run]);
+    wait_quiet(4000);
+    env.core.threads[1].dispatch_enable = 0;
+    problem = slot_summary();
+    if (problem != "") fail(problem);
+    set_mode(0);
+  end
+
+  // thread 0's warm lines must have been there at the switch
+  note($sformatf("%0d lines of the shared page kept in thread 0's ways at the switch", kept));
+  if (kept == 0) fail("no line that thread 0 warmed was kept at the switch");
+  if (misses[0] >= 2 * LinesPerPage) fail("thread 1 kept none of its own lines across the switch");
+  differences = trace_differences(traces[0], traces[1], starts[0], starts[1], "warm");
+  note($sformatf("thread 1: %0d and %0d miss requests, trace of %0d entries alone, %0d beside thread 0's warm lines, %0d differences",
+                 misses[0], misses[1], traces[0].size(), traces[1].size(), differences));
+  if (traces[0].size() != 2 * LinesPerPage) fail("thread 1's trace is not one writeback per load");
+  if (misses[0] != misses[1]) fail($sformatf("thread 1 made %0d miss requests alone and %0d beside thread 0's warm lines",
+                                             misses[0], misses[1]));
+  if (differences != 0) fail($sformatf("thread 1's trace differs in %0d entries beside thread 0's warm lines", differences));
+  finish_checks();
+  pass();
+endtask
+
 task automatic run_strict_test(string name, output bit found);
   found = 1;
   case (name)
@@ -644,6 +757,7 @@ task automatic run_strict_test(string name, output bit found);
     "strict_mshr_wake": test_strict_coupling("fills");
     "strict_miss_request": test_strict_coupling("refused");
     "strict_invalidation": test_strict_invalidation();
+    "strict_switch_lines": test_strict_switch_lines();
     default: found = 0;
   endcase
 endtask
