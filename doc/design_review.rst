@@ -359,11 +359,13 @@ fixed so far, in the specification.
        the pipes compare with the head of the cycle of the compare, and a
        test written from one fails against the other.
      - low
-     - Not fixed. One rule must be stated for both.
-     - Known issue ``snoop-head-cycle``. The snoop monitor takes the head of
-       c, before the commits of c, and ``snoop_random`` seeds 1 to 6 pass
-       with it. The core model always presents a memory op as the head, so
-       the case of the finding does not occur in these runs.
+     - Fixed in the interface. The exempt op is the one that ``rob_head_i``
+       names in the notice cycle c, before the commits of c, at every stage
+       of the load and whatever the head's kind. The pipes, the LQ and the
+       snoop monitor already compare with that value.
+     - ``snoop_head_cycle`` (an ALU op is the head up to c and commits in c,
+       and the load behind it, swept from P0 to written back at c, must be
+       cancelled or named).
    * - A-16
      - The head load misses, and a stream of notices for its line lands
        between each fill done and its read again, so it never reads.

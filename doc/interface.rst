@@ -196,7 +196,7 @@ Port                   Dir    Content
 ``commit_valid_i``     in     [thread][lane] valid
 ``commit_tag_i``       in     [thread][lane] allocation tag of the committed op
 ``rob_head_valid_i``   in     [thread] the ROB holds an uncommitted op
-``rob_head_i``         in     [thread] ROB ID of the oldest uncommitted op
+``rob_head_i``         in     [thread] ROB ID of the oldest op not committed before this cycle
 ``flush_valid_i``      in     [thread] valid
 ``flush_rob_id_i``     in     [thread] ROB ID of the oldest op to kill
 ``atomic_busy_o``      out    [thread] an AMO, LR or SC has started its access
@@ -523,6 +523,14 @@ value against any stream of notices. The exact oldest memory op would need the
 commit state of every SQ op and an age search over both queues in the notice
 cycle, and the pipes could not tell it from their own ROB IDs.
 
+For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
+names in c, at every stage of the load (P2, P3, the strict-mode hold stage and
+after writeback). An op that is the head in c stays the head of c when it
+commits in c, whatever its kind. So when an ALU op is the head in c and commits
+in c, a load right behind it that reads the noticed line in c, or was written
+back before c, is cancelled or named like any other load, though it is the head
+from c+1.
+
 FENCE with W before and R after orders the
 thread's stores before its later loads. Other fences and FENCE.TSO need no
 action, because stores drain in order and loads behave as if performed at
@@ -589,7 +597,7 @@ outcome.
      - The load reads the cache after the line is gone and misses. No replay.
    * - Invalidation accepted in cycle c, load on that line in P2 or P3
      - The load is cancelled before writeback and picked again, unless it is
-       the ROB head of its thread.
+       the ROB head of its thread in c.
    * - Invalidation accepted in cycle c, load written back and not committed
      - A replay request naming the oldest such load of the thread is presented
        in c+1, unless the load is the ROB head of its thread in c.

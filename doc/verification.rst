@@ -42,7 +42,9 @@ load, both of a fence) are presented valid, as a core marks ``x0``.
 
 ROB IDs carry the wrap bit, start from a random value after reset and may skip
 IDs between memory ops, as non-memory ops would. Two live IDs of a thread stay
-less than 128 apart. The ROB head is the oldest uncommitted op. The ROB
+less than 128 apart. The ROB head is the oldest uncommitted op. A test can
+place an ALU op ahead of every op in the ROB, which is then the head up to a
+chosen cycle and commits in it, and no memory op commits before it. The ROB
 commits in order, up to two ops a thread and cycle, only ops written back or
 completed in an earlier cycle, with random delays.
 
@@ -605,6 +607,11 @@ dr2_snoop_commit       Six loads held before commit, four on the line of another
 snoop_random           The random programs with evictions and L2 invalidations at 20 and 10
                        per mille a cycle, and another hart writing words that the threads load
                        and never store, at 20 per mille a cycle (``+remote_rate``)
+snoop_head_cycle       An ALU op is the ROB head up to cycle c and commits in c. The load right
+                       behind it gets its base in t and another hart's write is taken in
+                       c = t to t+7, as in ``snoop_stages``. The load must be cancelled or
+                       named in c+1 like any younger load, though it is the head from c+1,
+                       and return the new value
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load value

@@ -75,6 +75,8 @@ class tb_thread;
   bit interrupt_hold;  // stop dispatch at the interrupt until the test lets it go on
   bit keep_done;
   tb_done_t done_log[$];
+  rob_id_t alu_head_id;  // an op of no queue, older than the whole ROB
+  longint alu_head_until = -1;  // it is the head up to this cycle and commits in it
   tb_drain drain;
 
   int wb_ok;
@@ -278,7 +280,10 @@ class tb_core;
     flushed = 0;
 
     // ROB head, as it stands before this cycle's commits
-    if (thread.rob.size() > 0) begin
+    if (thread.alu_head_until >= cycle) begin
+      rob_head_valid[thread.id] = 1;
+      rob_head[thread.id] = thread.alu_head_id;
+    end else if (thread.rob.size() > 0) begin
       rob_head_valid[thread.id] = 1;
       rob_head[thread.id] = thread.rob[0].rob_id;
       if (thread.rob[0].head_cycle < 0) thread.rob[0].head_cycle = cycle;
@@ -352,7 +357,7 @@ class tb_core;
 
     // in-order commit of ops done in an earlier cycle
     count = 0;
-    if (thread.commit_enable && !rng.chance(knobs.commit_stall)) begin
+    if (thread.commit_enable && thread.alu_head_until < cycle && !rng.chance(knobs.commit_stall)) begin
       limit = rng.chance(knobs.commit_single) ? 1 : CommitLanes;
       while (count < limit && count < thread.rob.size() && (flush_from < 0 || count < flush_from)) begin
         tb_flight flight;

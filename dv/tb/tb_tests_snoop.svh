@@ -902,6 +902,83 @@ task automatic test_snoop_random();
   snoop_finish(0);
 endtask
 
+// An ALU op is the ROB head up to the notice cycle and commits in it, and the
+// load right behind it is at each stage of the sweep. The head of the notice
+// cycle is the ALU op, so the load is cancelled or named as any younger load,
+// though it is the head from the next cycle.
+task automatic test_snoop_head_cycle();
+  int rows[string];
+  snoop_setup();
+  snoop_start();
+  env.core.threads[0].commit_enable = 0;
+  for (int round = 0; round < 16; round++) begin
+    int offset;
+    longint unsigned va;
+    longint unsigned pa;
+    longint unsigned new_value;
+    longint base;
+    longint taken;
+    longint read;
+    int first;
+    tb_thread th;
+    tb_flight load;
+    string row;
+    th = env.core.threads[0];
+    offset = round % 8;
+    va = env.normal_pages[0][0] + longint'(round * 3 + 1) * LineBytes + longint'(rng.range(0, 7) * 8);
+    pa = env.translate(0, va);
+
+    // the ALU op takes the ROB ID ahead of the load and is the head from now on
+    th.alu_head_id = th.tail_id;
+    th.tail_id = th.tail_id + rob_id_t'(1);
+    th.alu_head_until = cycle + 1000;
+    first = program_size(0);
+    env.add(0, with_operands(env.load(va, SizeDouble), 1000, 0));
+    while (!th.incarnation.exists(first)) @(cycle_done);
+    load = flight_of(0, first);
+    if (load.rob_id != th.alu_head_id + rob_id_t'(1)) fail($sformatf("%0s does not follow the ALU op", load.text()));
+    wait_cycles(2);
+
+    // base in cycle base, notice in base + offset, where the ALU op commits
+    release_operands(0, first, first);
+    base = cycle + 1;
+    th.alu_head_until = base + offset;
+    th.ops[first].base_delay = OperandWithDispatch;
+    take_notice(pa >> LineOffW, InvalL2, 1, pa, base + offset, taken, new_value);
+    if (load.base_cycle != base || taken != base + offset) begin
+      fail($sformatf("round %0d: base in cycle %0d and notice taken in %0d, planned %0d and %0d", round,
+                     load.base_cycle, taken, base, base + offset));
+    end
+    wait_done(0, first, first, 100, $sformatf("round %0d", round));
+    wait_cycles(3);
+    read = first_read(pa, base);
+    if (load.done_cycle >= 0 && load.done_cycle < taken) row = "written back";
+    else if (read == taken || read == taken - 1) row = "P2 or P3";
+    else if (read > taken) row = "P0 or P1";
+    else row = "other";
+    rows[row] = rows.exists(row) ? rows[row] + 1 : 1;
+    note($sformatf("round %0d: base %0d, read %0d, notice and ALU commit %0d, first writeback %0d: %0s", round, base,
+                   read, taken, load.done_cycle, row));
+    if (load.head_cycle != taken + 1) fail($sformatf("round %0d: %0s became the head in cycle %0d, not %0d", round,
+                                                   load.text(), load.head_cycle, taken + 1));
+    if (row == "written back") expect_named(load, taken + 1);
+    else if (requests_in(0, taken + 1) != 0) fail($sformatf("round %0d: snoop replay for a load in %0s", round, row));
+    if (row == "P2 or P3" && first_read(pa, taken + 1) < 0) begin
+      fail($sformatf("round %0d: load cancelled in %0s never read the cache again", round, row));
+    end
+    env.core.threads[0].commit_enable = 1;
+    wait_thread_idle(0, 300, $sformatf("round %0d", round));
+    env.core.threads[0].commit_enable = 0;
+    if (flight_of(0, first).value != new_value) begin
+      fail($sformatf("round %0d: %0s returned %h, the new value %h was written in cycle %0d", round,
+                     flight_of(0, first).text(), flight_of(0, first).value, new_value, taken));
+    end
+  end
+  foreach (rows[row]) note($sformatf("%0d rounds with the load %0s at the notice", rows[row], row));
+  if (!rows.exists("P2 or P3") || !rows.exists("written back")) fail("the sweep did not reach P2, P3 and writeback");
+  snoop_finish(1);
+endtask
+
 task automatic run_snoop_test(string name, output bit found);
   found = 1;
   case (name)
@@ -913,6 +990,7 @@ task automatic run_snoop_test(string name, output bit found);
     "snoop_ownership_hold": test_snoop_ownership_hold();
     "dr2_snoop_commit": test_dr2_snoop_commit();
     "snoop_random": test_snoop_random();
+    "snoop_head_cycle": test_snoop_head_cycle();
     default: found = 0;
   endcase
 endtask
