@@ -352,7 +352,9 @@ fixed so far, in the specification.
      - No change. A committed entry is no longer valid in the cycle after its
        commit, only its release is registered, so it is never marked. The
        rule is stated in the snoop-replay notes.
-     - Not yet covered by a directed test of a commit in c-1.
+     - ``snoop_commit_before`` (a load committed in c-1 with a younger load
+       of its line written back behind a head that waits, and the notice in
+       c, and the request in c+1 must name the younger load).
    * - A-15
      - An ALU op is the ROB head in c and commits in c, a load right behind it
        reads a noticed line in c. The interface exempts only the head of c,

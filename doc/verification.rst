@@ -612,6 +612,10 @@ snoop_head_cycle       An ALU op is the ROB head up to cycle c and commits in c.
                        c = t to t+7, as in ``snoop_stages``. The load must be cancelled or
                        named in c+1 like any younger load, though it is the head from c+1,
                        and return the new value
+snoop_commit_before    A load commits in c-1, a load of another line waiting for its base is
+                       the head, and a younger load of the first load's line is written back.
+                       Another hart's write is taken in c, and the request in c+1 must name
+                       the younger load. Eight rounds
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load value

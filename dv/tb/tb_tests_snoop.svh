@@ -979,6 +979,62 @@ task automatic test_snoop_head_cycle();
   snoop_finish(1);
 endtask
 
+// A load of a line commits in c-1, an older load of another line waits for its
+// base as the ROB head, and a younger load of the first line is written back.
+// The notice of c must be answered in c+1 by a request naming the younger load,
+// not the committed one, which the ROB would ignore.
+task automatic test_snoop_commit_before();
+  snoop_setup();
+  snoop_start();
+  env.core.threads[0].commit_enable = 0;
+  knobs.commit_single = 0;
+  for (int round = 0; round < 8; round++) begin
+    longint unsigned va;
+    longint unsigned pa;
+    longint unsigned new_value;
+    longint planned;
+    longint taken;
+    int first;
+    tb_flight committed;
+    tb_flight head;
+    tb_flight younger;
+    va = env.normal_pages[0][0] + longint'(round * 7 + 2) * LineBytes;
+    pa = env.translate(0, va);
+    first = program_size(0);
+    env.add(0, env.load(va + longint'(round % 4 * 8), SizeDouble));
+    env.add(0, with_operands(env.load(env.normal_pages[0][1] + longint'(round * 64), SizeDouble), 1000, 0));
+    env.add(0, env.load(va + longint'((round + 1) % 8 * 8), SizeDouble));
+    wait_done(0, first, first, 100, "committing load");
+    wait_done(0, first + 2, first + 2, 100, "younger load");
+    committed = flight_of(0, first);
+    head = flight_of(0, first + 1);
+    younger = flight_of(0, first + 2);
+
+    // the first load commits in planned - 1, the notice is taken in planned
+    planned = cycle + 4;
+    enable_commit(0, 3);
+    take_notice(pa >> LineOffW, InvalL2, 1, pa + longint'((round + 1) % 8 * 8), planned, taken, new_value);
+    env.core.threads[0].commit_enable = 0;
+    if (committed.commit_cycle != planned - 1 || taken != planned) begin
+      fail($sformatf("round %0d: %0s committed in cycle %0d and the notice taken in %0d, planned %0d and %0d", round,
+                     committed.text(), committed.commit_cycle, taken, planned - 1, planned));
+    end
+    if (head.done_cycle >= 0 || younger.commit_cycle >= 0) fail($sformatf("round %0d: the ROB moved past its head", round));
+    wait_cycles(2);
+    expect_named(younger, taken + 1);
+
+    release_operands(0, first + 1, first + 1);
+    env.core.threads[0].commit_enable = 1;
+    wait_thread_idle(0, 300, $sformatf("round %0d", round));
+    env.core.threads[0].commit_enable = 0;
+    if (flight_of(0, first + 2).value != new_value) begin
+      fail($sformatf("round %0d: %0s returned %h, the new value %h was written in cycle %0d", round,
+                     flight_of(0, first + 2).text(), flight_of(0, first + 2).value, new_value, taken));
+    end
+  end
+  snoop_finish(1);
+endtask
+
 task automatic run_snoop_test(string name, output bit found);
   found = 1;
   case (name)
@@ -991,6 +1047,7 @@ task automatic run_snoop_test(string name, output bit found);
     "dr2_snoop_commit": test_dr2_snoop_commit();
     "snoop_random": test_snoop_random();
     "snoop_head_cycle": test_snoop_head_cycle();
+    "snoop_commit_before": test_snoop_commit_before();
     default: found = 0;
   endcase
 endtask
