@@ -242,6 +242,11 @@ in c+1 as the specification asks. With only the ROB head of c exempt, both
 ``snoop_storm`` commits its 40 loads under 40 notices in 739 cycles, each
 commit within 150 cycles of the previous one.
 
+``snoop_head_cycle`` has the load behind the ALU head at P0 or P1 in 6 rounds,
+at P2 or P3 in 4 and written back in 6. In two rounds the load reads the
+noticed line in the cycle in which the ALU op commits, and it is cancelled
+there. ``snoop_commit_before`` names the younger load in all 8 rounds.
+
 ``snoop_stages`` used to stop in round 5, the first round whose load is
 written back before the notice. The block named the load in the cycle after
 the notice, as specified, and the core model replayed it. The replayed load was
@@ -1038,6 +1043,20 @@ fills of thread 0 fall while thread 1's ninth miss waits for an MSHR, and in
 runs. Thread 1's 29 writebacks are the same as alone in both. We have not yet
 run these two tests on a build without the strict-mode wake-up rule, so it is
 not shown that the first one fails there.
+
+``strict_invalidation`` covers the invalidation port. In its second run 14
+evictions of thread 0's lines follow ownership fills, and 8 of thread 1's
+notices are taken within 4 cycles of such a fill. Thread 1's 522 trace entries
+are the same as alone. The CSB proof shows that the ready is high for every line
+other than the two heads' lines (``p_ready_other_line``), and fails on a copy
+that holds the ready for every line. We have not run the test on a build with
+the old hold, so it is not shown that the test fails there.
+
+In ``strict_switch_lines`` the switch drops the lines of the shared page that
+thread 0's fills had placed in thread 1's ways and keeps the other 32 in thread
+0's ways, where thread 1's lookups do not see them. Thread 1 then makes the
+same miss requests and the same trace as alone. The test has not been run on a
+cache model without the strict-mode rules.
 
 Interrupt sweep
 ---------------
