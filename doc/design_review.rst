@@ -299,19 +299,27 @@ fixed so far, in the specification.
        shared invalidation port, so a load of thread 1 commits instead of
        being replayed.
      - medium
-     - Not fixed. Hold the ready only for the held line, and keep each
-       partition's eviction notices from delaying an L2 invalidation.
-     - Known issue ``strict-invalidation-port``.
+     - Fixed. The CSB holds the ready only for a notice of the held head's
+       line. In strict mode the cache presents a notice only in slots of the
+       thread whose ways hold its line and withdraws it at the end of the
+       slot, so neither partition's notices wait behind the other's.
+     - ``strict_invalidation`` (thread 1's notices, writebacks, completions
+       and commits alone and beside thread 0's ownership holds and
+       evictions must fall in the same cycles). CSB proof property
+       ``p_ready_other_line``.
    * - A-11
      - Strict mode. A line filled into thread 0's ways is hit by thread 1,
        and lines warmed in shared mode are evicted by the other thread's
        fills after the switch, so hits and misses depend on the other thread.
      - medium
-     - Not fixed in the specification of the cache. A thread's accesses in
-       strict mode must look up only its own ways, and lines outside their
-       thread's ways must be dropped when strict mode takes effect.
-     - Known issue ``strict-cache-partition``. The testbench's cache splits
-       its ways by page owner.
+     - Fixed in the specification of the cache. In strict mode a read or
+       write looks up only the ways of its request's thread, a fill goes into
+       the ways of its miss request's thread, and when strict mode takes
+       effect every line outside the ways of the thread whose miss brought it
+       in is dropped. The testbench's cache follows these rules.
+     - ``strict_switch_lines`` (thread 0 warms a page that thread 1 maps in
+       shared mode, and thread 1's misses and trace after the switch must be
+       those of its run alone).
    * - A-12
      - Strict mode. A miss request of thread 0 refused by the L2 keeps being
        chosen oldest first, so a younger pending entry of thread 1 waits on
@@ -344,18 +352,22 @@ fixed so far, in the specification.
      - No change. A committed entry is no longer valid in the cycle after its
        commit, only its release is registered, so it is never marked. The
        rule is stated in the snoop-replay notes.
-     - Not yet covered by a directed test of a commit in c-1.
+     - ``snoop_commit_before`` (a load committed in c-1 with a younger load
+       of its line written back behind a head that waits, and the notice in
+       c, and the request in c+1 must name the younger load).
    * - A-15
      - An ALU op is the ROB head in c and commits in c, a load right behind it
        reads a noticed line in c. The interface exempts only the head of c,
        the pipes compare with the head of the cycle of the compare, and a
        test written from one fails against the other.
      - low
-     - Not fixed. One rule must be stated for both.
-     - Known issue ``snoop-head-cycle``. The snoop monitor takes the head of
-       c, before the commits of c, and ``snoop_random`` seeds 1 to 6 pass
-       with it. The core model always presents a memory op as the head, so
-       the case of the finding does not occur in these runs.
+     - Fixed in the interface. The exempt op is the one that ``rob_head_i``
+       names in the notice cycle c, before the commits of c, at every stage
+       of the load and whatever the head's kind. The pipes, the LQ and the
+       snoop monitor already compare with that value.
+     - ``snoop_head_cycle`` (an ALU op is the head up to c and commits in c,
+       and the load behind it, swept from P0 to written back at c, must be
+       cancelled or named).
    * - A-16
      - The head load misses, and a stream of notices for its line lands
        between each fill done and its read again, so it never reads.

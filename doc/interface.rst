@@ -196,7 +196,7 @@ Port                   Dir    Content
 ``commit_valid_i``     in     [thread][lane] valid
 ``commit_tag_i``       in     [thread][lane] allocation tag of the committed op
 ``rob_head_valid_i``   in     [thread] the ROB holds an uncommitted op
-``rob_head_i``         in     [thread] ROB ID of the oldest uncommitted op
+``rob_head_i``         in     [thread] ROB ID of the oldest op not committed before this cycle
 ``flush_valid_i``      in     [thread] valid
 ``flush_rob_id_i``     in     [thread] ROB ID of the oldest op to kill
 ``atomic_busy_o``      out    [thread] an AMO, LR or SC has started its access
@@ -315,8 +315,9 @@ Invalidation
 =====================  =====  ===============================================================
 Port                   Dir    Content
 =====================  =====  ===============================================================
-``inval_valid_i``      in     valid, held with its content until ready
-``inval_ready_o``      out    ready
+``inval_valid_i``      in     valid, held with its content until ready (in strict mode until
+                              the end of the slot, see below)
+``inval_ready_o``      out    ready, may depend on ``inval_i`` of the same cycle
 ``inval_i``            in     ``inval_t``: line address, kind (L2 invalidation or L1
                               eviction)
 =====================  =====  ===============================================================
@@ -324,10 +325,11 @@ Port                   Dir    Content
 The cache reports every line that leaves it, by an L2 invalidation or by its own
 eviction, because a silently evicted line would escape snoop replay. The line is
 gone from the cache from the cycle after the notice is accepted. Ready is low in
-reset, during an atomic's read-write window, and from the cycle of a fill done
-for an MSHR that a CSB head waits on until that head has presented its retried
-write, for at most 4 cycles after the fill. The CSB cannot tell a read fill
-from an ownership fill, so the hold follows every fill it waits on. An atomic
+reset and during an atomic's read-write window. For a notice of the line of a
+CSB head that waits on a fill, ready is also low from the cycle of that fill
+done until the head has presented its retried write, for at most 4 cycles after
+the fill. Notices of other lines are accepted meanwhile. The CSB cannot tell a
+read fill from an ownership fill, so the hold follows every fill it waits on. An atomic
 that waits on a fill holds ready low in the same way until it has presented its
 retried read, and when both threads' atomics wait on one fill, until both
 have. ``atomic_busy_o`` of the waiting thread is high over that hold.
@@ -353,6 +355,14 @@ committed in c+1, so a commit in c+1 does not hide a younger marked load. A
 flush in c+1 that kills the named load drops the request. Notices in
 consecutive cycles give requests in consecutive cycles, each for its own
 notice.
+
+In strict mode the cache presents a notice only in slots of the thread whose
+ways hold its line (see Partition modes). A notice that is not accepted by the
+end of its slot is withdrawn and presented again in that thread's next slot, so
+one thread's notices never wait behind the other thread's. A CSB head waits only
+on a line of its own thread's ways, so its hold never delays a notice of the
+other thread's lines. The atomic window is the one exception, because it holds
+ready for every line.
 
 Registers
 ~~~~~~~~~
@@ -513,6 +523,14 @@ value against any stream of notices. The exact oldest memory op would need the
 commit state of every SQ op and an age search over both queues in the notice
 cycle, and the pipes could not tell it from their own ROB IDs.
 
+For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
+names in c, at every stage of the load (P2, P3, the strict-mode hold stage and
+after writeback). An op that is the head in c stays the head of c when it
+commits in c, whatever its kind. So when an ALU op is the head in c and commits
+in c, a load right behind it that reads the noticed line in c, or was written
+back before c, is cancelled or named like any other load, though it is the head
+from c+1.
+
 FENCE with W before and R after orders the
 thread's stores before its later loads. Other fences and FENCE.TSO need no
 action, because stores drain in order and loads behave as if performed at
@@ -579,7 +597,7 @@ outcome.
      - The load reads the cache after the line is gone and misses. No replay.
    * - Invalidation accepted in cycle c, load on that line in P2 or P3
      - The load is cancelled before writeback and picked again, unless it is
-       the ROB head of its thread.
+       the ROB head of its thread in c.
    * - Invalidation accepted in cycle c, load written back and not committed
      - A replay request naming the oldest such load of the thread is presented
        in c+1, unless the load is the ROB head of its thread in c.
@@ -737,9 +755,29 @@ cache learns the owner of each cycle from ``slot_o`` and must:
 
 * write a thread's fills into the array, and present their fill done, only in
   cycles that the thread owns
-* be partitioned by thread (ways), so that one thread's fills never evict the
-  other thread's lines
+* present a notice only in cycles owned by the thread whose ways hold its line
+* split its ways in two halves, one per thread, so that one thread's fills
+  never evict the other thread's lines
+* look up a read or a write only in the ways of its request's thread, and place
+  a fill in the ways of its miss request's thread
+* drop every line that sits outside the ways of the thread whose miss brought
+  it in, when strict mode takes effect
 * answer reads and writes with fixed latencies, whatever the other thread does
+
+The cache learns the thread of every access from the request itself
+(``thread`` of ``cache_rd_o``, ``cache_wr_o`` and ``miss_o``), which in strict
+mode is the cycle's owner, and keeps with each line the thread whose miss
+brought it in. It learns the change of mode from ``slot_o.strict``. In the first
+cycle with ``slot_o.strict`` high the block holds no op, so the lines it drops
+then need no notice. A cache may instead hide such lines from every strict-mode
+lookup.
+
+A line sits in the ways of one thread at a time. A fill of one thread for a
+line held in the other thread's ways moves it, and since the line stays in the
+cache and keeps its data, the move needs no notice. A thread's hits and misses
+in strict mode then depend only on its own accesses and on the lines it held
+when the mode took effect. Threads that share a line in strict mode are coupled
+through it.
 
 Because a read and a write of one cycle both belong to the owner, the cache may
 let them delay each other (a busy read answer, for example) without coupling

@@ -42,7 +42,9 @@ load, both of a fence) are presented valid, as a core marks ``x0``.
 
 ROB IDs carry the wrap bit, start from a random value after reset and may skip
 IDs between memory ops, as non-memory ops would. Two live IDs of a thread stay
-less than 128 apart. The ROB head is the oldest uncommitted op. The ROB
+less than 128 apart. The ROB head is the oldest uncommitted op. A test can
+place an ALU op ahead of every op in the ROB, which is then the head up to a
+chosen cycle and commits in it, and no memory op commits before it. The ROB
 commits in order, up to two ops a thread and cycle, only ops written back or
 completed in an earlier cycle, with random delays.
 
@@ -114,16 +116,24 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
   A request for a line already present leaves it unchanged.
 * Random evictions and L2 invalidations of present lines are presented on the
   invalidation port and held until taken. A fill for a line with a notice
-  pending waits for the notice.
+  pending waits for the notice. In strict mode a notice is presented only in
+  slots of the thread whose ways hold its line, and one not taken by the end of
+  the slot is withdrawn until that thread's next slot.
 * With ``+knob_bank_conflict=1`` a read and a write or fill of one cycle meet
   on the banks. A line write takes the banks of its byte mask and a fill takes
   every bank, and a read of the same cycle on a taken bank answers busy. The
   default leaves reads and writes independent.
 * The model takes the slot owner from ``slot_o`` at the start of every cycle.
   While ``slot_o.strict`` is set, a thread's fill done is presented, and its
-  line written, only in a cycle that thread owns. The ways are split by thread
-  (a line sits in the ways of the thread whose page holds it), so an eviction
-  notice in strict mode names only a line of the cycle's owner.
+  line written, only in a cycle that thread owns. Each line records the half
+  of the ways that holds it and the thread whose miss brought it in. A line
+  placed by a test sits in the half of the thread whose page holds it, a
+  strict-mode fill in its thread's half (moving the line if the other half held
+  it), and a shared-mode fill in a half chosen by address bits. In strict mode
+  a read or write finds only lines of its thread's half, and in the first
+  strict cycle every line whose half differs from the thread that brought it
+  in is dropped. A random eviction in strict mode names only a line of the
+  cycle's owner.
 * A test can place its own notices, each from a due cycle and ahead of the
   random ones. A notice can carry an 8-byte store of another hart (hart 6 in
   the reference model), which is written to memory in the cycle after the
@@ -231,6 +241,11 @@ in c+1 as the specification asks. With only the ROB head of c exempt, both
 ``snoop_random`` runs of the list pass, and so do seeds 3 to 6 run by hand.
 ``snoop_storm`` commits its 40 loads under 40 notices in 739 cycles, each
 commit within 150 cycles of the previous one.
+
+``snoop_head_cycle`` has the load behind the ALU head at P0 or P1 in 6 rounds,
+at P2 or P3 in 4 and written back in 6. In two rounds the load reads the
+noticed line in the cycle in which the ALU op commits, and it is cancelled
+there. ``snoop_commit_before`` names the younger load in all 8 rounds.
 
 ``snoop_stages`` used to stop in round 5, the first round whose load is
 written back before the notice. The block named the load in the cycle after
@@ -542,6 +557,21 @@ strict_mshr_wake       Strict mode, a fixed fill latency of 40 cycles. Thread 1 
 strict_miss_request    The same program of thread 1, beside thread 0's misses with every miss
                        request in thread 0's slots refused by the L2 while thread 1 runs.
                        Thread 1's trace must be the same in both runs
+strict_invalidation    Strict mode, a fixed fill latency of 10 cycles. Thread 1 runs 240
+                       loads and stores on its lines, with an L2 invalidation of one of them
+                       every 7 cycles of its run. It runs alone, then beside thread 0 storing
+                       to absent lines, with an eviction of every line thread 0 gets for
+                       ownership, placed at once so that it meets the CSB's hold. Thread 1's
+                       writebacks, completions, commits and taken notices must fall in the
+                       same cycles in both runs, and at least one of thread 1's notices
+                       must be taken within 4 cycles of a thread 0 ownership fill
+strict_switch_lines    Thread 1 maps a page of thread 0 as well. In shared mode thread 1
+                       loads the first half of its own page, and in the second run thread
+                       0 then loads every line of the shared page. After the switch to strict
+                       mode thread 1 loads every line of both pages. Its miss requests and
+                       trace must be the same in both runs, some lines that thread 0 warmed
+                       must still be in thread 0's ways after the switch, and thread 1 must
+                       hit on some of its own lines
 latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below
@@ -582,6 +612,15 @@ dr2_snoop_commit       Six loads held before commit, four on the line of another
 snoop_random           The random programs with evictions and L2 invalidations at 20 and 10
                        per mille a cycle, and another hart writing words that the threads load
                        and never store, at 20 per mille a cycle (``+remote_rate``)
+snoop_head_cycle       An ALU op is the ROB head up to cycle c and commits in c. The load right
+                       behind it gets its base in t and another hart's write is taken in
+                       c = t to t+7, as in ``snoop_stages``. The load must be cancelled or
+                       named in c+1 like any younger load, though it is the head from c+1,
+                       and return the new value
+snoop_commit_before    A load commits in c-1, a load of another line waiting for its base is
+                       the head, and a younger load of the first load's line is written back.
+                       Another hart's write is taken in c, and the request in c+1 must name
+                       the younger load. Eight rounds
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load, AMO,
@@ -1095,6 +1134,20 @@ fills of thread 0 fall while thread 1's ninth miss waits for an MSHR, and in
 runs. Thread 1's 29 writebacks are the same as alone in both. We have not yet
 run these two tests on a build without the strict-mode wake-up rule, so it is
 not shown that the first one fails there.
+
+``strict_invalidation`` covers the invalidation port. In its second run 14
+evictions of thread 0's lines follow ownership fills, and 8 of thread 1's
+notices are taken within 4 cycles of such a fill. Thread 1's 522 trace entries
+are the same as alone. The CSB proof shows that the ready is high for every line
+other than the two heads' lines (``p_ready_other_line``), and fails on a copy
+that holds the ready for every line. We have not run the test on a build with
+the old hold, so it is not shown that the test fails there.
+
+In ``strict_switch_lines`` the switch drops the lines of the shared page that
+thread 0's fills had placed in thread 1's ways and keeps the other 32 in thread
+0's ways, where thread 1's lookups do not see them. Thread 1 then makes the
+same miss requests and the same trace as alone. The test has not been run on a
+cache model without the strict-mode rules.
 
 Interrupt sweep
 ---------------

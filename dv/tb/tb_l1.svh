@@ -62,10 +62,15 @@ class tb_l1;
   int page_thread[longint unsigned];  // PA page to owning thread, -1 shared by every thread
   bit store_only[longint unsigned];  // lines no load reads, so every miss on them is a write miss
   bit shared_page[longint unsigned];  // PA pages both threads map
+  int line_ways[longint unsigned];  // thread whose half of the ways holds the line
+  int line_filler[longint unsigned];  // thread whose miss brought the line in
+  bit was_strict;  // slot_o.strict of the last cycle
+  int strict_drops;  // lines dropped as strict mode took effect
 
   // requests of the last cycle
   bit read_valid[LoadPipes];
   cache_rd_req_t read_req[LoadPipes];
+  bit read_strict[LoadPipes];
   bit write_valid;
   cache_wr_req_t write_req;
   bit write_ok;
@@ -75,6 +80,8 @@ class tb_l1;
   tb_mshr_t mshr[MshrEntries];
   longint unsigned notices[$];  // L2 invalidations from other L1s, not yet presented
   tb_notice_t directed[$];  // test notices, ahead of the others from their due cycle
+  tb_notice_t parked[NumThreads];  // strict mode: a notice not taken, due again in its thread's slot
+  bit parked_valid[NumThreads];
   bit inval_write;  // the presented notice carries a write of another hart
   longint unsigned inval_pa;
   longint unsigned inval_value;
@@ -131,10 +138,40 @@ class tb_l1;
     if (value == LineAbsent) begin
       state.delete(line);
       copy.delete(line);
+      line_ways.delete(line);
+      line_filler.delete(line);
     end else begin
-      if (!state.exists(line)) copy[line] = memory.read_line(line);
+      if (!state.exists(line)) begin
+        copy[line] = memory.read_line(line);
+        line_ways[line] = line_thread(line) < 0 ? 0 : line_thread(line);
+        line_filler[line] = line_ways[line];
+      end
       state[line] = value;
     end
+  endfunction
+
+  function int ways_of(longint unsigned line);
+    if (line_ways.exists(line)) return line_ways[line];
+    return line_thread(line) < 0 ? 0 : line_thread(line);
+  endfunction
+
+  // Strict mode: a thread looks up only its own half of the ways.
+  function bit visible(longint unsigned line, thread_t thread, bit strict);
+    return !strict || ways_of(line) == int'(thread);
+  endfunction
+
+  // Shared-mode fills take a half by address, as a replacement that ignores the thread would.
+  function int shared_half(longint unsigned line);
+    return int'((line ^ (line >> 6)) & 1);
+  endfunction
+
+  // As strict mode takes effect, every line outside the half of the thread that brought it in goes.
+  function void drop_foreign_lines();
+    longint unsigned foreign[$];
+    foreach (state[line]) if (line_ways[line] != line_filler[line]) foreign.push_back(line);
+    foreach (foreign[index]) set_line(foreign[index], LineAbsent);
+    strict_drops += foreign.size();
+    if (verbose > 0) note($sformatf("strict mode: %0d lines outside their thread's ways dropped", foreign.size()));
   endfunction
 
   function void l2_invalidate(longint unsigned line);
@@ -163,12 +200,29 @@ class tb_l1;
     return write_valid && write_req.mask[bank*WordBytes+:WordBytes] != 0;
   endfunction
 
+  // Strict mode: a notice goes out only in slots of the thread whose ways hold its line.
+  function bit notice_in_slot(longint unsigned line);
+    return !slot.strict || ways_of(line) == int'(slot.owner);
+  endfunction
+
+  function void present_notice(tb_notice_t notice);
+    inval_valid = 1;
+    inval.line = line_addr_t'(notice.line);
+    inval.kind = notice.kind;
+    inval_write = notice.write;
+    inval_pa = notice.pa;
+    inval_value = notice.value;
+  endfunction
+
   function bit fill_blocked(longint unsigned line);
     return inval_valid && inval.line == line_addr_t'(line);
   endfunction
 
   // DRIVE
   function void drive();
+    if (slot.strict && !was_strict) drop_foreign_lines();
+    was_strict = slot.strict;
+
     // reads of the last cycle see the state before its write and fill
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       rd_resp[pipe].data = xdata_t'(rng.next());
@@ -179,7 +233,7 @@ class tb_l1;
         longint unsigned line;
         line_state_e current;
         line = read_req[pipe].pa >> LineOffW;
-        current = line_state(line);
+        current = visible(line, read_req[pipe].thread, read_strict[pipe]) ? line_state(line) : LineAbsent;
         reads++;
         if (rng.chance(knobs.read_busy)) begin
           rd_resp[pipe].status = CacheBusy;
@@ -219,7 +273,7 @@ class tb_l1;
     if (fill_index >= 0) begin
       longint unsigned line;
       line = mshr[fill_index].line;
-      apply_fill(line, mshr[fill_index].kind);
+      apply_fill(line, mshr[fill_index].kind, mshr[fill_index].thread);
       mshr[fill_index].busy = 0;
       fill_index = -1;
     end
@@ -274,20 +328,39 @@ class tb_l1;
 
     miss_ready = rng.chance(knobs.miss_ready) && !(slot.strict && refuse[slot.owner]);
 
+    // STRICT-MODE NOTICE SLOTS
+    // A notice not taken by the end of its slot is withdrawn, so that it never holds
+    // the port in the other thread's slots.
+    if (inval_valid && !notice_in_slot(inval.line)) begin
+      int thread;
+      thread = ways_of(inval.line);
+      parked[thread] = '{cycle, longint'(inval.line), inval.kind, inval_write, inval_pa, inval_value};
+      parked_valid[thread] = 1;
+      inval_valid = 0;
+      inval_write = 0;
+    end
+    for (int thread = 0; thread < NumThreads && !inval_valid; thread++) begin
+      if (parked_valid[thread] && notice_in_slot(parked[thread].line)) begin
+        parked_valid[thread] = 0;
+        if (line_state(parked[thread].line) != LineAbsent) present_notice(parked[thread]);
+        else if (parked[thread].write) remote_write(parked[thread].pa, parked[thread].value);
+      end
+    end
+
     // A directed write to a line this L1 does not hold needs no notice and lands at once.
-    while (!inval_valid && directed.size() > 0 && directed[0].due <= cycle) begin
+    for (int index = 0; !inval_valid && index < directed.size() && directed[index].due <= cycle;) begin
       tb_notice_t notice;
-      notice = directed.pop_front();
+      notice = directed[index];
+      if (!notice_in_slot(notice.line)) begin
+        index++;
+        continue;
+      end
+      directed.delete(index);
       if (line_state(notice.line) == LineAbsent) begin
         if (notice.write) remote_write(notice.pa, notice.value);
         continue;
       end
-      inval_valid = 1;
-      inval.line = line_addr_t'(notice.line);
-      inval.kind = notice.kind;
-      inval_write = notice.write;
-      inval_pa = notice.pa;
-      inval_value = notice.value;
+      present_notice(notice);
     end
 
     // invalidation notice, held until taken
@@ -298,9 +371,14 @@ class tb_l1;
         inval.kind = InvalL2;
       end else if (notices.size() > 0) begin
         // a notice whose line left meanwhile is dropped, so no absent line is reported
-        while (notices.size() > 0 && !inval_valid) begin
+        for (int index = 0; index < notices.size() && !inval_valid;) begin
           longint unsigned line;
-          line = notices.pop_front();
+          line = notices[index];
+          if (!notice_in_slot(line)) begin
+            index++;
+            continue;
+          end
+          notices.delete(index);
           if (line_state(line) == LineAbsent) continue;
           inval_valid = 1;
           inval.line = line_addr_t'(line);
@@ -309,7 +387,7 @@ class tb_l1;
       end else if (state.num() > 0 && rng.chance(knobs.evict_rate + knobs.l2_inval_rate)) begin
         longint unsigned candidates[$];
         foreach (state[line]) begin
-          if (!slot.strict || line_thread(line) == int'(slot.owner)) candidates.push_back(line);
+          if (notice_in_slot(line)) candidates.push_back(line);
         end
         if (candidates.size() > 0) begin
           inval_valid = 1;
@@ -346,7 +424,9 @@ class tb_l1;
     if (verbose > 0) note($sformatf("remote write PA %h data %h", pa, value));
   endfunction
 
-  function void apply_fill(longint unsigned line, miss_kind_e kind);
+  // In strict mode a fill goes into its thread's half and moves a line held in the
+  // other half, which needs no notice because the line stays in the cache.
+  function void apply_fill(longint unsigned line, miss_kind_e kind, thread_t thread);
     line_state_e current;
     current = line_state(line);
     if (kind == MissOwn) begin
@@ -356,6 +436,13 @@ class tb_l1;
       end
     end else if (current == LineAbsent) begin
       set_line(line, LineReadable);
+    end
+    if (slot.strict) begin
+      line_ways[line] = int'(thread);
+      line_filler[line] = int'(thread);
+    end else if (current == LineAbsent) begin
+      line_ways[line] = shared_half(line);
+      line_filler[line] = int'(thread);
     end
   endfunction
 
@@ -368,6 +455,7 @@ class tb_l1;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       read_valid[pipe] = !in_reset && rd_valid[pipe];
       read_req[pipe] = rd_req[pipe];
+      read_strict[pipe] = slot.strict;
       if (!read_valid[pipe]) continue;
       if (!pa_owned(rd_req[pipe].pa, rd_req[pipe].thread)) begin
         fail($sformatf("cache read port %0d: thread %0d reads PA %h outside its pages", pipe,
@@ -400,7 +488,7 @@ class tb_l1;
       string problem;
       tb_write_log_t entry;
       tb_flight atomic;
-      write_ok = line_state(wr_req.line) == LineWritable;
+      write_ok = line_state(wr_req.line) == LineWritable && visible(wr_req.line, wr_req.thread, slot.strict);
       if (wr_req.line == last_own_line && cycle > last_own_fill) own_retried = 1;
       if (!pa_owned(longint'(wr_req.line) << LineOffW, wr_req.thread)) begin
         fail($sformatf("cache write: thread %0d writes line %h outside its pages", wr_req.thread,
