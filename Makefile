@@ -13,7 +13,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model formal synth timing clean
+.PHONY: all lint lint-verilator lint-slang elab test coverage mutants model formal synth timing clean
 
 all: lint elab test
 
@@ -49,12 +49,18 @@ test:
 	$(MAKE) --no-print-directory -j$(JOBS) unit-build tb-build iss-traces
 	$(MAKE) --no-print-directory tb-test
 
-# MODELS AND PROOFS (outside CI)
+# Merges the coverage data that the top-level runs of make test wrote
+coverage:
+	$(TB_PYTHON) dv/scripts/coverage.py --data $(TB_COVERAGE_DATA) --out $(TB_BUILD)/coverage-report \
+	  --exclude dv/tests/coverage_exclusions.txt --known dv/tests/known_issues.txt
+
+# PROOFS
+formal:
+	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
+
+# MODELS (outside CI)
 model:
 	$(MAKE) -C model
-
-formal:
-	$(MAKE) -C formal
 
 # Full-size synthesis with the OpenROAD flow, in a work folder outside the repository
 SYNTH_WORK ?= /tmp/blsu-synth

@@ -75,7 +75,7 @@ def read_known(path):
     return known
 
 
-def run_one(binary, logs, timeout, run):
+def run_one(binary, logs, timeout, run, coverage=None):
     run_id, name, seed, plusargs, run_binary, kind = run
     unit_binary = run_binary if kind == "unit" else None
     if unit_binary:
@@ -84,6 +84,8 @@ def run_one(binary, logs, timeout, run):
         command = [run_binary, f"+test={name[len('mp_'):]}", f"+seed={seed}"] + plusargs
     else:
         command = [binary, f"+test={name}", f"+seed={seed}"] + plusargs
+    if coverage and kind == "tb":
+        command.append(f"+verilator+coverage+file+{os.path.join(coverage, run_id + '.dat')}")
     log_path = os.path.join(logs, run_id + ".log")
     start = time.monotonic()
     with open(log_path, "w", encoding="utf-8") as log:
@@ -139,6 +141,7 @@ def main():
     parser.add_argument("--known", help="known issues list")
     parser.add_argument("--logs", default="build/tb/logs", help="folder for run logs")
     parser.add_argument("--only", help="run only the ids matching this regular expression")
+    parser.add_argument("--coverage", help="folder for the coverage data of the top-level runs")
     # the two-LSU binary and its list follow the other lists
     args = parser.parse_intermixed_args()
 
@@ -152,10 +155,13 @@ def main():
         sys.exit("no test to run")
     known = read_known(args.known)
     os.makedirs(args.logs, exist_ok=True)
+    if args.coverage:
+        os.makedirs(args.coverage, exist_ok=True)
 
     passed = failed = known_failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_one, args.binary, args.logs, args.timeout, run) for run in runs]
+        futures = [pool.submit(run_one, args.binary, args.logs, args.timeout, run, args.coverage)
+                   for run in runs]
         for future in concurrent.futures.as_completed(futures):
             run_id, ok, reason, seconds, measures = future.result()
             listed = known.get(run_id, known.get(run_id.split(".")[0]))

@@ -7,12 +7,19 @@ TB_PYTHON ?= python3
 
 TB_RTL_ARGS := -f rtl/blsu.f
 TB_RTL_FILES := rtl/blsu.f $(wildcard rtl/*.sv rtl/*.svh)
-TB_SOURCES := dv/tb/tb.f $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c dv/model/blsu_ref.h dv/model/blsu_iss_trace.c \
+# Reference models and properties of the formal proofs, bound into their units
+TB_CHECKS := formal/alloc/blsu_alloc_queue_check.sv formal/csb/blsu_csb_check.sv
+TB_SOURCES := dv/tb/tb.f dv/tb/coverage.vlt $(TB_CHECKS) $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c dv/model/blsu_ref.h dv/model/blsu_iss_trace.c \
   dv/model/blsu_rvwmo.c dv/model/blsu_rvwmo.h
 TB_BIN := $(TB_BUILD)/tb_sim
+TB_COVERAGE_DATA := $(TB_BUILD)/coverage
+
+# Line and branch coverage and the cover properties of the RTL. Each run names its own
+# data file (+verilator+coverage+file+), and the mutant builds clear this.
+TB_COVERAGE ?= --coverage-line --coverage-user dv/tb/coverage.vlt
 
 # Random initial state needs unique X values; +verilator+rand+reset+2 picks them at run time.
-TB_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
+TB_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 $(TB_COVERAGE) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
   -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(TB_BUILD)/obj -o tb_sim
 TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
@@ -29,7 +36,7 @@ tb-build: $(TB_BIN)
 
 $(TB_BIN): $(TB_RTL_FILES) $(TB_SOURCES)
 	@mkdir -p $(TB_BUILD)
-	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_RTL_ARGS) -f dv/tb/tb.f \
+	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_RTL_ARGS) $(TB_CHECKS) -f dv/tb/tb.f \
 	  $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
 	$(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
 	large="$$(cd $(TB_BUILD)/obj && find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +$(TB_LARGE_CPP) \
@@ -51,8 +58,11 @@ $(TB_BUILD)/iss_tests.txt: $(ISS_TRACES)
 	done
 	@mv $@.tmp $@
 
-# The interrupt sweep finds its traces through BLSU_ISS_DIR.
+# The interrupt sweep finds its traces through BLSU_ISS_DIR. Coverage data of an earlier
+# run is removed first, so a merge reads only this run.
 tb-test: tb-build $(TB_BUILD)/iss_tests.txt $(UNIT_LIST) $(MODEL_LIST)
+	rm -rf $(TB_COVERAGE_DATA)
 	BLSU_ISS_DIR=$(ISS_BUILD) $(TB_PYTHON) dv/scripts/run_tests.py --binary $(TB_BIN) --jobs $(TB_JOBS) \
 	  --timeout $(TB_TIMEOUT) --known dv/tests/known_issues.txt --logs $(TB_BUILD)/logs \
+	  $(if $(TB_COVERAGE),--coverage $(TB_COVERAGE_DATA)) \
 	  $(UNIT_LIST) $(MODEL_LIST) dv/tests/tests.txt $(TB_BUILD)/iss_tests.txt $(TB_RUN_ARGS)
