@@ -9,12 +9,14 @@ SymbiYosys on a harness per unit. Each harness wraps the unchanged RTL, drives
 every input freely within the unit's port rules, and keeps a small reference
 model beside the unit. The properties compare the unit with that model.
 
-The proofs run outside CI with ``make formal``. They are read through
-``read_slang``, which accepts clocked assertions of one expression only, so every
-property is written as a single expression over the reference model and
-registered flags. The same properties are also written in temporal form
-(``|->``, ``|=>``) in a bind file, and both forms run in a random simulation of
-each harness under Verilator.
+CI runs the proofs with ``make formal``, after the tests and mutants. They are
+read through ``read_slang``, which accepts clocked assertions of one expression
+only, so every property is written as a single expression over the reference
+model and registered flags. The same properties are also written in temporal
+form (``|->``, ``|=>``) in a bind file, and both forms run in a random
+simulation of each harness under Verilator. A third copy of each reference
+model and its properties is bound into the units of the top-level testbench
+(see Properties in the top-level testbench).
 
 Allocation queue
 ----------------
@@ -108,16 +110,21 @@ Results
 
 Both proofs close by k-induction with the smtbmc engine and Yices. The abc pdr
 engine did not close the allocation proof within 10 minutes, so it is not used.
+Run times are wall-clock times of the prove task, on a quiet machine and on the
+shared machine with a load average of about 20 on 8 cores.
 
-==================  ========================  =========  ===============  ============
-Proof               Size                      Engine     Result           Run time
-==================  ========================  =========  ===============  ============
-allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s
-CSB                 full size                 smtbmc     proved, k = 6    10 s
-==================  ========================  =========  ===============  ============
+==================  ========================  =========  ===============  ============  ==============
+Proof               Size                      Engine     Result           Quiet         Loaded
+==================  ========================  =========  ===============  ============  ==============
+allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s          88 s
+CSB                 full size                 smtbmc     proved, k = 6    10 s          39 s
+==================  ========================  =========  ===============  ============  ==============
 
 The whole of ``make formal``, with the cover runs and both random runs, takes
-about 80 seconds.
+about 80 seconds on a quiet machine. On the loaded machine it took 5.5 minutes
+(2.2 minutes of CPU), most of it in the two Verilator builds. Each SymbiYosys task is stopped after 600 s
+(``PROOF_TIMEOUT``), and a task stopped this way fails ``make formal``, so a
+heavily loaded CI machine can fail the proofs without a fault in the RTL.
 
 Every cover statement of both harnesses is reached within 10 cycles (both
 threads taking two entries, a full queue, a take in strict mode, a full ring, a
@@ -128,6 +135,46 @@ The random runs use a fixed seed. The allocation run has 5,000 cycles with
 phases of low and high release rates and phases in which one thread takes the
 whole pool. The CSB run has 6,000 cycles with four mode changes, refused writes
 and retries. Both runs keep the units' own assertions enabled.
+
+Properties in the top-level testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harnesses check the units against free inputs at small sizes. To check the
+same rules with the real neighbours and at the chip sizes, the reference model
+of each harness and its properties in temporal form are copied into a bind
+module: ``blsu_alloc_queue_check`` in every allocation queue (LQ 64 entries
+with reserve 16, SQ 48 with reserve 12) and ``blsu_csb_check`` in the CSB. The
+top-level testbench build compiles both, so every top-level run checks them
+with assertions on. The mutant builds compile them as well.
+
+Two rules of the CSB change at the top level, because the atomics unit shares
+the write port:
+
+* The reference model counts only grants of the rings (``write_grant``), and
+  ``s_done_reported`` allows the done of an atomic write beside the ring's.
+* ``s_write_wait`` is kept as proved, with atomic writes present. A thread
+  whose request loses to an atomic write must win in the next cycle, which is
+  the rule that the unit's own ``a_write_wait_bound`` states.
+
+=====================  =======================  ==================================
+Proof property         Top-level assertion      Also stated by the unit
+=====================  =======================  ==================================
+``p_take_free``        ``s_take_free``          ``ExclusiveAllocation``
+``p_take_distinct``    ``s_take_distinct``      ``DistinctAllocation``
+``p_reserve_one``      ``s_reserve_one``        ``ReserveOne``
+``p_held_count``       ``s_held_count``         ``HeldCountMatches``
+``p_free_vector``      ``s_free_vector``
+``p_owner_vector``     ``s_owner_vector``
+``p_drain_oldest``     ``s_drain_oldest``       ``a_drain_order``
+``p_done_reported``    ``s_done_reported``
+``p_write_wait``       ``s_write_wait``         ``a_write_wait_bound``
+``p_no_rewrite``       ``s_no_rewrite``         ``a_stores_conserved``
+``p_no_late_merge``    ``s_no_late_merge``
+``p_valid_matches``    ``s_valid_matches``      ``a_ring_count``
+=====================  =======================  ==================================
+
+The supporting invariants of the induction (ring shape, numbering, pool bound,
+strict halves) are not copied, because they serve the induction only.
 
 Broken lines
 ~~~~~~~~~~~~

@@ -105,8 +105,8 @@ its runs, so a listed run does not fail `make test`. In short:
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - A split store whose halves fall in one line may be written in two line
   writes.
-- Timing is not met (see Timing). Coverage, formal proofs in CI and the placed
-  and routed build are not run.
+- Timing is not met (see Timing). The placed and routed build is not yet in
+  the tree.
 
 ## Measured results
 
@@ -210,14 +210,15 @@ present RTL has not been timed. No placement or routing has been run.
 
 ## Running
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, and the
-Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
-`qemu-user`. `.ci/run` installs the Debian packages.
+Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with
+`read_slang`, SymbiYosys with Yices, Python 3, and the Debian packages
+`gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `qemu-user`.
+`.ci/run` installs the Debian packages.
 
 The test command, which CI runs:
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal coverage
 ```
 
 | Target | What it does |
@@ -225,9 +226,10 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the chip build, waivers in `rtl/lint/waivers.vlt` and the Makefile, each with its reason |
 | `make test` | unit testbenches, then the top-level tests and program replays, closing with `N passed, N failed` |
 | `make elab` | Yosys elaboration with checks for latches, logic loops, undriven and multiply driven nets |
+| `make coverage` | merges the coverage data that the top-level runs of `make test` wrote and reports line and branch coverage per RTL file and in total, and the hits of every cover property. Fails under 90% unless `target coverage` is a known issue, and on a cover property never hit unless it is listed as `target cover.NAME` |
 | `make mutants` | the 34 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
-| `make formal` | the SymbiYosys proofs (outside CI) |
+| `make formal` | the SymbiYosys proofs of the allocation queue and the CSB, their cover runs and the random runs of both harnesses |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
 
