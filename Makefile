@@ -52,7 +52,7 @@ test:
 # Merges the coverage data that the top-level runs of make test wrote
 coverage:
 	$(TB_PYTHON) dv/scripts/coverage.py --data $(TB_COVERAGE_DATA) --out $(TB_BUILD)/coverage-report \
-	  --exclude dv/tests/coverage_exclusions.txt --known dv/tests/known_issues.txt
+	  --exclude dv/tests/coverage_exclusions.txt --known dv/tests/known_issues.txt --plan doc/verification.rst
 
 # PROOFS
 formal:

@@ -1,11 +1,12 @@
 Formal proofs
 =============
 
-Two units carry the ordering and fairness rules that the random tests reach only
-by chance: the allocation queue (``blsu_alloc_queue``), which hands out LQ and SQ
-entries and computes the credits, and the committed-store buffer (``blsu_csb``),
-which drains committed stores to the cache write port. We prove their rules with
-SymbiYosys on a harness per unit. Each harness wraps the unchanged RTL, drives
+Three units carry ordering, ownership and bookkeeping rules that the random
+tests reach only by chance: the allocation queue (``blsu_alloc_queue``), which
+hands out LQ and SQ entries and computes the credits, the committed-store buffer
+(``blsu_csb``), which drains committed stores to the cache write port, and the
+miss table (``blsu_miss``), which merges misses by line. We check their rules
+with SymbiYosys on a harness per unit. Each harness wraps the unchanged RTL, drives
 every input freely within the unit's port rules, and keeps a small reference
 model beside the unit. The properties compare the unit with that model.
 
@@ -105,11 +106,62 @@ contiguous from the head), the numbering of the live entries from the head, and
 the head state that goes with an outstanding answer. These are proved along
 with the properties.
 
+Miss table
+----------
+
+The miss table is checked at the full package size, 16 MSHRs and three
+requesters (both load pipes and the CSB's ownership port). Request lines are
+limited to four values, so requests meet on a line in most cycles. The
+reference model marks an entry held from its allocation to its fill and sent
+from the cycle its miss request is taken, and keeps every grant with its line
+for one cycle.
+
+The inputs are free except for these rules:
+
+* The L2 fills only an entry whose miss request it has taken, or a free entry,
+  as a fill left over from before a reset.
+* The mode changes only after a cycle with an empty table and no request. The
+  register block waits for both threads to be quiet, and the MSHR counts are
+  part of quiet.
+
+Properties:
+
+========================  ==============================================================
+Property                  Rule
+========================  ==============================================================
+``p_one_entry_per_line``  no two held entries have the same line (of the same thread, in
+                          strict mode), so a line is never requested twice
+``p_grant_holds_line``    a granted request, joined or allocated, names an entry that
+                          holds its line in the next cycle unless that entry was filled
+                          in the grant cycle, so the fill that wakes it is never lost
+``p_send_once``           a miss request leaves only for a held entry whose request has
+                          not left before
+``p_valid_matches``       the valid bits are exactly the held entries
+``p_pending_matches``     the pending bits are exactly the held entries not yet sent
+========================  ==============================================================
+
+Neither k-induction with smtbmc (no answer in 5 minutes at step 2) nor abc pdr
+(no progress in its first minutes) closed this proof, so the table is checked
+by bounded model checking with abc bmc3 to a depth of 8 cycles from reset. The
+cover run reaches three allocations in one cycle (step 2), one line held by both
+threads in strict mode (step 3) and a join on an entry whose request has left
+(step 4). Three allocations a cycle can fill the 16 entries within 6 cycles,
+but a cover of the full table did not finish within 2 minutes at step 8, so it
+is not part of the run.
+
+The temporal forms are in ``blsu_miss_sva``, and a random run of 6,000 cycles
+with mode changes, quota writes and miss-port backpressure checks both forms
+under Verilator. They are not bound into the top-level testbench. There the
+unit's own assertions state the nearest rules: ``a_one_entry_per_line``,
+``a_miss_pending`` and ``a_grant_names_entry`` (which checks that the entry is
+held or allocated, but not its line).
+
 Results
 -------
 
-Both proofs close by k-induction with the smtbmc engine and Yices. The abc pdr
-engine did not close the allocation proof within 10 minutes, so it is not used.
+The allocation queue and CSB proofs close by k-induction with the smtbmc engine
+and Yices. The abc pdr engine did not close the allocation proof within 10
+minutes, so it is not used there.
 Run times are wall-clock times of the prove task, on a quiet machine and on the
 shared machine with a load average of about 20 on 8 cores.
 
@@ -118,6 +170,7 @@ Proof               Size                      Engine     Result           Quiet 
 ==================  ========================  =========  ===============  ============  ==============
 allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s          88 s
 CSB                 full size                 smtbmc     proved, k = 6    10 s          39 s
+miss table          full size, 4 lines        abc bmc3   depth 8 passed   not measured  117 s
 ==================  ========================  =========  ===============  ============  ==============
 
 The whole of ``make formal``, with the cover runs and both random runs, takes
@@ -201,6 +254,9 @@ granted entry not sealed against merging        ``p_no_late_merge``  4
 
 What is not proved
 ------------------
+
+* Anything in the miss table beyond 8 cycles from reset, the oldest-first order
+  of its miss requests, its quotas and the progress of a pending request.
 
 * The allocation queue at the chip sizes (LQ 64 entries with reserve 16, SQ 48
   with reserve 12). The proof covers the logic at 8 entries only.

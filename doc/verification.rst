@@ -1114,6 +1114,88 @@ a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
 as ``KNOWN`` without failing the suite, and a listed run that passes is
 reported so that its line can go.
 
+Coverage
+--------
+
+The top-level testbench build counts line and branch coverage of the RTL
+(Verilator ``--coverage-line``) and the hits of its cover properties
+(``--coverage-user``). The testbench and the proof checks bound into the units
+are not instrumented (``dv/tb/coverage.vlt``). Every top-level run of
+``make test`` writes its own data file to ``tb/coverage`` in the build folder,
+and ``make coverage`` merges them with ``verilator_coverage``, keeps the
+records of ``rtl/`` and reports each file and the total with the tool's own
+summary. The unit testbenches, the two-LSU testbench and the mutant builds are
+not instrumented, so their runs add nothing to the figures.
+
+The figures are Verilator's. A line point is a block of statements and a
+branch point is one arm of an ``if``, ``case`` or conditional expression. They
+are counted per instance, so a point of a load pipe counts twice, once for each
+pipe.
+
+``make coverage`` fails when:
+
+* line or branch coverage of the RTL in total is under 90% and
+  ``dv/tests/known_issues.txt`` has no ``target coverage`` line giving the
+  figure
+* a cover point of the table below is missing from the build
+* a cover property of the RTL, listed below or not, is never hit and has no
+  ``target cover.UNIT.NAME`` line in the known issues
+
+Exclusions
+~~~~~~~~~~
+
+Code between ```ifndef SYNTHESIS`` and its ```else`` or ```endif`` is left out of
+the figures, because it holds the assertions and their helper registers, which
+are not built into the chip. Any other line is left out only through
+``dv/tests/coverage_exclusions.txt``, a line each with its reason. The list is
+empty today.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of this plan are the cover properties of the units' assertion
+sections. Each one marks a corner that a test of the list above is meant to
+reach, and the report gives its hits summed over the instances.
+
+===================  ======================================================================
+Unit                 Cover points
+===================  ======================================================================
+``blsu_load_pipe``   ``c_snoop_cancel_p2`` ``c_snoop_cancel_p3`` ``c_snoop_head_kept``
+                     ``c_split_wb`` ``c_split_second_fault`` ``c_split_forward_second``
+                     ``c_split_wait_second`` ``c_forward_sq`` ``c_forward_csb``
+                     ``c_wait_fwd_data`` ``c_wait_partial`` ``c_wait_no_mshr``
+                     ``c_tlb_wake_seen`` ``c_kill_p3`` ``c_kill_hold``
+                     ``c_tlb_wake_in_hold``
+``blsu_sta_pipe``    ``c_tlb_miss_wake_seen`` ``c_misaligned`` ``c_first_half``
+                     ``c_second_fault`` ``c_split_resolve`` ``c_back_to_back``
+                     ``c_resolve_back_to_back``
+``blsu_lq``          ``c_wake_at_result`` ``c_snoop_request`` ``c_snoop_beats_violation``
+                     ``c_violation_beats_snoop`` ``c_snoop_commit_skipped``
+                     ``c_snoop_head_kept`` ``c_snoop_l2`` ``c_snoop_eviction``
+                     ``c_snoop_write`` ``c_violation`` ``c_violation_dropped``
+                     ``c_violation_several`` ``c_operand_drop``
+``blsu_lq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_wait`` ``c_store_wait_end``
+                     ``c_kill_marked``
+``blsu_sq``          ``c_xfer_second_half``
+``blsu_sq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_no_data`` ``c_tlb_wake``
+                     ``c_split_translated``
+``blsu_sq_forward``  ``c_forward_second_half``
+``blsu_storeset``    ``c_train_merge`` ``c_group_store_named`` ``c_release_hides_store``
+                     ``c_killed_store_lane`` ``c_interval_clear``
+``blsu_csb``         ``c_merge`` ``c_merge_when_full`` ``c_both_request`` ``c_refused``
+                     ``c_fill_in_grant_cycle`` ``c_inval_held``
+``blsu_miss``        ``c_same_cycle_merge`` ``c_join`` ``c_three_alloc`` ``c_upgrade``
+                     ``c_quota_refusal``
+``blsu_atomic``      ``c_sc_fail`` ``c_miss_retry`` ``c_fill_in_grant_cycle``
+                     ``c_both_wait_fill`` ``c_both_eligible`` ``c_kill_armed``
+``blsu_csr``         ``c_mode_switch`` ``c_pending_blocked`` ``c_counter_clear_with_event``
+===================  ======================================================================
+
+Results
+~~~~~~~
+
+RESULTS
+
 Mutants
 -------
 

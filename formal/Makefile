@@ -8,8 +8,10 @@ SBY ?= sby
 VERILATOR ?= verilator
 PROOF_TIMEOUT ?= 600
 
-PROOFS := alloc csb
-TASKS := prove cover
+PROOFS := alloc csb miss
+TASKS_alloc := prove cover
+TASKS_csb := prove cover
+TASKS_miss := bmc cover
 
 .PHONY: all prove sim mutants clean $(PROOFS)
 
@@ -17,12 +19,12 @@ all: prove sim
 
 # PROOFS
 # A task passes only when SymbiYosys reports PASS. Fail, unknown, error and time-out
-# all stop the run.
+# all stop the run. The miss table is checked to a bounded depth only.
 prove: $(PROOFS)
 
 $(PROOFS): %: %.sby
 	@mkdir -p $(BUILD)
-	@for task in $(TASKS); do \
+	@for task in $(TASKS_$@); do \
 	  rm -rf $(BUILD)/$@_$$task; \
 	  status=0; \
 	  timeout $(PROOF_TIMEOUT) $(SBY) -f -d $(BUILD)/$@_$$task $< $$task \
@@ -44,9 +46,15 @@ ALLOC_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_find_first.sv ../rtl/blsu_popcount.s
 CSB_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_csb.sv \
   csb/blsu_csb_formal.sv csb/blsu_csb_sva.sv csb/tb_blsu_csb_formal.sv
 
-sim: $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal $(BUILD)/sim_csb/Vtb_blsu_csb_formal
+MISS_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_find_first.sv \
+  ../rtl/blsu_age_matrix.sv ../rtl/blsu_pick_oldest.sv ../rtl/blsu_miss.sv \
+  miss/blsu_miss_formal.sv miss/blsu_miss_sva.sv miss/tb_blsu_miss_formal.sv
+
+sim: $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal $(BUILD)/sim_csb/Vtb_blsu_csb_formal \
+  $(BUILD)/sim_miss/Vtb_blsu_miss_formal
 	$(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal
 	$(BUILD)/sim_csb/Vtb_blsu_csb_formal
+	$(BUILD)/sim_miss/Vtb_blsu_miss_formal
 
 $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal: $(ALLOC_SIM)
 	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_alloc_queue_formal \
@@ -55,6 +63,10 @@ $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal: $(ALLOC_SIM)
 $(BUILD)/sim_csb/Vtb_blsu_csb_formal: $(CSB_SIM)
 	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_csb_formal \
 	  -Mdir $(BUILD)/sim_csb -o Vtb_blsu_csb_formal $(CSB_SIM) > $(BUILD)/sim_csb.log 2>&1
+
+$(BUILD)/sim_miss/Vtb_blsu_miss_formal: $(MISS_SIM)
+	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_miss_formal \
+	  -Mdir $(BUILD)/sim_miss -o Vtb_blsu_miss_formal $(MISS_SIM) > $(BUILD)/sim_miss.log 2>&1
 
 # BROKEN-LINE CHECKS (not part of all)
 mutants:

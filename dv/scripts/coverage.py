@@ -99,6 +99,32 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def read_plan(path):
+    """Cover points named in the unit table of the test plan's coverage section."""
+    points = set()
+    unit = None
+    section = False
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    for number, text in enumerate(lines):
+        underline = lines[number + 1] if number + 1 < len(lines) else ""
+        if re.fullmatch(r"-{3,}", underline):
+            section = text.strip() == "Coverage"
+            continue
+        if not section:
+            continue
+        match = re.match(r"^``(blsu_\w+)``\s", text)
+        if match:
+            unit = match.group(1)
+        elif not text.startswith(" "):
+            unit = None
+        if unit:
+            points.update(f"{unit}.{name}" for name in re.findall(r"``(c_\w+)``", text))
+    if not points:
+        sys.exit(f"coverage: no cover point named in the Coverage section of {path}")
+    return points
+
+
 def read_known(path):
     """The 'target coverage' line and the 'target cover.NAME' lines of the known issues."""
     shortfall = None
@@ -121,6 +147,7 @@ def main():
     parser.add_argument("--sources", default="rtl", help="folder of the measured RTL")
     parser.add_argument("--exclude", required=True, help="exclusion list")
     parser.add_argument("--known", required=True, help="known issues list")
+    parser.add_argument("--plan", required=True, help="test plan naming the cover points")
     parser.add_argument("--tool", default="verilator_coverage")
     args = parser.parse_args()
 
@@ -172,6 +199,9 @@ def main():
             note = "  NEVER HIT"
             failed = True
         print(f"{label:44} {hits:10}  {where}{note}")
+    for label in sorted(read_plan(args.plan) - {label for label, _ in covers}):
+        print(f"{label:44} {'absent':>10}  named in the test plan, not in the build")
+        failed = True
     missed = {label for (label, _), hits in covers.items() if hits == 0}
     for label in sorted(set(known_points) - missed):
         print(f"cover point {label} is listed as known but is hit or absent: remove it from the list")

@@ -153,9 +153,12 @@ its reason in the table.
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
 allocation exclusivity and the reserve guarantee (allocation queue at 8
 entries) and per-thread drain order and the write-port wait (CSB at full size)
-by k-induction, with the atomics unit's ports of the CSB tied off. Neither
-target is part of CI. `make formal` passes on the present RTL, and `make model`
-was not rerun on it.
+by k-induction, with the atomics unit's ports of the CSB tied off, and checks
+the miss table's single entry per line and single miss request per entry to a
+depth of 8 cycles. The same properties of the allocation queue and the CSB are
+bound into the top-level testbench. `make formal` is part of CI, `make model`
+is not. `make formal` passes on the present RTL, and `make model` was not rerun
+on it.
 
 ## Timing
 
@@ -229,7 +232,7 @@ make lint elab test mutants formal coverage
 | `make coverage` | merges the coverage data that the top-level runs of `make test` wrote and reports line and branch coverage per RTL file and in total, and the hits of every cover property. Fails under 90% unless `target coverage` is a known issue, and on a cover property never hit unless it is listed as `target cover.NAME` |
 | `make mutants` | the 34 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
-| `make formal` | the SymbiYosys proofs of the allocation queue and the CSB, their cover runs and the random runs of both harnesses |
+| `make formal` | the SymbiYosys proofs of the allocation queue and the CSB, the bounded check of the miss table (depth 8), their cover runs and the random runs of the three harnesses (`doc/formal.rst`) |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
 
