@@ -1109,8 +1109,8 @@ The binary is built by ``make tb-build`` with Verilator ``--binary --timing
 adds ``+verilator+rand+reset+2 +verilator+seed+N``, so state the design does
 not reset starts random, and every RTL assertion is live. ``make tb-test`` runs
 the list with ``run_tests.py``. A run passes only with its ``TEST PASSED``
-line and exit status zero. A crash, a time-out (300 s), an assertion error or
-a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
+line and exit status zero. A crash, a time-out (600 s, raised from 300 s when
+the build gained coverage), an assertion error or a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
 as ``KNOWN`` without failing the suite, and a listed run that passes is
 reported so that its line can go.
 

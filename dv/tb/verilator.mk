@@ -1,7 +1,7 @@
 # TESTBENCH
 TB_BUILD ?= $(or $(BUILD),build)/tb
 TB_JOBS ?= $(shell nproc)
-TB_TIMEOUT ?= 300
+TB_TIMEOUT ?= 600
 TB_VERILATOR ?= verilator
 TB_PYTHON ?= python3
 

@@ -236,6 +236,17 @@ make lint elab test mutants formal coverage
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
 
+The top-level testbench is built with coverage, and `make test` gives each of
+its runs its own data file in `build/tb/coverage`. A run started by hand
+writes `coverage.dat` in the working folder unless
+`+verilator+coverage+file+PATH` names another file.
+
+CI aims at half an hour. A run of `.ci/run` on a clean clone with an empty
+`HOME` and `JOBS=2 TB_JOBS=2`, on a shared machine with a load average of about
+20 on 8 cores, passed lint and elab and was stopped after 36 minutes, with two
+of the five unit testbenches of `make test` built. The whole CI time has not
+been measured.
+
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
 instruction-set simulator. It runs the same static programs and its log gives
