@@ -15,9 +15,9 @@ read through ``read_slang``, which accepts clocked assertions of one expression
 only, so every property is written as a single expression over the reference
 model and registered flags. The same properties are also written in temporal
 form (``|->``, ``|=>``) in a bind file, and both forms run in a random
-simulation of each harness under Verilator. A third copy of each reference
-model and its properties is bound into the units of the top-level testbench
-(see Properties in the top-level testbench).
+simulation of each harness under Verilator. A third copy of the allocation
+queue and CSB models and their properties is bound into the units of the
+top-level testbench (see Properties in the top-level testbench).
 
 Allocation queue
 ----------------
@@ -162,27 +162,32 @@ Results
 The allocation queue and CSB proofs close by k-induction with the smtbmc engine
 and Yices. The abc pdr engine did not close the allocation proof within 10
 minutes, so it is not used there.
-Run times are wall-clock times of the prove task, on a quiet machine and on the
-shared machine with a load average of about 20 on 8 cores.
+Run times are wall-clock times of the prove or bmc task, on a quiet machine and
+on the shared machine with a load average of about 20 on 8 cores. The miss table
+figure in the first column was taken at a load average of about 7.
 
 ==================  ========================  =========  ===============  ============  ==============
 Proof               Size                      Engine     Result           Quiet         Loaded
 ==================  ========================  =========  ===============  ============  ==============
 allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s          88 s
 CSB                 full size                 smtbmc     proved, k = 6    10 s          39 s
-miss table          full size, 4 lines        abc bmc3   depth 8 passed   not measured  117 s
+miss table          full size, 4 lines        abc bmc3   depth 8 passed   34 s          117 s
 ==================  ========================  =========  ===============  ============  ==============
 
-The whole of ``make formal``, with the cover runs and both random runs, takes
-about 80 seconds on a quiet machine. On the loaded machine it took 5.5 minutes
-(2.2 minutes of CPU), most of it in the two Verilator builds. Each SymbiYosys task is stopped after 600 s
+Before the miss table was added, the whole of ``make formal``, with the cover
+runs and both random runs, took about 80 seconds on a quiet machine and 5.5
+minutes (2.2 minutes of CPU) on the loaded machine, most of it in the two
+Verilator builds. With the miss table and the three harness simulations
+already built, it took 1.9 minutes at a load average of about 7. Each new
+Verilator build of a harness took 3 to 6 minutes on the loaded machine. Each SymbiYosys task is stopped after 600 s
 (``PROOF_TIMEOUT``), and a task stopped this way fails ``make formal``, so a
 heavily loaded CI machine can fail the proofs without a fault in the RTL.
 
-Every cover statement of both harnesses is reached within 10 cycles (both
-threads taking two entries, a full queue, a take in strict mode, a full ring, a
-retried write completing, a merge after a write and a one-cycle wait at the
-write port), so the constraints leave the interesting states reachable.
+Every cover statement of the allocation and CSB harnesses is reached within
+10 cycles (both threads taking two entries, a full queue, a take in strict
+mode, a full ring, a retried write completing, a merge after a write and a
+one-cycle wait at the write port), so the constraints leave the interesting
+states reachable.
 
 The random runs use a fixed seed. The allocation run has 5,000 cycles with
 phases of low and high release rates and phases in which one thread takes the
