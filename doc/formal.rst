@@ -1,20 +1,23 @@
 Formal proofs
 =============
 
-Two units carry the ordering and fairness rules that the random tests reach only
-by chance: the allocation queue (``blsu_alloc_queue``), which hands out LQ and SQ
-entries and computes the credits, and the committed-store buffer (``blsu_csb``),
-which drains committed stores to the cache write port. We prove their rules with
-SymbiYosys on a harness per unit. Each harness wraps the unchanged RTL, drives
+Three units carry ordering, ownership and bookkeeping rules that the random
+tests reach only by chance: the allocation queue (``blsu_alloc_queue``), which
+hands out LQ and SQ entries and computes the credits, the committed-store buffer
+(``blsu_csb``), which drains committed stores to the cache write port, and the
+miss table (``blsu_miss``), which merges misses by line. We check their rules
+with SymbiYosys on a harness per unit. Each harness wraps the unchanged RTL, drives
 every input freely within the unit's port rules, and keeps a small reference
 model beside the unit. The properties compare the unit with that model.
 
-The proofs run outside CI with ``make formal``. They are read through
-``read_slang``, which accepts clocked assertions of one expression only, so every
-property is written as a single expression over the reference model and
-registered flags. The same properties are also written in temporal form
-(``|->``, ``|=>``) in a bind file, and both forms run in a random simulation of
-each harness under Verilator.
+CI runs the proofs with ``make formal``, after the tests and mutants. They are
+read through ``read_slang``, which accepts clocked assertions of one expression
+only, so every property is written as a single expression over the reference
+model and registered flags. The same properties are also written in temporal
+form (``|->``, ``|=>``) in a bind file, and both forms run in a random
+simulation of each harness under Verilator. A third copy of the allocation
+queue and CSB models and their properties is bound into the units of the
+top-level testbench (see Properties in the top-level testbench).
 
 Allocation queue
 ----------------
@@ -105,31 +108,133 @@ contiguous from the head), the numbering of the live entries from the head, and
 the head state that goes with an outstanding answer. These are proved along
 with the properties.
 
+Miss table
+----------
+
+The miss table is checked at the full package size, 16 MSHRs and three
+requesters (both load pipes and the CSB's ownership port). Request lines are
+limited to four values, so requests meet on a line in most cycles. The
+reference model marks an entry held from its allocation to its fill and sent
+from the cycle its miss request is taken, and keeps every grant with its line
+for one cycle.
+
+The inputs are free except for these rules:
+
+* The L2 fills only an entry whose miss request it has taken, or a free entry,
+  as a fill left over from before a reset.
+* The mode changes only after a cycle with an empty table and no request. The
+  register block waits for both threads to be quiet, and the MSHR counts are
+  part of quiet.
+
+Properties:
+
+========================  ==============================================================
+Property                  Rule
+========================  ==============================================================
+``p_one_entry_per_line``  no two held entries have the same line (of the same thread, in
+                          strict mode), so a line is never requested twice
+``p_grant_holds_line``    a granted request, joined or allocated, names an entry that
+                          holds its line in the next cycle unless that entry was filled
+                          in the grant cycle, so the fill that wakes it is never lost
+``p_send_once``           a miss request leaves only for a held entry whose request has
+                          not left before
+``p_valid_matches``       the valid bits are exactly the held entries
+``p_pending_matches``     the pending bits are exactly the held entries not yet sent
+========================  ==============================================================
+
+Neither k-induction with smtbmc (no answer in 5 minutes at step 2) nor abc pdr
+(no progress in its first minutes) closed this proof, so the table is checked
+by bounded model checking with abc bmc3 to a depth of 8 cycles from reset. The
+cover run reaches three allocations in one cycle (step 2), one line held by both
+threads in strict mode (step 3) and a join on an entry whose request has left
+(step 4). Three allocations a cycle can fill the 16 entries within 6 cycles,
+but a cover of the full table did not finish within 2 minutes at step 8, so it
+is not part of the run.
+
+The temporal forms are in ``blsu_miss_sva``, and a random run of 6,000 cycles
+with mode changes, quota writes and miss-port backpressure checks both forms
+under Verilator. They are not bound into the top-level testbench. There the
+unit's own assertions state the nearest rules: ``a_one_entry_per_line``,
+``a_miss_pending`` and ``a_grant_names_entry`` (which checks that the entry is
+held or allocated, but not its line).
+
 Results
 -------
 
-Both proofs close by k-induction with the smtbmc engine and Yices. The abc pdr
-engine did not close the allocation proof within 10 minutes, so it is not used.
+The allocation queue and CSB proofs close by k-induction with the smtbmc engine
+and Yices. The abc pdr engine did not close the allocation proof within 10
+minutes, so it is not used there.
+Run times are wall-clock times of the prove or bmc task, on a quiet machine and
+on the shared machine with a load average of about 20 on 8 cores. The miss table
+figure in the first column was taken at a load average of about 7.
 
-==================  ========================  =========  ===============  ============
-Proof               Size                      Engine     Result           Run time
-==================  ========================  =========  ===============  ============
-allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s
-CSB                 full size                 smtbmc     proved, k = 6    10 s
-==================  ========================  =========  ===============  ============
+==================  ========================  =========  ===============  ============  ==============
+Proof               Size                      Engine     Result           Quiet         Loaded
+==================  ========================  =========  ===============  ============  ==============
+allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s          88 s
+CSB                 full size                 smtbmc     proved, k = 6    10 s          39 s
+miss table          full size, 4 lines        abc bmc3   depth 8 passed   34 s          117 s
+==================  ========================  =========  ===============  ============  ==============
 
-The whole of ``make formal``, with the cover runs and both random runs, takes
-about 80 seconds.
+Before the miss table was added, the whole of ``make formal``, with the cover
+runs and both random runs, took about 80 seconds on a quiet machine and 5.5
+minutes (2.2 minutes of CPU) on the loaded machine, most of it in the two
+Verilator builds. With the miss table and the three harness simulations
+already built, it took 1.9 minutes at a load average of about 7. Each new
+Verilator build of a harness took 3 to 6 minutes on the loaded machine. Each SymbiYosys task is stopped after 600 s
+(``PROOF_TIMEOUT``), and a task stopped this way fails ``make formal``, so a
+heavily loaded CI machine can fail the proofs without a fault in the RTL.
 
-Every cover statement of both harnesses is reached within 10 cycles (both
-threads taking two entries, a full queue, a take in strict mode, a full ring, a
-retried write completing, a merge after a write and a one-cycle wait at the
-write port), so the constraints leave the interesting states reachable.
+Every cover statement of the allocation and CSB harnesses is reached within
+10 cycles (both threads taking two entries, a full queue, a take in strict
+mode, a full ring, a retried write completing, a merge after a write and a
+one-cycle wait at the write port), so the constraints leave the interesting
+states reachable.
 
 The random runs use a fixed seed. The allocation run has 5,000 cycles with
 phases of low and high release rates and phases in which one thread takes the
 whole pool. The CSB run has 6,000 cycles with four mode changes, refused writes
 and retries. Both runs keep the units' own assertions enabled.
+
+Properties in the top-level testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harnesses check the units against free inputs at small sizes. To check the
+same rules with the real neighbours and at the chip sizes, the reference model
+of each harness and its properties in temporal form are copied into a bind
+module: ``blsu_alloc_queue_check`` in every allocation queue (LQ 64 entries
+with reserve 16, SQ 48 with reserve 12) and ``blsu_csb_check`` in the CSB. The
+top-level testbench build compiles both, so every top-level run checks them
+with assertions on. The mutant builds compile them as well.
+
+Two rules of the CSB change at the top level, because the atomics unit shares
+the write port:
+
+* The reference model counts only grants of the rings (``write_grant``), and
+  ``s_done_reported`` allows the done of an atomic write beside the ring's.
+* ``s_write_wait`` is kept as proved, with atomic writes present. A thread
+  whose request loses to an atomic write must win in the next cycle, which is
+  the rule that the unit's own ``a_write_wait_bound`` states.
+
+=====================  =======================  ==================================
+Proof property         Top-level assertion      Also stated by the unit
+=====================  =======================  ==================================
+``p_take_free``        ``s_take_free``          ``ExclusiveAllocation``
+``p_take_distinct``    ``s_take_distinct``      ``DistinctAllocation``
+``p_reserve_one``      ``s_reserve_one``        ``ReserveOne``
+``p_held_count``       ``s_held_count``         ``HeldCountMatches``
+``p_free_vector``      ``s_free_vector``
+``p_owner_vector``     ``s_owner_vector``
+``p_drain_oldest``     ``s_drain_oldest``       ``a_drain_order``
+``p_done_reported``    ``s_done_reported``
+``p_write_wait``       ``s_write_wait``         ``a_write_wait_bound``
+``p_no_rewrite``       ``s_no_rewrite``         ``a_stores_conserved``
+``p_no_late_merge``    ``s_no_late_merge``
+``p_valid_matches``    ``s_valid_matches``      ``a_ring_count``
+=====================  =======================  ==================================
+
+The supporting invariants of the induction (ring shape, numbering, pool bound,
+strict halves) are not copied, because they serve the induction only.
 
 Broken lines
 ~~~~~~~~~~~~
@@ -157,6 +262,9 @@ ownership hold keeps back a notice of any line  ``p_ready_other_line``  5
 
 What is not proved
 ------------------
+
+* Anything in the miss table beyond 8 cycles from reset, the oldest-first order
+  of its miss requests, its quotas and the progress of a pending request.
 
 * The allocation queue at the chip sizes (LQ 64 entries with reserve 16, SQ 48
   with reserve 12). The proof covers the logic at 8 entries only.

@@ -1253,10 +1253,129 @@ The binary is built by ``make tb-build`` with Verilator ``--binary --timing
 adds ``+verilator+rand+reset+2 +verilator+seed+N``, so state the design does
 not reset starts random, and every RTL assertion is live. ``make tb-test`` runs
 the list with ``run_tests.py``. A run passes only with its ``TEST PASSED``
-line and exit status zero. A crash, a time-out (300 s), an assertion error or
-a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
+line and exit status zero. A crash, a time-out (600 s, raised from 300 s when
+the build gained coverage), an assertion error or a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
 as ``KNOWN`` without failing the suite, and a listed run that passes is
 reported so that its line can go.
+
+Coverage
+--------
+
+The top-level testbench build counts line and branch coverage of the RTL
+(Verilator ``--coverage-line``) and the hits of its cover properties
+(``--coverage-user``). The testbench and the proof checks bound into the units
+are not instrumented (``dv/tb/coverage.vlt``). Every top-level run of
+``make test`` writes its own data file to ``tb/coverage`` in the build folder,
+and ``make coverage`` merges them with ``verilator_coverage``, keeps the
+records of ``rtl/`` and reports each file and the total with the tool's own
+summary. The unit testbenches, the two-LSU testbench and the mutant builds are
+not instrumented, so their runs add nothing to the figures.
+
+The figures are Verilator's. A line point is a block of statements and a
+branch point is one arm of an ``if`` or a ``case``. They
+are counted per instance, so a point of a load pipe counts twice, once for each
+pipe.
+
+``make coverage`` fails when:
+
+* line or branch coverage of the RTL in total is under 90% and
+  ``dv/tests/known_issues.txt`` has no ``target coverage`` line giving the
+  figure
+* a cover point of the table below is missing from the build
+* a cover property of the RTL, listed below or not, is never hit and has no
+  ``target cover.UNIT.NAME`` line in the known issues
+
+Exclusions
+~~~~~~~~~~
+
+Code between ```ifndef SYNTHESIS`` and its ```else`` or ```endif`` is left out of
+the figures, because it holds the assertions and their helper registers, which
+are not built into the chip. Any other line is left out only through
+``dv/tests/coverage_exclusions.txt``, a line each with its reason. The list is
+empty today.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of this plan are the cover properties of the units' assertion
+sections. Each one marks a corner that a test of the list above is meant to
+reach, and the report gives its hits summed over the instances.
+
+===================  ======================================================================
+Unit                 Cover points
+===================  ======================================================================
+``blsu_load_pipe``   ``c_snoop_cancel_p2`` ``c_snoop_cancel_p3`` ``c_snoop_head_kept``
+                     ``c_split_wb`` ``c_split_second_fault`` ``c_split_forward_second``
+                     ``c_split_wait_second`` ``c_forward_sq`` ``c_forward_csb``
+                     ``c_wait_fwd_data`` ``c_wait_partial`` ``c_wait_no_mshr``
+                     ``c_tlb_wake_seen`` ``c_kill_p3`` ``c_kill_hold``
+                     ``c_tlb_wake_in_hold``
+``blsu_sta_pipe``    ``c_tlb_miss_wake_seen`` ``c_misaligned`` ``c_first_half``
+                     ``c_second_fault`` ``c_split_resolve`` ``c_back_to_back``
+                     ``c_resolve_back_to_back``
+``blsu_lq``          ``c_wake_at_result`` ``c_snoop_request`` ``c_snoop_beats_violation``
+                     ``c_violation_beats_snoop`` ``c_snoop_commit_skipped``
+                     ``c_snoop_head_kept`` ``c_snoop_l2`` ``c_snoop_eviction``
+                     ``c_snoop_write`` ``c_violation`` ``c_violation_dropped``
+                     ``c_violation_several`` ``c_operand_drop``
+``blsu_lq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_wait`` ``c_store_wait_end``
+                     ``c_kill_marked``
+``blsu_sq``          ``c_xfer_second_half``
+``blsu_sq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_no_data`` ``c_tlb_wake``
+                     ``c_split_translated``
+``blsu_sq_forward``  ``c_forward_second_half``
+``blsu_storeset``    ``c_train_merge`` ``c_group_store_named`` ``c_release_hides_store``
+                     ``c_killed_store_lane`` ``c_interval_clear``
+``blsu_csb``         ``c_merge`` ``c_merge_when_full`` ``c_both_request`` ``c_refused``
+                     ``c_fill_in_grant_cycle`` ``c_inval_held``
+``blsu_miss``        ``c_same_cycle_merge`` ``c_join`` ``c_three_alloc`` ``c_upgrade``
+                     ``c_quota_refusal``
+``blsu_atomic``      ``c_sc_fail`` ``c_miss_retry`` ``c_fill_in_grant_cycle``
+                     ``c_both_wait_fill`` ``c_both_eligible`` ``c_kill_armed``
+``blsu_csr``         ``c_mode_switch`` ``c_pending_blocked`` ``c_counter_clear_with_event``
+===================  ======================================================================
+
+Results
+~~~~~~~
+
+We measured the present RTL with every top-level run of ``dv/tests/tests.txt``
+and the program replays, 112 runs, all passing with the proof checks bound in.
+The runs were made in three batches on one build (the long measurement and
+sweep runs last), because the machine was shared. ``make coverage`` then gave:
+
+=======================  ================  ================
+File                     Lines             Branches
+=======================  ================  ================
+``blsu_alloc_queue.sv``  98.0% (49/50)     100.0% (40/40)
+``blsu_atomic.sv``       98.0% (49/50)     100.0% (76/76)
+``blsu_csr.sv``          100.0% (28/28)    92.9% (26/28)
+``blsu_miss.sv``         100.0% (28/28)    96.9% (31/32)
+``blsu_sq_entry.sv``     88.2% (15/17)     100.0% (36/36)
+total                    99.3% (580/584)   99.5% (603/606)
+=======================  ================  ================
+
+Every other RTL file is at 100% in both. The points not reached are:
+
+* the capped-pool credit of the SQ allocation queue (the LQ queue reaches it)
+* an atomic killed while armed for its first cache read
+* a zero written to an MSHR quota or a replay cap, which reads back as 1
+* an ownership request that turns a read entry of the miss table into an
+  ownership miss
+* the empty ``default`` arms of two ``case`` statements of the SQ entry, which
+  cannot be reached and are not excluded
+
+Eight cover points are never hit by the list: ``blsu_atomic.c_fill_in_grant_cycle``,
+``blsu_atomic.c_kill_armed``, ``blsu_csr.c_counter_clear_with_event``,
+``blsu_load_pipe.c_snoop_head_kept``, ``blsu_lq.c_snoop_beats_violation``,
+``blsu_lq.c_violation_beats_snoop``, ``blsu_miss.c_three_alloc`` and
+``blsu_miss.c_upgrade``. Each has a ``target cover`` line in the known issues,
+and no test has yet been written for them. The other 65 are hit, the least of
+them twice (``blsu_storeset.c_interval_clear``). With those lines,
+``make coverage`` passes.
+
+The instrumented build needs more CPU time per run. ``random.1`` took 17.1 s
+of CPU against 7.6 s for a build without coverage and without the proof checks,
+so the run time-out was raised to 600 s.
 
 Mutants
 -------

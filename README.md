@@ -104,8 +104,9 @@ its runs, so a listed run does not fail `make test`. In short:
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - A split store whose halves fall in one line may be written in two line
   writes.
-- Timing is not met (see Timing). Coverage, formal proofs in CI and the placed
-  and routed build are not run.
+- Timing is not met (see Timing). The placed and routed build is not yet in
+  the tree.
+- Eight cover points of the test plan are never hit by the test list.
 
 ## Measured results
 
@@ -125,6 +126,7 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
+| RTL line and branch coverage (Verilator points), top-level runs of `make test` | `make coverage` | 99.3% lines, 99.5% branches | at least 90% each |
 | Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds (five with atomics in run 2), with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 
 The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
@@ -152,9 +154,12 @@ its reason in the table.
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
 allocation exclusivity and the reserve guarantee (allocation queue at 8
 entries) and per-thread drain order and the write-port wait (CSB at full size)
-by k-induction, with the atomics unit's ports of the CSB tied off. Neither
-target is part of CI. `make formal` passes on the present RTL, and `make model`
-was not rerun on it.
+by k-induction, with the atomics unit's ports of the CSB tied off, and checks
+the miss table's single entry per line and single miss request per entry to a
+depth of 8 cycles. The same properties of the allocation queue and the CSB are
+bound into the top-level testbench. `make formal` is part of CI, `make model`
+is not. `make formal` passes on the present RTL, and `make model` was not rerun
+on it.
 
 ## Timing
 
@@ -239,14 +244,15 @@ changed.
 
 ## Running
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, Python 3, and the
-Debian packages `gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and
-`qemu-user`. `.ci/run` installs the Debian packages.
+Tools: Verilator 5.052 with `verilator_coverage`, slang, Yosys with
+`read_slang`, SymbiYosys with Yices, Python 3, and the Debian packages
+`gcc-riscv64-unknown-elf`, `picolibc-riscv64-unknown-elf` and `qemu-user`.
+`.ci/run` installs the Debian packages.
 
 The test command, which CI runs:
 
 ```
-make lint elab test mutants
+make lint elab test mutants formal coverage
 ```
 
 | Target | What it does |
@@ -254,11 +260,23 @@ make lint elab test mutants
 | `make lint` | Verilator `-Wall` and slang `-Wextra` on the chip build, waivers in `rtl/lint/waivers.vlt` and the Makefile, each with its reason |
 | `make test` | unit testbenches, then the top-level tests and program replays, closing with `N passed, N failed` |
 | `make elab` | Yosys elaboration with checks for latches, logic loops, undriven and multiply driven nets |
+| `make coverage` | merges the coverage data that the top-level runs of `make test` wrote and reports line and branch coverage per RTL file and in total, and the hits of every cover property. Fails under 90% unless `target coverage` is a known issue, and on a cover property never hit unless it is listed as `target cover.NAME` |
 | `make mutants` | the 34 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
-| `make formal` | the SymbiYosys proofs (outside CI) |
+| `make formal` | the SymbiYosys proofs of the allocation queue and the CSB, the bounded check of the miss table (depth 8), their cover runs and the random runs of the three harnesses (`doc/formal.rst`) |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
+
+The top-level testbench is built with coverage, and `make test` gives each of
+its runs its own data file in `build/tb/coverage`. A run started by hand
+writes `coverage.dat` in the working folder unless
+`+verilator+coverage+file+PATH` names another file.
+
+CI aims at half an hour. A run of `.ci/run` on a clean clone with an empty
+`HOME` and `JOBS=2 TB_JOBS=2`, on a shared machine with a load average of about
+20 on 8 cores, passed lint and elab and was stopped after 36 minutes, with two
+of the five unit testbenches of `make test` built. The whole CI time has not
+been measured.
 
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
