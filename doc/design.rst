@@ -650,10 +650,16 @@ source word, physical address and forwarding source to pipe 0 and writes back
 nothing. Pipe 0 merges in this order:
 
 1. A fault of the first half, with the load's address in ``tval``.
-2. A fault of the second half, with the first byte of the next word in ``tval``.
-3. A TLB miss, the first half's before the second's.
-4. A wait of the first half, then a wait of the second half.
-5. Otherwise the load writes back, and a snoop cancel of either half cancels it.
+2. A TLB miss of the first half.
+3. A fault of the second half, with the first byte of the next word in ``tval``.
+4. A TLB miss of the second half.
+5. A wait of the first half, then a wait of the second half.
+6. Otherwise the load writes back, and a snoop cancel of either half cancels it.
+
+The first half's TLB miss goes ahead of the second half's fault because the
+first half may fault once it is walked, and that fault must be the one
+reported. The load then waits for the walk, and its next pass reports the
+first half's fault or, if the first half translates, the second half's.
 
 The load waits as a whole on the one event that was chosen, and both halves run
 again when it is picked. A half that could go on is not kept, so a load whose

@@ -14,8 +14,8 @@ worked concrete cases through the changed specification. Those findings are
 A-1 to A-8. A second such reading covered the strict-mode slot alignment and
 snoop replay, with the findings A-9 to A-16. A third reading covered the fair
 share with its count of clean write-backs, the registered store-set prediction,
-the atomics unit and split accesses, with the findings B-1 to B-11. Only B-1 is
-fixed so far, in the specification.
+the atomics unit and split accesses, with the findings B-1 to B-11. B-1 is fixed
+in the specification and B-6 in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -419,9 +419,12 @@ fixed so far, in the specification.
        whose second half faults is written back at once with the second
        half's fault, where the first half's fault must be reported.
      - medium
-     - Not fixed. The merge order must be the first half's fault, the first
-       half's TLB miss, then the second half's fault and TLB miss.
-     - Known issue ``split-fault-order``. Test not yet written.
+     - Fixed. Load pipe 0 merges the first half's fault, the first half's
+       TLB miss, the second half's fault and the second half's TLB miss, in
+       that order.
+     - ``split_fault_order`` runs 1 and 2 (every pairing of normal, page
+       fault and access fault on each half, each held by the TLB or missing
+       from it) fail before the fix and pass after it.
    * - B-7
      - Two harts run LR/SC loops on one line with an invalidation latency
        shorter than the LR-to-SC distance, each LR taking the line from the

@@ -539,7 +539,8 @@ store/AMO page fault        15     TLB page fault on a store, SC or AMO
 crosses an 8-byte boundary is split in two aligned halves, each translated on
 its own. A fault on the second half reports the second half's address, which is
 the first byte of the next 8-byte word. When both halves fault, the first half's
-fault is reported. A fault on either half makes no cache access for either
+fault is reported, also when it is found only after a TLB walk of the first
+half. A fault on either half makes no cache access for either
 half, and the op does not forward or search for violations. An access that is
 misaligned within one 8-byte word is not split and executes normally.
 
@@ -663,10 +664,13 @@ outcome.
        between threads is free.
    * - Miss request held and a fill done
      - Independent. A fill done never names a request that is still held.
-   * - Split load, one half misses in the TLB or faults and the other hits
-     - Neither half reads the cache. A fault is written back at once, the
-       first half's when both fault. A TLB miss makes the load wait for that
-       half's walk, and both halves run again.
+   * - Split load, one half or both miss in the TLB or fault
+     - Neither half reads the cache. The load takes the first of these in
+       order: the first half's fault, the first half's TLB miss, the second
+       half's fault, the second half's TLB miss. A fault is written back at
+       once. A TLB miss makes the load wait for that half's walk, and both
+       halves run again, so a first half that faults once walked is reported
+       ahead of a fault of the second half.
    * - Split load, both halves translated, one half waits (cache miss, busy
        bank, store data, partial overlap) and the other could write back
      - The load is not written back. It waits for the first half's event when

@@ -792,6 +792,16 @@ split_faults           Crossing loads and stores of every size whose second half
                        one. Cause and value of each exception, the exception count, and no
                        cache read, line write or miss request on the lines only faulting
                        ops use, including the good half of a faulting op
+split_fault_order      Split loads across a page on both threads, each half on a page that is
+                       normal, has a page fault or an access fault, and is held by the TLB or
+                       missing from it. Every one of the 36 pairings runs once per thread on
+                       its own pair of pages, one pairing at a time, so that no older
+                       exception flushes the load and runs it again after the walk. The load
+                       must take the first half's fault with the load's address, else wait
+                       for the first half's walk, else take the second half's fault with the
+                       first byte of the next word. Cause and value of every load (none for a
+                       clean one), the exception count, a walk of every missing page the load
+                       had to wait for, and the port monitor
 split_fault_effects    A doubleword store faulting on its second half (every fourth round an
                        aligned store on a page-fault page), its exception held back by an
                        older load whose base is late. A younger load of its first word

@@ -386,8 +386,8 @@ module blsu_load_pipe
   assign half_o.data = source_data;
 
   // MERGE OF THE TWO HALVES
-  // The first half's fault wins, then a TLB miss, then a wait, each first half first. The
-  // whole load waits for the one event and both halves run again.
+  // The first half's fault wins, then its TLB miss, then the second half's fault, then a
+  // wait, first half first. The whole load waits for the one event and both halves run again.
   logic                         merge;
   logic                         load_done;
   logic                         load_fault;
@@ -417,15 +417,17 @@ module blsu_load_pipe
       load_from_sq  = p3_from_sq || partner_i.from_sq;
       load_from_csb = p3_from_csb || partner_i.from_csb;
       load_snoop    = half_o.cancel || partner_i.cancel;
+      // A first half still missing in the TLB may fault once walked, and its fault wins
+      // over the second half's, so the load waits for the walk first.
       if (p3_fault) begin
         load_done = 1'b1;
+      end else if (p3_tlb_miss_q) begin
+        load_done = 1'b0;
       end else if (partner_i.cause != ExcNone) begin
         load_done  = 1'b1;
         load_fault = 1'b1;
         load_cause = partner_i.cause;
         load_tval  = partner_i.va;
-      end else if (p3_tlb_miss_q) begin
-        load_done = 1'b0;
       end else if (partner_i.tlb_miss || (p3_done && !partner_i.done)) begin
         load_done      = 1'b0;
         load_reason    = partner_i.reason;

@@ -380,6 +380,121 @@ task automatic test_split_faults();
   pass();
 endtask
 
+// FAULT ORDER
+// Each half of a split load lands on its own page, which is normal, a page
+// fault or an access fault, and is held by the TLB or missing from it. Every
+// pairing runs once per thread on a fresh pair of pages, so a missing page is
+// walked by this load alone. The cases run one after the other, so that no
+// older exception flushes the load and makes it run again after the walk. The
+// load reports the first half's fault, else waits for the first half's walk,
+// else reports the second half's fault.
+localparam int OrderKinds = 6;  // three page states, held or missing
+
+function automatic page_status_e order_status(int kind);
+  return kind % 3 == 0 ? PageOk : kind % 3 == 1 ? PagePageFault : PageAccessFault;
+endfunction
+
+function automatic exc_cause_e order_cause(int kind);
+  return kind % 3 == 0 ? ExcNone : kind % 3 == 1 ? ExcLoadPage : ExcLoadAccess;
+endfunction
+
+function automatic bit order_missing(int kind);
+  return kind >= 3;
+endfunction
+
+task automatic test_split_fault_order();
+  int load_ops[NumThreads][$];
+  exc_cause_e load_causes[NumThreads][$];
+  longint unsigned load_tvals[NumThreads][$];
+  longint unsigned walked[NumThreads][$];  // missing pages the load must have waited for
+
+  split_setup();
+  knobs.flush_mispredict = 0;
+  knobs.flush_interrupt = 0;
+  knobs.evict_rate = 0;
+  knobs.l2_inval_rate = 0;
+  env.tlb.set_capacity(1024);
+
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    page_status_e statuses[$];
+    for (int pair = 0; pair < OrderKinds * OrderKinds; pair++) begin
+      statuses.push_back(order_status(pair / OrderKinds));
+      statuses.push_back(order_status(pair % OrderKinds));
+    end
+    statuses.push_back(PageOk);
+    map_split_pages(thread, statuses);
+    for (int page = 0; page < statuses.size(); page++) begin
+      int kind;
+      kind = page % 2 == 0 ? (page / 2) / OrderKinds : (page / 2) % OrderKinds;
+      if (page == statuses.size() - 1 || !order_missing(kind)) begin
+        env.tlb.spaces[thread].install(split_page(thread, page) >> PageBits);
+      end
+    end
+  end
+
+  split_start(1);
+  for (int pair = 0; pair < OrderKinds * OrderKinds; pair++) begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      int first;
+      int second;
+      mem_size_e size;
+      longint unsigned va;
+      longint unsigned high;
+      longint unsigned clean;
+      exc_cause_e cause;
+      longint unsigned tval;
+      first = pair / OrderKinds;
+      second = pair % OrderKinds;
+      size = mem_size_e'(1 + pair % 3);
+      va = split_page(thread, 2 * pair + 1) - WordBytes + longint'(rng.range(WordBytes - size_bytes(size) + 1,
+                                                                            WordBytes - 1));
+      high = split_page(thread, 2 * pair + 1);
+
+      // first fault, first walk, second fault
+      cause = ExcNone;
+      tval = 0;
+      if (order_cause(first) != ExcNone) begin
+        cause = order_cause(first);
+        tval = va;
+      end else if (order_cause(second) != ExcNone) begin
+        cause = order_cause(second);
+        tval = high;
+      end
+      if (order_missing(first)) walked[thread].push_back(va >> PageBits);
+      if (order_missing(second) && order_cause(first) == ExcNone) walked[thread].push_back(high >> PageBits);
+
+      load_ops[thread].push_back(program_size(thread));
+      load_causes[thread].push_back(cause);
+      load_tvals[thread].push_back(tval);
+      env.add(thread, env.load(va, size, 1'(rng.range(0, 1))));
+
+      clean = split_page(thread, 2 * OrderKinds * OrderKinds) +
+          longint'(rng.range(0, LinesPerPage - 1) * LineBytes + rng.range(0, Banks - 1) * WordBytes);
+      env.add(thread, env.store(clean, SizeWord, rng.next()));
+      env.add(thread, env.load(clean, SizeDouble, 1));
+    end
+    run_programs();
+  end
+  finish_checks();
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    int faults;
+    faults = 0;
+    foreach (load_ops[thread][position]) begin
+      if (load_causes[thread][position] != ExcNone) faults++;
+      expect_fault(thread, load_ops[thread][position], load_causes[thread][position], load_tvals[thread][position]);
+    end
+    expect_exceptions(thread, faults);
+    foreach (walked[thread][position]) begin
+      if (!env.tlb.spaces[thread].holds(walked[thread][position])) begin
+        fail($sformatf("thread %0d: page %h was never walked, so no split load waited for it", thread,
+                       walked[thread][position] << PageBits));
+      end
+    end
+  end
+  note($sformatf("%0d faulting TLB answers, none used at the cache ports", split_fault_answers));
+  pass();
+endtask
+
 // A store that faults on its second half (every fourth round an aligned store
 // on a faulting page) behind a load whose base is held, so the exception waits
 // at the head. Younger loads of its bytes execute before and after it
@@ -799,6 +914,7 @@ task automatic run_split_test(string name, output bit found);
   case (name)
     "split_values": test_split_values();
     "split_faults": test_split_faults();
+    "split_fault_order": test_split_fault_order();
     "split_fault_effects": test_split_fault_effects();
     "split_forward": test_split_forward();
     "split_latency": test_split_latency();
