@@ -830,6 +830,14 @@ split_replay           A split load executed ahead of an older doubleword store 
                        by an older load must be named by a snoop request in the cycle after
                        an L2 invalidation, with another hart's write, of its second half's
                        line. Six rounds of each, and the violation and snoop counters
+split_violation_page   A doubleword store across a page, its base late, and a younger load
+                       that executes first, 12 rounds: a byte inside the second half on the
+                       next page, the last byte of the first half, or a doubleword on the
+                       next page past the store. The two virtual pages lie on unrelated
+                       physical pages. The speculation monitor checks each violation request
+                       against the physical bytes of both halves. One request in the cycle
+                       after the store's S3 for the first two kinds, none for the third, and
+                       the violation counter
 fault_aligned          Aligned page and access faults of every size, loads and stores, on
                        both threads, each followed by a store and loads misaligned inside one
                        word, which execute normally. Cause and value of each exception, the

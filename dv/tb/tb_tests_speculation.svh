@@ -27,13 +27,23 @@ function automatic bit same_word(longint unsigned first, longint unsigned second
   return (first >> WordOffW) == (second >> WordOffW);
 endfunction
 
+// Each byte is translated on its own, because the halves of a split op may sit on two
+// unrelated physical pages. A byte on a faulting page has no physical address.
 function automatic bit bytes_overlap(int thread, tb_op_t first, tb_op_t second);
-  longint unsigned first_pa;
-  longint unsigned second_pa;
-  first_pa = env.translate(thread, first.va);
-  second_pa = env.translate(thread, second.va);
-  return first_pa < second_pa + longint'(size_bytes(second.size)) &&
-      second_pa < first_pa + longint'(size_bytes(first.size));
+  tb_tlb_space space;
+  space = env.tlb.spaces[thread];
+  for (int first_byte = 0; first_byte < size_bytes(first.size); first_byte++) begin
+    longint unsigned first_va;
+    first_va = first.va + longint'(first_byte);
+    if (!space.pages.exists(first_va >> PageBits) || space.pages[first_va >> PageBits].status != PageOk) continue;
+    for (int second_byte = 0; second_byte < size_bytes(second.size); second_byte++) begin
+      longint unsigned second_va;
+      second_va = second.va + longint'(second_byte);
+      if (!space.pages.exists(second_va >> PageBits) || space.pages[second_va >> PageBits].status != PageOk) continue;
+      if (env.translate(thread, first_va) == env.translate(thread, second_va)) return 1;
+    end
+  end
+  return 0;
 endfunction
 
 function automatic tb_flight first_flight(int thread, int index);

@@ -842,6 +842,76 @@ task automatic test_split_replay();
   pass();
 endtask
 
+// SPLIT STORE ACROSS A PAGE, SPECULATION MONITOR
+// A doubleword store across a page, its base late, and one younger load that
+// executes first: inside the second half on the next page, inside the first
+// half, or on the next page past the store. The two virtual pages sit on
+// unrelated physical pages, so the speculation monitor must compare the
+// physical bytes of each half on its own.
+localparam int PageViolationRounds = 12;
+
+task automatic test_split_violation_page();
+  int stores[$];
+  int loads[$];
+  page_status_e statuses[$];
+  split_setup();
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  for (int page = 0; page <= PageViolationRounds; page++) statuses.push_back(PageOk);
+  map_split_pages(0, statuses);
+  map_split_pages(1, '{PageOk});
+  env.warm_everything();
+  fork
+    watch_speculation();
+  join_none
+
+  for (int round = 0; round < PageViolationRounds; round++) begin
+    longint unsigned next_page;
+    longint unsigned load_va;
+    mem_size_e load_size;
+    int offset;
+    next_page = split_page(0, round + 1);
+    offset = 1 + round % 7;
+    case (round % 3)
+      0: begin  // second half
+        load_va = next_page + longint'(rng.range(0, offset - 1));
+        load_size = SizeByte;
+      end
+      1: begin  // first half
+        load_va = next_page - 1;
+        load_size = SizeByte;
+      end
+      default: begin  // past the store
+        load_va = next_page + WordBytes;
+        load_size = SizeDouble;
+      end
+    endcase
+    stores.push_back(program_size(0));
+    env.add(0, with_operands(with_hold(env.store(next_page - WordBytes + longint'(offset), SizeDouble, rng.next()),
+                                       HoldOlderIdle, 1), 10, OperandWithDispatch));
+    loads.push_back(program_size(0));
+    env.add(0, with_operands(env.load(load_va, load_size, 1'(rng.range(0, 1))), OperandWithDispatch, 0));
+  end
+  split_start(0);
+  run_programs();
+  finish_checks();
+
+  foreach (loads[round]) begin
+    tb_flight store;
+    tb_flight load;
+    store = flight_of(0, stores[round]);
+    load = first_flight(0, loads[round]);
+    if (round % 3 == 2) begin
+      expect_passed(load, store);
+      expect_no_request(load, "it lies past the store's second half");
+    end else begin
+      expect_violation(load, store);
+    end
+  end
+  expect_counter(0, ViolationCounter, 2 * PageViolationRounds / 3, "violation");
+  pass();
+endtask
+
 // ALIGNED FAULTS
 // Page and access faults of every size on both threads, between clean ops,
 // and plain accesses misaligned inside one word, which execute normally.
@@ -919,6 +989,7 @@ task automatic run_split_test(string name, output bit found);
     "split_forward": test_split_forward();
     "split_latency": test_split_latency();
     "split_replay": test_split_replay();
+    "split_violation_page": test_split_violation_page();
     "fault_aligned": test_fault_aligned();
     default: found = 0;
   endcase
