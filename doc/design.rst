@@ -594,7 +594,9 @@ Committed-store buffer
 Each thread's CSB is a ring of 8 line entries, each with a line address, 64
 bytes of data and a 64-bit byte mask. A store merges into the thread's youngest
 entry when it is on the same line and that entry has not been granted the write
-port. Otherwise it takes a new entry.
+port. Otherwise it takes a new entry. An entry that holds the first half of a
+split store is kept from the write port until the second half has been
+transferred (see Split accesses).
 
 Only a thread's oldest entry writes, and a thread issues its next write only
 after the answer to the previous one, so its stores reach the cache in order.
@@ -732,9 +734,17 @@ A load word can overlap only one of them, and the store data is shifted as one
 A committed split store moves to its thread's CSB in two transfers, the first
 half and then the second, each an ordinary aligned store to the CSB. The SQ
 entry is freed with the second, so a younger load finds the whole store in the
-SQ until then. The CSB coalesces the two transfers into one line entry when both
-halves fall in one line and that entry has not yet been granted the write port,
-and writes two lines otherwise. The CSB itself is unchanged.
+SQ until then. The first transfer carries a first-half flag.
+
+The CSB entry that takes a first half does not ask for the write port until the
+thread's next transfer is accepted. That transfer is always the second half,
+because the SQ offers the same entry again in the next cycle. When both halves
+fall in one line the second half merges into the entry, so the store reaches
+the cache in one line write. Without the wait the entry could be granted in
+the cycle between the transfers, which seals it, and the second half would
+take a new entry and a second write. Older entries of the thread keep writing
+meanwhile. A store whose halves lie on two lines takes two entries and two
+writes, and its first entry also waits the one cycle.
 
 Verification
 ~~~~~~~~~~~~

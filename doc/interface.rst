@@ -497,7 +497,8 @@ youngest older overlapping op is one waits until it completes.
 
 Each thread's stores reach the cache in program order, each exactly once.
 Committed stores of one thread that fall in the same line may merge into one
-line write. Between the threads the write port alternates, and a thread with a
+line write. A split store whose two halves fall in one line is written in
+exactly one line write, whose byte mask holds both halves. Between the threads the write port alternates, and a thread with a
 ready write is granted within two cycles in shared mode.
 
 Loads of one thread keep load-load order towards other harts: a load that has

@@ -820,6 +820,14 @@ split_forward          With commit held, a split store forwards to the largest a
                        under an aligned load, a split store under a split load): the load
                        is written back only after the store's line write, and the
                        partial-overlap counter counts each
+split_store_one_write  Split stores whose halves share a line, on both threads at once so
+                       that the threads share the write port, 48 rounds. A round holds the
+                       split store alone (its CSB empty), behind an older store of another
+                       line, behind an older store of another word of its own line, or
+                       between two older stores of other lines and a younger byte store of
+                       its own line. Each split store has a line of its own, and its bytes
+                       must reach the cache in exactly one line write, done at once, whose
+                       mask holds both halves. Values against the model and final memory
 split_latency          Lone loads with warm lines and TLB: aligned, split across a word, a
                        line and a page. Then, with a fill latency of 10, an aligned miss and
                        split loads with only the first or only the second half's line

@@ -55,6 +55,8 @@ module blsu_csb
   csb_idx_t    [NumThreads-1:0]                 head_d;
   csb_idx_t    [NumThreads-1:0]                 tail_q;
   csb_idx_t    [NumThreads-1:0]                 tail_d;
+  logic        [NumThreads-1:0]                 open_q;  // youngest entry waits for a second half
+  logic        [NumThreads-1:0]                 open_d;
 
   // HEAD CONTROL
   head_state_e [NumThreads-1:0]                 state_q;
@@ -75,6 +77,7 @@ module blsu_csb
   logic        [NumThreads-1:0]                 nonempty;
   logic        [NumThreads-1:0]                 full;
   logic        [NumThreads-1:0]                 write_req;
+  logic        [NumThreads-1:0]                 head_open;
   logic        [NumThreads-1:0]                 window_held;  // head line in an atomic window
   logic        [NumThreads-1:0]                 atomic_req;
   logic        [NumThreads-1:0]                 port_grant;
@@ -147,7 +150,8 @@ module blsu_csb
       full[t]      = &valid_q[t];
       window_held[t] = atomic_window_i.valid && (atomic_window_i.thread != thread_t'(t))
           && (atomic_window_i.line == line_q[t][head_q[t]]);
-      write_req[t] = nonempty[t] && (state_q[t] == HeadReady) && !window_held[t];
+      head_open[t] = open_q[t] && (head_q[t] == youngest[t]);
+      write_req[t] = nonempty[t] && (state_q[t] == HeadReady) && !window_held[t] && !head_open[t];
       atomic_req[t] = atomic_write_i.valid && (atomic_write_i.thread == thread_t'(t));
       own_req[t]   = state_q[t] == HeadNeedOwn;
     end
@@ -295,6 +299,15 @@ module blsu_csb
   // TRANSFER FROM THE STORE QUEUE
   // A store merges into the youngest entry of its line unless that entry has been
   // granted the port, including a grant in this cycle.
+  // The entry that takes a split store's first half stays off the port until the next
+  // transfer, which is the second half, so a store inside one line is written once. A
+  // grant in between would seal the entry and send the halves in two writes.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      open_d[t] = accept[t] ? xfer_i[t].first_half : open_q[t];
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       merge_ok[t] = valid_q[t][youngest[t]] && !sealed_q[t][youngest[t]]
@@ -341,6 +354,7 @@ module blsu_csb
       sealed_q <= '0;
       head_q   <= '0;
       tail_q   <= '0;
+      open_q   <= '0;
       for (int t = 0; t < NumThreads; t++) begin
         state_q[t] <= HeadReady;
       end
@@ -360,6 +374,7 @@ module blsu_csb
       sealed_q     <= sealed_d;
       head_q       <= head_d;
       tail_q       <= tail_d;
+      open_q       <= open_d;
       state_q      <= state_d;
       mshr_q       <= mshr_d;
       last_write_q <= last_write_d;
@@ -541,6 +556,12 @@ module blsu_csb
                  (write_grant[t] && atomic_window_i.valid && (atomic_window_i.thread != thread_t'(t)))
                  |-> (line_q[t][head_q[t]] != atomic_window_i.line))
 
+    // the second half follows its first half at once and joins its entry on the same line
+    `BLSU_ASSERT(a_second_half_next, open_q[t] |-> xfer_i[t].valid && !xfer_i[t].first_half)
+    `BLSU_ASSERT(a_second_half_joins,
+                 (open_q[t] && (xfer_i[t].line == line_q[t][youngest[t]])) |-> merge[t])
+    `BLSU_ASSERT(a_open_not_granted, write_grant[t] |-> !head_open[t])
+
     `BLSU_ASSERT(a_xfer_line_word,
                  xfer_i[t].valid |-> (xfer_i[t].word[WordAddrW-1:BankW] == xfer_i[t].line))
     `BLSU_ASSERT(a_xfer_mask, xfer_i[t].valid |-> (xfer_i[t].mask != '0))
@@ -556,6 +577,7 @@ module blsu_csb
 
   `BLSU_COVER(c_merge, |merge)
   `BLSU_COVER(c_merge_when_full, merge[0] && full[0])
+  `BLSU_COVER(c_second_half_joins_head, merge[0] && open_q[0] && (head_q[0] == youngest[0]))
   `BLSU_COVER(c_both_request, &write_req)
   `BLSU_COVER(c_refused, |write_refused)
   `BLSU_COVER(c_fill_in_grant_cycle, |fill_now)

@@ -470,6 +470,7 @@ package blsu_pkg;
 
   typedef struct packed {
     logic                 valid;
+    logic                 first_half;  // a split store's first half, its second half is next
     line_addr_t           line;
     word_addr_t           word;
     byte_mask_t           mask;

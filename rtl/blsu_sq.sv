@@ -527,6 +527,7 @@ module blsu_sq
             xfer_o[t].mask = mask_high[entry];
             xfer_o[t].data = wide_data[2*XlenW-1:XlenW];
           end else begin
+            xfer_o[t].first_half = split[entry];
             xfer_o[t].line = pa[entry][PaW-1:LineOffW];
             xfer_o[t].word = pa[entry][PaW-1:WordOffW];
             xfer_o[t].mask = mask[entry];

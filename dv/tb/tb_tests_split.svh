@@ -702,6 +702,99 @@ task automatic test_split_forward();
   pass();
 endtask
 
+// ONE WRITE PER SPLIT STORE
+// Split stores whose halves share a line, on both threads at once so the
+// threads share the write port. A round holds the split store alone, or behind
+// an older store of another line, or behind an older store of its own line, or
+// between older stores of other lines and a younger store of its own line.
+// Each split store gets a line of its own, and its bytes must reach the cache in
+// exactly one line write whose mask holds both halves.
+typedef struct {
+  int              thread;
+  longint unsigned va;
+  longint unsigned line;
+  bit [LineBytes-1:0] bytes;
+} split_store_t;
+
+localparam int OneWriteRounds = 48;
+
+task automatic test_split_store_one_write();
+  split_store_t stores[$];
+  int checked;
+  split_setup();
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  for (int thread = 0; thread < NumThreads; thread++) map_split_pages(thread, '{PageOk, PageOk});
+  env.warm_everything();
+  split_start(1);
+
+  for (int round = 0; round < OneWriteRounds; round++) begin
+    int kind;
+    kind = round % 4;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      mem_size_e size;
+      int word;
+      int other_word;
+      longint unsigned line_va;
+      longint unsigned other_va;
+      split_store_t store;
+      size = mem_size_e'(rng.range(1, 3));
+      word = rng.range(0, Banks - 2);
+      other_word = word + 2 < Banks ? Banks - 1 : 0;
+      line_va = split_page(thread, 0) + longint'(round * LineBytes);
+      other_va = split_page(thread, 1) + longint'(round * LineBytes + rng.range(0, Banks - 1) * WordBytes);
+      store.thread = thread;
+      store.va = line_va + longint'(word * WordBytes + rng.range(WordBytes - size_bytes(size) + 1, WordBytes - 1));
+      store.line = line_pa(thread, store.va);
+      store.bytes = '0;
+      for (int offset = 0; offset < size_bytes(size); offset++) store.bytes[int'(store.va % LineBytes) + offset] = 1'b1;
+      stores.push_back(store);
+
+      case (kind)
+        1: env.add(thread, env.store(other_va, SizeDouble, rng.next()));
+        2: env.add(thread, env.store(line_va + longint'(other_word * WordBytes), SizeDouble, rng.next()));
+        3: begin
+          env.add(thread, env.store(other_va, SizeDouble, rng.next()));
+          env.add(thread, env.store(other_va ^ longint'(WordBytes), SizeWord, rng.next()));
+        end
+        default: ;
+      endcase
+      env.add(thread, env.store(store.va, size, rng.next()));
+      if (kind == 3) env.add(thread, env.store(line_va + longint'(other_word * WordBytes), SizeByte, rng.next()));
+      env.add(thread, env.load(store.va, size));
+    end
+    run_programs();
+    wait_quiet(500);
+  end
+  finish_checks();
+
+  checked = 0;
+  foreach (stores[position]) begin
+    split_store_t store;
+    int writes;
+    string seen;
+    store = stores[position];
+    writes = 0;
+    seen = "";
+    foreach (env.l1.write_log[index]) begin
+      tb_write_log_t write;
+      write = env.l1.write_log[index];
+      if (write.thread != store.thread || write.line != store.line || (write.mask & store.bytes) == 0) continue;
+      writes++;
+      seen = {seen, $sformatf(" cycle %0d mask %h%0s", write.cycle, write.mask, write.done ? "" : " not writable")};
+      if (!write.done || (write.mask & store.bytes) != store.bytes) writes++;
+    end
+    if (writes != 1) begin
+      fail($sformatf("thread %0d split store at VA %h (bytes %h of line %h) reached the cache in:%0s; one line write of both halves expected",
+                     store.thread, store.va, store.bytes, store.line << LineOffW, seen));
+    end
+    checked++;
+  end
+  for (int thread = 0; thread < NumThreads; thread++) expect_exceptions(thread, 0);
+  note($sformatf("%0d split stores inside one line, each in one line write", checked));
+  pass();
+endtask
+
 // LATENCY
 function automatic int split_median(int values[$]);
   values.sort();
@@ -987,6 +1080,7 @@ task automatic run_split_test(string name, output bit found);
     "split_fault_order": test_split_fault_order();
     "split_fault_effects": test_split_fault_effects();
     "split_forward": test_split_forward();
+    "split_store_one_write": test_split_store_one_write();
     "split_latency": test_split_latency();
     "split_replay": test_split_replay();
     "split_violation_page": test_split_violation_page();

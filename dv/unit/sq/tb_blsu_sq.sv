@@ -1127,6 +1127,10 @@ module tb_blsu_sq;
         end
       end
       check(xfer_o[t].valid == (oldest >= 0), $sformatf("xfer[%0d] valid", t));
+      if (oldest >= 0 && xfer_o[t].valid) begin
+        check(xfer_o[t].first_half == (crossing(oldest) && !m[oldest].first_moved), $sformatf(
+              "xfer[%0d] first-half flag of entry %0d", t, oldest));
+      end
       if (oldest >= 0 && xfer_o[t].valid && crossing(oldest) && m[oldest].first_moved) begin
         check(xfer_o[t].line == m[oldest].pa_high[PaW-1:LineOffW] && xfer_o[t].word == word_of(
               m[oldest].pa_high) && xfer_o[t].mask == mask_high_of(

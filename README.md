@@ -103,8 +103,6 @@ its runs, so a listed run does not fail `make test`. In short:
   progress, and wording that differs between the interface and the design
   notes (B-11).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
-- A split store whose halves fall in one line may be written in two line
-  writes.
 - Timing is not met (see Timing). Coverage, formal proofs in CI and the placed
   and routed build are not run.
 
