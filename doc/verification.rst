@@ -886,6 +886,24 @@ On the build with split accesses we ran every test above once (seeds 101 to
 The corrected ``split_fault_effects`` and ``split_forward`` have not been run
 yet, and neither has the full list.
 
+Three later changes have their own tests: the fault order of a split load
+(``split_fault_order``), one line write for a split store inside a line
+(``split_store_one_write``) and the speculation monitor's byte compare for a
+store across a page (``split_violation_page``). On a build of these tests with
+the RTL and the monitor from before the changes, ``split_fault_order`` 1 and 2
+fail at a load whose first half faults once walked and which reported its
+second half's fault, ``split_store_one_write`` 1 fails at a split store written
+in two line writes, and ``split_violation_page`` 1 fails at the monitor's check
+of the violation request for a load inside the second half. On the changed
+build every run of the test list passes (102 runs, among them the corrected
+``split_fault_effects`` and ``split_forward``, with the interrupt sweep reading
+the compiled programs' traces), and so do the 14 replays of the compiled
+programs on one thread and on both. The SQ unit
+testbench, which now checks the first-half flag of every transfer, passes with
+seeds 1 and 2 (5,632,951 and 5,657,600 checks). ``make lint`` and ``make elab``
+are clean. The CSB's formal harness leaves the new flag free and has not been
+run.
+
 Measurements
 ------------
 
