@@ -922,6 +922,16 @@ split_faults           Crossing loads and stores of every size whose second half
                        one. Cause and value of each exception, the exception count, and no
                        cache read, line write or miss request on the lines only faulting
                        ops use, including the good half of a faulting op
+split_fault_order      Split loads across a page on both threads, each half on a page that is
+                       normal, has a page fault or an access fault, and is held by the TLB or
+                       missing from it. Every one of the 36 pairings runs once per thread on
+                       its own pair of pages, one pairing at a time, so that no older
+                       exception flushes the load and runs it again after the walk. The load
+                       must take the first half's fault with the load's address, else wait
+                       for the first half's walk, else take the second half's fault with the
+                       first byte of the next word. Cause and value of every load (none for a
+                       clean one), the exception count, a walk of every missing page the load
+                       had to wait for, and the port monitor
 split_fault_effects    A doubleword store faulting on its second half (every fourth round an
                        aligned store on a page-fault page), its exception held back by an
                        older load whose base is late. A younger load of its first word
@@ -940,6 +950,14 @@ split_forward          With commit held, a split store forwards to the largest a
                        under an aligned load, a split store under a split load): the load
                        is written back only after the store's line write, and the
                        partial-overlap counter counts each
+split_store_one_write  Split stores whose halves share a line, on both threads at once so
+                       that the threads share the write port, 48 rounds. A round holds the
+                       split store alone (its CSB empty), behind an older store of another
+                       line, behind an older store of another word of its own line, or
+                       between two older stores of other lines and a younger byte store of
+                       its own line. Each split store has a line of its own, and its bytes
+                       must reach the cache in exactly one line write, done at once, whose
+                       mask holds both halves. Values against the model and final memory
 split_latency          Lone loads with warm lines and TLB: aligned, split across a word, a
                        line and a page. Then, with a fill latency of 10, an aligned miss and
                        split loads with only the first or only the second half's line
@@ -950,6 +968,14 @@ split_replay           A split load executed ahead of an older doubleword store 
                        by an older load must be named by a snoop request in the cycle after
                        an L2 invalidation, with another hart's write, of its second half's
                        line. Six rounds of each, and the violation and snoop counters
+split_violation_page   A doubleword store across a page, its base late, and a younger load
+                       that executes first, 12 rounds: a byte inside the second half on the
+                       next page, the last byte of the first half, or a doubleword on the
+                       next page past the store. The two virtual pages lie on unrelated
+                       physical pages. The speculation monitor checks each violation request
+                       against the physical bytes of both halves. One request in the cycle
+                       after the store's S3 for the first two kinds, none for the third, and
+                       the violation counter
 fault_aligned          Aligned page and access faults of every size, loads and stores, on
                        both threads, each followed by a store and loads misaligned inside one
                        word, which execute normally. Cause and value of each exception, the
@@ -989,6 +1015,24 @@ On the build with split accesses we ran every test above once (seeds 101 to
 
 The corrected ``split_fault_effects`` and ``split_forward`` have not been run
 yet, and neither has the full list.
+
+Three later changes have their own tests: the fault order of a split load
+(``split_fault_order``), one line write for a split store inside a line
+(``split_store_one_write``) and the speculation monitor's byte compare for a
+store across a page (``split_violation_page``). On a build of these tests with
+the RTL and the monitor from before the changes, ``split_fault_order`` 1 and 2
+fail at a load whose first half faults once walked and which reported its
+second half's fault, ``split_store_one_write`` 1 fails at a split store written
+in two line writes, and ``split_violation_page`` 1 fails at the monitor's check
+of the violation request for a load inside the second half. On the changed
+build every run of the test list passes (102 runs, among them the corrected
+``split_fault_effects`` and ``split_forward``, with the interrupt sweep reading
+the compiled programs' traces), and so do the 14 replays of the compiled
+programs on one thread and on both. The SQ unit
+testbench, which now checks the first-half flag of every transfer, passes with
+seeds 1 and 2 (5,632,951 and 5,657,600 checks). ``make lint`` and ``make elab``
+are clean. The CSB's formal harness leaves the new flag free and has not been
+run.
 
 Measurements
 ------------

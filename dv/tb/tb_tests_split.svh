@@ -380,6 +380,121 @@ task automatic test_split_faults();
   pass();
 endtask
 
+// FAULT ORDER
+// Each half of a split load lands on its own page, which is normal, a page
+// fault or an access fault, and is held by the TLB or missing from it. Every
+// pairing runs once per thread on a fresh pair of pages, so a missing page is
+// walked by this load alone. The cases run one after the other, so that no
+// older exception flushes the load and makes it run again after the walk. The
+// load reports the first half's fault, else waits for the first half's walk,
+// else reports the second half's fault.
+localparam int OrderKinds = 6;  // three page states, held or missing
+
+function automatic page_status_e order_status(int kind);
+  return kind % 3 == 0 ? PageOk : kind % 3 == 1 ? PagePageFault : PageAccessFault;
+endfunction
+
+function automatic exc_cause_e order_cause(int kind);
+  return kind % 3 == 0 ? ExcNone : kind % 3 == 1 ? ExcLoadPage : ExcLoadAccess;
+endfunction
+
+function automatic bit order_missing(int kind);
+  return kind >= 3;
+endfunction
+
+task automatic test_split_fault_order();
+  int load_ops[NumThreads][$];
+  exc_cause_e load_causes[NumThreads][$];
+  longint unsigned load_tvals[NumThreads][$];
+  longint unsigned walked[NumThreads][$];  // missing pages the load must have waited for
+
+  split_setup();
+  knobs.flush_mispredict = 0;
+  knobs.flush_interrupt = 0;
+  knobs.evict_rate = 0;
+  knobs.l2_inval_rate = 0;
+  env.tlb.set_capacity(1024);
+
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    page_status_e statuses[$];
+    for (int pair = 0; pair < OrderKinds * OrderKinds; pair++) begin
+      statuses.push_back(order_status(pair / OrderKinds));
+      statuses.push_back(order_status(pair % OrderKinds));
+    end
+    statuses.push_back(PageOk);
+    map_split_pages(thread, statuses);
+    for (int page = 0; page < statuses.size(); page++) begin
+      int kind;
+      kind = page % 2 == 0 ? (page / 2) / OrderKinds : (page / 2) % OrderKinds;
+      if (page == statuses.size() - 1 || !order_missing(kind)) begin
+        env.tlb.spaces[thread].install(split_page(thread, page) >> PageBits);
+      end
+    end
+  end
+
+  split_start(1);
+  for (int pair = 0; pair < OrderKinds * OrderKinds; pair++) begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      int first;
+      int second;
+      mem_size_e size;
+      longint unsigned va;
+      longint unsigned high;
+      longint unsigned clean;
+      exc_cause_e cause;
+      longint unsigned tval;
+      first = pair / OrderKinds;
+      second = pair % OrderKinds;
+      size = mem_size_e'(1 + pair % 3);
+      va = split_page(thread, 2 * pair + 1) - WordBytes + longint'(rng.range(WordBytes - size_bytes(size) + 1,
+                                                                            WordBytes - 1));
+      high = split_page(thread, 2 * pair + 1);
+
+      // first fault, first walk, second fault
+      cause = ExcNone;
+      tval = 0;
+      if (order_cause(first) != ExcNone) begin
+        cause = order_cause(first);
+        tval = va;
+      end else if (order_cause(second) != ExcNone) begin
+        cause = order_cause(second);
+        tval = high;
+      end
+      if (order_missing(first)) walked[thread].push_back(va >> PageBits);
+      if (order_missing(second) && order_cause(first) == ExcNone) walked[thread].push_back(high >> PageBits);
+
+      load_ops[thread].push_back(program_size(thread));
+      load_causes[thread].push_back(cause);
+      load_tvals[thread].push_back(tval);
+      env.add(thread, env.load(va, size, 1'(rng.range(0, 1))));
+
+      clean = split_page(thread, 2 * OrderKinds * OrderKinds) +
+          longint'(rng.range(0, LinesPerPage - 1) * LineBytes + rng.range(0, Banks - 1) * WordBytes);
+      env.add(thread, env.store(clean, SizeWord, rng.next()));
+      env.add(thread, env.load(clean, SizeDouble, 1));
+    end
+    run_programs();
+  end
+  finish_checks();
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    int faults;
+    faults = 0;
+    foreach (load_ops[thread][position]) begin
+      if (load_causes[thread][position] != ExcNone) faults++;
+      expect_fault(thread, load_ops[thread][position], load_causes[thread][position], load_tvals[thread][position]);
+    end
+    expect_exceptions(thread, faults);
+    foreach (walked[thread][position]) begin
+      if (!env.tlb.spaces[thread].holds(walked[thread][position])) begin
+        fail($sformatf("thread %0d: page %h was never walked, so no split load waited for it", thread,
+                       walked[thread][position] << PageBits));
+      end
+    end
+  end
+  note($sformatf("%0d faulting TLB answers, none used at the cache ports", split_fault_answers));
+  pass();
+endtask
+
 // A store that faults on its second half (every fourth round an aligned store
 // on a faulting page) behind a load whose base is held, so the exception waits
 // at the head. Younger loads of its bytes execute before and after it
@@ -587,6 +702,99 @@ task automatic test_split_forward();
   pass();
 endtask
 
+// ONE WRITE PER SPLIT STORE
+// Split stores whose halves share a line, on both threads at once so the
+// threads share the write port. A round holds the split store alone, or behind
+// an older store of another line, or behind an older store of its own line, or
+// between older stores of other lines and a younger store of its own line.
+// Each split store gets a line of its own, and its bytes must reach the cache in
+// exactly one line write whose mask holds both halves.
+typedef struct {
+  int              thread;
+  longint unsigned va;
+  longint unsigned line;
+  bit [LineBytes-1:0] bytes;
+} split_store_t;
+
+localparam int OneWriteRounds = 48;
+
+task automatic test_split_store_one_write();
+  split_store_t stores[$];
+  int checked;
+  split_setup();
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  for (int thread = 0; thread < NumThreads; thread++) map_split_pages(thread, '{PageOk, PageOk});
+  env.warm_everything();
+  split_start(1);
+
+  for (int round = 0; round < OneWriteRounds; round++) begin
+    int kind;
+    kind = round % 4;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      mem_size_e size;
+      int word;
+      int other_word;
+      longint unsigned line_va;
+      longint unsigned other_va;
+      split_store_t store;
+      size = mem_size_e'(rng.range(1, 3));
+      word = rng.range(0, Banks - 2);
+      other_word = word + 2 < Banks ? Banks - 1 : 0;
+      line_va = split_page(thread, 0) + longint'(round * LineBytes);
+      other_va = split_page(thread, 1) + longint'(round * LineBytes + rng.range(0, Banks - 1) * WordBytes);
+      store.thread = thread;
+      store.va = line_va + longint'(word * WordBytes + rng.range(WordBytes - size_bytes(size) + 1, WordBytes - 1));
+      store.line = line_pa(thread, store.va);
+      store.bytes = '0;
+      for (int offset = 0; offset < size_bytes(size); offset++) store.bytes[int'(store.va % LineBytes) + offset] = 1'b1;
+      stores.push_back(store);
+
+      case (kind)
+        1: env.add(thread, env.store(other_va, SizeDouble, rng.next()));
+        2: env.add(thread, env.store(line_va + longint'(other_word * WordBytes), SizeDouble, rng.next()));
+        3: begin
+          env.add(thread, env.store(other_va, SizeDouble, rng.next()));
+          env.add(thread, env.store(other_va ^ longint'(WordBytes), SizeWord, rng.next()));
+        end
+        default: ;
+      endcase
+      env.add(thread, env.store(store.va, size, rng.next()));
+      if (kind == 3) env.add(thread, env.store(line_va + longint'(other_word * WordBytes), SizeByte, rng.next()));
+      env.add(thread, env.load(store.va, size));
+    end
+    run_programs();
+    wait_quiet(500);
+  end
+  finish_checks();
+
+  checked = 0;
+  foreach (stores[position]) begin
+    split_store_t store;
+    int writes;
+    string seen;
+    store = stores[position];
+    writes = 0;
+    seen = "";
+    foreach (env.l1.write_log[index]) begin
+      tb_write_log_t write;
+      write = env.l1.write_log[index];
+      if (write.thread != store.thread || write.line != store.line || (write.mask & store.bytes) == 0) continue;
+      writes++;
+      seen = {seen, $sformatf(" cycle %0d mask %h%0s", write.cycle, write.mask, write.done ? "" : " not writable")};
+      if (!write.done || (write.mask & store.bytes) != store.bytes) writes++;
+    end
+    if (writes != 1) begin
+      fail($sformatf("thread %0d split store at VA %h (bytes %h of line %h) reached the cache in:%0s; one line write of both halves expected",
+                     store.thread, store.va, store.bytes, store.line << LineOffW, seen));
+    end
+    checked++;
+  end
+  for (int thread = 0; thread < NumThreads; thread++) expect_exceptions(thread, 0);
+  note($sformatf("%0d split stores inside one line, each in one line write", checked));
+  pass();
+endtask
+
 // LATENCY
 function automatic int split_median(int values[$]);
   values.sort();
@@ -727,6 +935,76 @@ task automatic test_split_replay();
   pass();
 endtask
 
+// SPLIT STORE ACROSS A PAGE, SPECULATION MONITOR
+// A doubleword store across a page, its base late, and one younger load that
+// executes first: inside the second half on the next page, inside the first
+// half, or on the next page past the store. The two virtual pages sit on
+// unrelated physical pages, so the speculation monitor must compare the
+// physical bytes of each half on its own.
+localparam int PageViolationRounds = 12;
+
+task automatic test_split_violation_page();
+  int stores[$];
+  int loads[$];
+  page_status_e statuses[$];
+  split_setup();
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  for (int page = 0; page <= PageViolationRounds; page++) statuses.push_back(PageOk);
+  map_split_pages(0, statuses);
+  map_split_pages(1, '{PageOk});
+  env.warm_everything();
+  fork
+    watch_speculation();
+  join_none
+
+  for (int round = 0; round < PageViolationRounds; round++) begin
+    longint unsigned next_page;
+    longint unsigned load_va;
+    mem_size_e load_size;
+    int offset;
+    next_page = split_page(0, round + 1);
+    offset = 1 + round % 7;
+    case (round % 3)
+      0: begin  // second half
+        load_va = next_page + longint'(rng.range(0, offset - 1));
+        load_size = SizeByte;
+      end
+      1: begin  // first half
+        load_va = next_page - 1;
+        load_size = SizeByte;
+      end
+      default: begin  // past the store
+        load_va = next_page + WordBytes;
+        load_size = SizeDouble;
+      end
+    endcase
+    stores.push_back(program_size(0));
+    env.add(0, with_operands(with_hold(env.store(next_page - WordBytes + longint'(offset), SizeDouble, rng.next()),
+                                       HoldOlderIdle, 1), 10, OperandWithDispatch));
+    loads.push_back(program_size(0));
+    env.add(0, with_operands(env.load(load_va, load_size, 1'(rng.range(0, 1))), OperandWithDispatch, 0));
+  end
+  split_start(0);
+  run_programs();
+  finish_checks();
+
+  foreach (loads[round]) begin
+    tb_flight store;
+    tb_flight load;
+    store = flight_of(0, stores[round]);
+    load = first_flight(0, loads[round]);
+    if (round % 3 == 2) begin
+      expect_passed(load, store);
+      expect_no_request(load, "it lies past the store's second half");
+    end else begin
+      expect_violation(load, store);
+    end
+  end
+  expect_counter(0, ViolationCounter, 2 * PageViolationRounds / 3, "violation");
+  pass();
+endtask
+
 // ALIGNED FAULTS
 // Page and access faults of every size on both threads, between clean ops,
 // and plain accesses misaligned inside one word, which execute normally.
@@ -799,10 +1077,13 @@ task automatic run_split_test(string name, output bit found);
   case (name)
     "split_values": test_split_values();
     "split_faults": test_split_faults();
+    "split_fault_order": test_split_fault_order();
     "split_fault_effects": test_split_fault_effects();
     "split_forward": test_split_forward();
+    "split_store_one_write": test_split_store_one_write();
     "split_latency": test_split_latency();
     "split_replay": test_split_replay();
+    "split_violation_page": test_split_violation_page();
     "fault_aligned": test_fault_aligned();
     default: found = 0;
   endcase
