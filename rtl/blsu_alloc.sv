@@ -86,8 +86,8 @@ module blsu_alloc
   end
 
   // QUEUES
-  // A thread held back by the fair share keeps its loads in the LQ, so its pool
-  // borrowing is capped there. The SQ pool stays open.
+  // A thread held back by the fair share keeps its loads in the LQ, so it takes no pool
+  // entry there while the other thread holds LQ entries. The SQ pool stays open.
   logic [NumThreads-1:0][LanesPerThread-1:0][LqIdxW-1:0] lq_index;
   logic [NumThreads-1:0][LanesPerThread-1:0][SqIdxW-1:0] sq_index;
   logic [NumThreads-1:0][LanesPerThread-1:0] lq_gen;

@@ -25,7 +25,7 @@ module blsu_alloc_queue
 
   localparam int unsigned Half = Entries / NumThreads;
   localparam int unsigned Pool = Entries - NumThreads * Reserve;
-  localparam int unsigned CappedHeld = Reserve + Pool / 2;  // most a capped thread can hold
+  localparam int unsigned CappedHeld = Reserve;  // most a capped thread takes beside its partner
   localparam int unsigned Candidates = LanesPerThread;
   localparam int unsigned WideW = CountW + 1;
 
@@ -154,6 +154,7 @@ module blsu_alloc_queue
   wide_count_t [NumThreads-1:0] share;
   wide_count_t [NumThreads-1:0] uncapped;
   wide_count_t [NumThreads-1:0] cap_room;
+  logic [NumThreads-1:0] partner_active;  // partner holds an entry, from the registers
   wide_count_t [NumThreads-1:0] available;
   wide_count_t free_count;
   wide_count_t pool_free;
@@ -186,7 +187,10 @@ module blsu_alloc_queue
     end
 
     // Capped pool share
+    // The cap applies only while the partner holds an entry. It is read from held_q to
+    // keep it off the release path into the credits.
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      partner_active[thread] = held_q[NumThreads-1-thread] != '0;
       uncapped[thread] = owed[thread] + share[thread];
       cap_room[thread] = (held_d[thread] < CountW'(CappedHeld))
           ? WideW'(CappedHeld) - WideW'(held_d[thread]) : '0;
@@ -196,7 +200,8 @@ module blsu_alloc_queue
       if (strict_i) begin
         available[thread] = (held_d[thread] < CountW'(Half))
             ? WideW'(Half) - WideW'(held_d[thread]) : '0;
-      end else if (pool_cap_i[thread] && (cap_room[thread] < uncapped[thread])) begin
+      end else if (pool_cap_i[thread] && partner_active[thread]
+                   && (cap_room[thread] < uncapped[thread])) begin
         available[thread] = cap_room[thread];
       end else begin
         available[thread] = uncapped[thread];
@@ -246,7 +251,7 @@ module blsu_alloc_queue
     end else begin
       shared_credit_q <= !strict_i && !mode_pending_i;
       strict_credit_q <= strict_i && !mode_pending_i;
-      capped_credit_q <= strict_i ? '0 : pool_cap_i;
+      capped_credit_q <= strict_i ? '0 : pool_cap_i & partner_active;
     end
   end
 

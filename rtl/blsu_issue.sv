@@ -17,6 +17,9 @@ module blsu_issue
     input  lq_vec_t                                           lq_pending_i,
     input  lq_vec_t                                           lq_capped_i,
     input  logic         [NumThreads-1:0]                     miss_waiting_i,
+    input  logic                                              atomic_hold_i,  // pick cycle before the atomic's read
+    input  thread_t                                           atomic_thread_i,
+    input  logic         [     BankW-1:0]                     atomic_bank_i,
     input  sq_vec_t                                           sta_ready_i,
     input  sq_vec_t                                           sq_thread_i,
     /* verilator lint_off UNUSEDSIGNAL */  // valid, outcome and reason only
@@ -188,30 +191,35 @@ module blsu_issue
   // it behind even then, so a partner with nothing on pipe 1 still leaves it both pipes.
   // The reordered matrices come from flops only, so they settle before the ready vector.
   // The owed pick can take pipe 0 from a partner whose loads are all on one bank, so the
-  // window bounds that partner's loss to 1 / FairWindow.
+  // window bounds that partner's loss to 1 / FairWindow. An owed pick of a crossing load
+  // also takes pipe 1 and counts as two, so the next one comes a whole window later.
+  // The atomic's held cycle counts as a pick of the atomic's thread.
   localparam int unsigned FairWindow = 16;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
-  // A held-back sequential stream sees miss_waiting_i drop between lines. The thread stays
-  // on misses for MissHoldCycles after it, and until MissClearPicks of its own first-time
-  // picks in a row have been written back without a miss. The count covers byte and
-  // halfword streams, whose lines outlast the hold, to avoid releasing a backlog of old
-  // loads into age order. Replays are left out. A pick counts only at its P3 result, so
-  // the first load of a new line cannot complete the count before its miss shows.
-  localparam int unsigned MissHoldCycles = 128;
-  localparam int unsigned MissHoldW = $clog2(MissHoldCycles);
-  localparam int unsigned MissClearPicks = 64;
-  localparam int unsigned ClearCountW = $clog2(MissClearPicks + 1);
+  // A thread goes on misses by rate. A cycle with a miss outcome of the thread in P3 adds
+  // MissWeight to its score and each clean first-time write-back takes one away, so the
+  // score passes MissWeight only at more than one miss per MissWeight clean loads. Replays
+  // are left out. A load counts at its P3 outcome, so the first load of a new line shows
+  // its miss before the loads behind it can count. A thread on misses stays there while
+  // miss_waiting_i is set, to avoid releasing a held-back backlog into age order.
+  localparam int unsigned MissWeight = 128;
+  localparam int unsigned ScoreMax = 2 * MissWeight;
+  localparam int unsigned ScoreW = $clog2(ScoreMax + 1);
 
-  logic [NumThreads-1:0][MissHoldW-1:0] miss_hold_d, miss_hold_q;
-  logic [NumThreads-1:0][ClearCountW-1:0] clear_picks_d, clear_picks_q;  // clean results since a miss
+  logic [NumThreads-1:0][ScoreW-1:0] miss_score_d, miss_score_q;
+  logic [NumThreads-1:0][ScoreW:0] score_sum;
   logic [NumThreads-1:0] miss_in_p3;
   logic [NumThreads-1:0][PickCountW-1:0] clean_in_p3;  // first-time picks written back
   logic [NumThreads-1:0] miss_result_q;
   logic [NumThreads-1:0][PickCountW-1:0] clean_result_q;
   logic [NumThreads-1:0] on_misses;
+  logic [NumThreads-1:0] on_misses_q;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
+  logic [NumThreads-1:0] split_debt_d, split_debt_q;  // last owed pick crossed its word
+  logic [NumThreads-1:0] fair_pick;  // a pick or the atomic's held cycle
+  logic [NumThreads-1:0] window_over;
   logic [NumThreads-1:0] yielding;
   logic [NumThreads-1:0] owed;
   logic [NumThreads-1:0] owed_pick;  // yielding thread ahead on pipe 0 this cycle
@@ -226,7 +234,8 @@ module blsu_issue
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       yielding[thread] = yield_q[thread] && !config_i.strict;
-      owed[thread] = idle_q[thread] == FairCountW'(FairWindow - 1);
+      window_over[thread] = idle_q[thread] == FairCountW'(FairWindow - 1);
+      owed[thread] = window_over[thread] && !split_debt_q[thread];
       owed_pick[thread] = yielding[thread] && owed[thread];
     end
     reordered   = |yielding;
@@ -248,23 +257,29 @@ module blsu_issue
   // ELIGIBILITY
   // A thread one below its cap gets first-time picks on pipe 0 only. That keeps pipe 1
   // independent of pipe 0's thread, so the bank winners can be formed in parallel.
+  // The atomic reads on port 0 two cycles (strict three) after its held cycle, so that
+  // cycle picks nothing on pipe 0 and nothing on the atomic's bank on pipe 1.
   lq_vec_t first_time_allowed;
+  lq_vec_t eligible_any;
   lq_vec_t eligible_pipe0;
   lq_vec_t eligible_pipe1;
   lq_vec_t pipe0_only;
+  lq_vec_t on_atomic_bank;
 
   always_comb begin
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
       first_time_allowed[entry] = lq_replay_i[entry] | oldest_pending[entry]
           | ~at_cap[lq_thread_i[entry]];
     end
-    eligible_pipe0 = lq_ready_i & lq_in_slot & first_time_allowed;
+    eligible_any   = lq_ready_i & lq_in_slot & first_time_allowed;
+    eligible_pipe0 = eligible_any & ~{LqEntries{atomic_hold_i}};
 
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
       pipe0_only[entry] = one_below_cap[lq_thread_i[entry]] & ~lq_replay_i[entry]
           & ~oldest_pending[entry];
+      on_atomic_bank[entry] = atomic_hold_i && (lq_bank_i[entry] == atomic_bank_i);
     end
-    eligible_pipe1 = eligible_pipe0 & ~pipe0_only & ~lq_split_i;
+    eligible_pipe1 = eligible_any & ~pipe0_only & ~lq_split_i & ~on_atomic_bank;
   end
 
   // PIPE 0
@@ -469,48 +484,54 @@ module blsu_issue
   // NEXT FAIR-SHARE STATE
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      on_misses[thread] = miss_waiting_i[thread] || (miss_hold_q[thread] != '0)
-          || (clear_picks_q[thread] < ClearCountW'(MissClearPicks));
-      if (miss_result_q[thread]) begin
-        clear_picks_d[thread] = '0;
-      end else if (clear_picks_q[thread] + ClearCountW'(clean_result_q[thread])
-                   >= ClearCountW'(MissClearPicks)) begin
-        clear_picks_d[thread] = ClearCountW'(MissClearPicks);
+      on_misses[thread] = (miss_score_q[thread] > ScoreW'(MissWeight))
+          || (on_misses_q[thread] && miss_waiting_i[thread]);
+      score_sum[thread] = {1'b0, miss_score_q[thread]}
+          + (miss_result_q[thread] ? (ScoreW + 1)'(MissWeight) : '0);
+      if (score_sum[thread] <= (ScoreW + 1)'(clean_result_q[thread])) begin
+        miss_score_d[thread] = '0;
+      end else if (score_sum[thread] - (ScoreW + 1)'(clean_result_q[thread])
+                   >= (ScoreW + 1)'(ScoreMax)) begin
+        miss_score_d[thread] = ScoreW'(ScoreMax);
       end else begin
-        clear_picks_d[thread] = clear_picks_q[thread] + ClearCountW'(clean_result_q[thread]);
-      end
-      if (miss_waiting_i[thread]) begin
-        miss_hold_d[thread] = MissHoldW'(MissHoldCycles - 1);
-      end else if (miss_hold_q[thread] != '0) begin
-        miss_hold_d[thread] = miss_hold_q[thread] - 1'b1;
-      end else begin
-        miss_hold_d[thread] = '0;
+        miss_score_d[thread] = ScoreW'(score_sum[thread] - (ScoreW + 1)'(clean_result_q[thread]));
       end
     end
 
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       yield_d[thread] = !config_i.strict && on_misses[thread] && !on_misses[NumThreads-1-thread];
-      if (thread_picks[thread] != '0) begin
+      fair_pick[thread] = (thread_picks[thread] != '0)
+          || (atomic_hold_i && (atomic_thread_i == thread_t'(thread)));
+      if (fair_pick[thread] || (window_over[thread] && split_debt_q[thread])) begin
         idle_d[thread] = '0;
       end else if (owed[thread]) begin
         idle_d[thread] = idle_q[thread];
       end else begin
         idle_d[thread] = idle_q[thread] + 1'b1;
       end
+      if (owed_pick[thread] && pipe0_split && (pick_thread_now[0] == 1'(thread))) begin
+        split_debt_d[thread] = 1'b1;
+      end else if (!fair_pick[thread] && window_over[thread]) begin
+        split_debt_d[thread] = 1'b0;
+      end else begin
+        split_debt_d[thread] = split_debt_q[thread];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      miss_hold_q   <= '0;
-      clear_picks_q <= {NumThreads{ClearCountW'(MissClearPicks)}};
-      yield_q       <= '0;
-      idle_q        <= '0;
+      miss_score_q <= '0;
+      on_misses_q  <= '0;
+      yield_q      <= '0;
+      idle_q       <= '0;
+      split_debt_q <= '0;
     end else begin
-      miss_hold_q   <= miss_hold_d;
-      clear_picks_q <= clear_picks_d;
-      yield_q       <= yield_d;
-      idle_q        <= idle_d;
+      miss_score_q <= miss_score_d;
+      on_misses_q  <= on_misses;
+      yield_q      <= yield_d;
+      idle_q       <= idle_d;
+      split_debt_q <= split_debt_d;
     end
   end
 
@@ -563,17 +584,17 @@ module blsu_issue
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      has_eligible[thread] = |(eligible_pipe0 & lq_of_thread[thread]);
+      has_eligible[thread] = |(eligible_any & lq_of_thread[thread]);
     end
   end
 
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_fair
     `BLSU_ASSERT(OwedPickTaken,
-                 !owed_pick[thread] || !has_eligible[thread]
+                 !owed_pick[thread] || !has_eligible[thread] || atomic_hold_i
                  || (load_pick_o[0].valid && pick_thread[0] == 1'(thread)))
     `BLSU_ASSERT(YieldingThreadBehind,
                  !yielding[thread] || owed[thread] || !has_eligible[NumThreads-1-thread]
-                 || (load_pick_o[0].valid && pick_thread[0] != 1'(thread)))
+                 || atomic_hold_i || (load_pick_o[0].valid && pick_thread[0] != 1'(thread)))
   end
 
   // First-time picks against the capped count of this cycle
@@ -602,16 +623,21 @@ module blsu_issue
                  !load_result_i[pipe].valid || (p3_thread[pipe] == lq_thread_i[load_result_i[pipe].index]))
   end
 
-  `BLSU_ASSERT(PipeOneNeedsPipeZero, !load_pick_o[1].valid || load_pick_o[0].valid)
+  `BLSU_ASSERT(PipeOneNeedsPipeZero,
+               !load_pick_o[1].valid || load_pick_o[0].valid || atomic_hold_i)
+  `BLSU_ASSERT(HeldPipeZeroFree, !atomic_hold_i || !load_pick_o[0].valid)
+  `BLSU_ASSERT(HeldBankFree,
+               !atomic_hold_i || !load_pick_o[1].valid || (pick_bank[1] != atomic_bank_i))
   `BLSU_ASSERT(SplitOnPipeZero, !load_pick_o[1].valid || !lq_split_i[load_pick_o[1].index])
   `BLSU_ASSERT(SplitTakesPipeOne, !load_split_o || (load_pick_o[0].valid && !load_pick_o[1].valid))
-  `BLSU_ASSERT(PicksOnDifferentBanks, !load_pick_o[1].valid || (pick_bank[0] != pick_bank[1]))
+  `BLSU_ASSERT(PicksOnDifferentBanks,
+               !load_pick_o[1].valid || !load_pick_o[0].valid || (pick_bank[0] != pick_bank[1]))
   `BLSU_ASSERT(
       OneFirstTimePickBelowCap,
-      !load_pick_o[1].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
+      !load_pick_o[1].valid || !load_pick_o[0].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
   `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
-  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_clear
-    `BLSU_ASSERT(ClearPicksBound, clear_picks_q[thread] <= ClearCountW'(MissClearPicks))
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_score
+    `BLSU_ASSERT(MissScoreBound, miss_score_q[thread] <= ScoreW'(ScoreMax))
   end
   `BLSU_ASSERT(BankWinnerPerBank, $countones(bank_winner) <= Banks)
   `BLSU_ASSERT_ONEHOT0(FirstWinnerOnehot, first_winner)

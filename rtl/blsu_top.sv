@@ -240,7 +240,7 @@ module blsu_top
     .config_i       (config_q),
     .slot_thread_i  (slot_next_thread),
     .lane_alloc_i   (lane_alloc),
-    .lq_ready_i     (lq_ready & ~{LqEntries{pick_block}}),
+    .lq_ready_i     (lq_ready),
     .lq_replay_i    (lq_replay),
     .lq_thread_i    (lq_thread),
     .lq_bank_i      (lq_bank),
@@ -248,6 +248,9 @@ module blsu_top
     .lq_pending_i   (lq_pending),
     .lq_capped_i    (lq_capped),
     .miss_waiting_i (miss_waiting),
+    .atomic_hold_i  (pick_block),
+    .atomic_thread_i (atomic_rd.thread),
+    .atomic_bank_i  (atomic_rd.pa[LineOffW-1:WordOffW]),
     .sta_ready_i    (sta_ready),
     .sq_thread_i    (sq_thread),
     .load_result_i  (load_result),
@@ -409,7 +412,7 @@ module blsu_top
   end
 
   // CACHE READ PORTS
-  // The atomic reads on port 0 in a cycle that its pick block has kept free of loads.
+  // The atomic reads on port 0 in a cycle that its held pick has kept free of pipe 0 loads.
   always_comb begin
     cache_rd_valid_o = pipe_rd_valid;
     cache_rd_o       = pipe_rd;
@@ -553,8 +556,11 @@ module blsu_top
   `BLSU_ASSERT(a_strict_miss_owner,
                config_q.strict && miss_valid_o |-> miss_o.thread == slot_thread)
 
-  // The pick block two (strict three) cycles earlier keeps both load pipes off the cache
-  `BLSU_ASSERT(a_atomic_read_alone, atomic_rd_valid |-> pipe_rd_valid == '0)
+  // The held pick two (strict three) cycles earlier keeps pipe 0 off the cache and pipe 1
+  // off the atomic's bank
+  `BLSU_ASSERT(a_atomic_read_alone,
+               atomic_rd_valid |-> !pipe_rd_valid[AtomicReadPort] && (!pipe_rd_valid[1]
+               || pipe_rd[1].pa[LineOffW-1:WordOffW] != atomic_rd.pa[LineOffW-1:WordOffW]))
   `BLSU_ASSERT(a_atomic_window_no_inval, atomic_window.valid |-> !inval_ready_o)
   /* verilator lint_on SYNCASYNCNET */
 

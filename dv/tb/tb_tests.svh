@@ -2128,14 +2128,13 @@ endtask
 // +measured names the measured thread (1 unless given), +fill the fill latency
 // (1 unless given, the shortest the model gives) and +commit_delay the cycles from
 // writeback to commit (1 unless given). A ratio under 0.9, a miss thread under its
-// minimum pick rate or a miss thread over its capped LQ share fails the run.
+// minimum pick rate or a miss thread over its LQ reserve fails the run.
 task automatic test_fairness();
   localparam real FairnessRatio = 0.9;
   localparam int MissPickCycles = 16;  // at least one pick in this many cycles with an eligible load
   localparam int Streams = 3;
   localparam int Patterns = 4;
   localparam int MissPages = 256;
-  localparam int CappedHeld = LqReserve + (LqEntries - NumThreads * LqReserve) / 2;
   int window;
   int warmup;
   int measured;
@@ -2297,10 +2296,10 @@ task automatic test_fairness();
                      measured, measured_idle, real'(held[0]) / real'(window), real'(held[1]) / real'(window),
                      missing, held_most));
 
-      // The thread on misses borrows at most half the pool, so the measured thread keeps its share
-      if (phase > 0 && held_most > CappedHeld) begin
+      // The thread on misses keeps to its reserve, so the measured thread can use the whole pool
+      if (phase > 0 && held_most > LqReserve) begin
         fail($sformatf("stream %0d, %0s misses: thread %0d held %0d LQ entries beside a thread on hits, at most %0d allowed",
-                       stream, pattern_names[pattern], missing, held_most, CappedHeld));
+                       stream, pattern_names[pattern], missing, held_most, LqReserve));
       end
       drop_unissued(0);
       drop_unissued(1);
@@ -2526,6 +2525,7 @@ task automatic run_test();
       if (!found) run_snoop_test(test_name, found);
       if (!found) run_atomic_test(test_name, found);
       if (!found) run_split_test(test_name, found);
+      if (!found) run_fair_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase

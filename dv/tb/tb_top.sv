@@ -369,6 +369,7 @@ module tb_top;
   `include "tb_tests_snoop.svh"
   `include "tb_tests_atomic.svh"
   `include "tb_tests_split.svh"
+  `include "tb_tests_fair.svh"
 
   initial begin : control
     int seed;

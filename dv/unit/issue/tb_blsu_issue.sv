@@ -9,8 +9,8 @@ module tb_blsu_issue;
   localparam int unsigned StreamCycles = 200;
   localparam int unsigned FairWindow = 16;  // a thread on misses is owed a pick after 15 idle cycles
   localparam int unsigned FairCycles = 800;
-  localparam int unsigned MissHoldCycles = 128;  // on misses this long after miss_waiting_i
-  localparam int unsigned MissClearPicks = 64;  // and until this many clean first-time results
+  localparam int unsigned MissWeight = 128;  // score of a miss cycle, on misses above it
+  localparam int unsigned ScoreMax = 2 * MissWeight;
 
   // CLOCK AND RESET
   logic clk_i;
@@ -29,13 +29,18 @@ module tb_blsu_issue;
   lq_vec_t lq_replay_i;
   lq_vec_t lq_thread_i;
   logic [LqEntries-1:0][BankW-1:0] lq_bank_i;
+  lq_vec_t lq_split_i;
   lq_vec_t lq_pending_i;
   lq_vec_t lq_capped_i;
   logic [NumThreads-1:0] miss_waiting_i;
+  logic atomic_hold_i;
+  thread_t atomic_thread_i;
+  logic [BankW-1:0] atomic_bank_i;
   sq_vec_t sta_ready_i;
   sq_vec_t sq_thread_i;
   load_result_t [LoadPipes-1:0] load_result_i;
   lq_pick_t [LoadPipes-1:0] load_pick_o;
+  logic load_split_o;
   logic [NumThreads-1:0] fair_yield_o;
   sq_pick_t sta_pick_o;
   logic [LqEntries-1:0][LqEntries-1:0] lq_older_o;
@@ -51,13 +56,18 @@ module tb_blsu_issue;
     .lq_replay_i,
     .lq_thread_i,
     .lq_bank_i,
+    .lq_split_i,
     .lq_pending_i,
     .lq_capped_i,
     .miss_waiting_i,
+    .atomic_hold_i,
+    .atomic_thread_i,
+    .atomic_bank_i,
     .sta_ready_i,
     .sq_thread_i,
     .load_result_i,
     .load_pick_o,
+    .load_split_o,
     .fair_yield_o,
     .sta_pick_o,
     .lq_older_o,
@@ -76,13 +86,15 @@ module tb_blsu_issue;
   logic [LqEntries-1:0][BankW-1:0] lq_entry_bank;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
-  int unsigned miss_hold[NumThreads];  // cycles the thread stays on misses without miss_waiting_i
-  int unsigned clear_picks[NumThreads];  // clean first-time results since the last miss result
+  int unsigned miss_score[NumThreads];  // miss cycles weighed against clean first-time results
+  logic [NumThreads-1:0] on_misses_before;  // on misses in the cycle before
+  logic [NumThreads-1:0] split_debt;  // last owed pick crossed its word
   logic [NumThreads-1:0] miss_result_before;  // P3 results of the cycle before
   int unsigned clean_result_before[NumThreads];
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
+  logic [NumThreads-1:0] ahead_split;  // that pick crossed its word
   longint cycle_count;
   logic [NumThreads-1:0] bound_at_cap;  // capped count plus picks of the cycle before
   logic [NumThreads-1:0] bound_one_below;
@@ -127,6 +139,10 @@ module tb_blsu_issue;
   int unsigned seen_wait_woken;
   int unsigned seen_p3_kill;
   int unsigned seen_stale_p3;
+  int unsigned seen_held_pipe1;
+  int unsigned seen_held_owed;
+  int unsigned seen_split_owed;
+  int unsigned seen_rare_miss;
 
   typedef struct {
     logic pipe0_valid;
@@ -145,6 +161,8 @@ module tb_blsu_issue;
     logic [NumThreads-1:0] one_below;
     int unsigned capped[NumThreads];
     int oldest_pending[NumThreads];
+    logic pipe0_split;
+    logic [NumThreads-1:0] window_over;
   } expect_t;
 
   expect_t expected;
@@ -216,13 +234,15 @@ module tb_blsu_issue;
   // picks except for the oldest pending load of the thread. The cap is checked against
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
-  // A thread is on misses in a cycle with miss_waiting_i set, MissHoldCycles - 1
-  // cycles after it, and until MissClearPicks P3 results of its first-time picks have
-  // been written back since its last miss result. The results count from the second
-  // cycle after P3. In shared mode a thread that was on misses in the cycle before,
-  // beside a thread that was not, goes behind every load of the other thread. Once it has
-  // gone FairWindow - 1 cycles without a pick it goes ahead on pipe 0, and stays behind on
-  // pipe 1.
+  // A thread is on misses while its score is above MissWeight, or while it was on misses
+  // in the cycle before and has miss_waiting_i set. A cycle with a miss result of the thread
+  // adds MissWeight to the score and each written-back first-time pick takes one away,
+  // within 0 and ScoreMax, from the second cycle after P3. In shared mode a thread that
+  // was on misses in the cycle before, beside a thread that was not, goes behind every load
+  // of the other thread. Once it has gone FairWindow - 1 cycles without a pick it goes ahead
+  // on pipe 0, and stays behind on pipe 1. An owed pick of a crossing load skips the next
+  // owed pick, and the atomic's held cycle counts as a pick of its thread. The held cycle
+  // picks nothing on pipe 0 and nothing on the atomic's bank on pipe 1.
   function automatic expect_t predict();
     expect_t result;
     lq_vec_t eligible;
@@ -247,7 +267,8 @@ module tb_blsu_issue;
         result.one_below[thread] = bound_one_below[thread];
       end
       result.yielding[thread] = yield_state[thread] && !config_i.strict;
-      result.owed[thread] = idle_cycles[thread] == FairWindow - 1;
+      result.window_over[thread] = idle_cycles[thread] == FairWindow - 1;
+      result.owed[thread] = result.window_over[thread] && !split_debt[thread];
     end
 
     eligible = '0;
@@ -276,17 +297,19 @@ module tb_blsu_issue;
       end
     end
 
-    pick = first_lq(eligible, result.pipe0_class);
+    pick = atomic_hold_i ? -1 : first_lq(eligible, result.pipe0_class);
     result.pipe0_valid = pick >= 0;
     result.pipe0_index = (pick >= 0) ? pick : 0;
+    result.pipe0_split = result.pipe0_valid && lq_split_i[result.pipe0_index];
 
     pipe1_candidates = '0;
-    if (result.pipe0_valid) begin
+    if ((result.pipe0_valid && !result.pipe0_split) || atomic_hold_i) begin
       for (int entry = 0; entry < lq_size; entry++) begin
         int thread;
         thread = int'(lq_thread_i[entry]);
-        pipe1_candidates[entry] = eligible[entry]
-            && (lq_bank_i[entry] != lq_bank_i[result.pipe0_index])
+        pipe1_candidates[entry] = eligible[entry] && !lq_split_i[entry]
+            && !(result.pipe0_valid && lq_bank_i[entry] == lq_bank_i[result.pipe0_index])
+            && !(atomic_hold_i && lq_bank_i[entry] == atomic_bank_i)
             && !(result.one_below[thread] && !lq_replay_i[entry]
                  && entry != result.oldest_pending[thread]);
       end
@@ -324,6 +347,8 @@ module tb_blsu_issue;
       check(load_pick_o[1].index == lq_idx_t'(expected.pipe1_index), $sformatf(
             "pipe 1 index %0d, model %0d", load_pick_o[1].index, expected.pipe1_index));
     end
+    check(load_split_o == expected.pipe0_split, $sformatf(
+          "load_split_o %0d, model %0d", load_split_o, expected.pipe0_split));
     check(fair_yield_o == yield_state, $sformatf(
           "fair_yield_o %b, model %b", fair_yield_o, yield_state));
     check(sta_pick_o.valid == expected.sta_valid, $sformatf(
@@ -395,20 +420,29 @@ module tb_blsu_issue;
       check(!pipe1_ahead, $sformatf("thread %0d on misses took pipe 1 ahead of thread %0d",
                                     thread, other));
       if (pipe0_ahead) begin
+        longint spacing;
+        spacing = ahead_split[thread] ? longint'(2 * FairWindow) : longint'(FairWindow);
         check(expected.owed[thread], $sformatf(
               "thread %0d on misses took pipe 0 ahead of thread %0d before its owed pick",
               thread, other));
-        check(cycle_count - ahead_cycle[thread] >= longint'(FairWindow), $sformatf(
+        check(cycle_count - ahead_cycle[thread] >= spacing, $sformatf(
               "thread %0d on misses went ahead twice in %0d cycles", thread,
               cycle_count - ahead_cycle[thread]));
         ahead_cycle[thread] = cycle_count;
+        ahead_split[thread] = lq_split_i[load_pick_o[0].index];
         seen_fair_owed++;
+        if (ahead_split[thread]) seen_split_owed++;
       end
-      if (expected.has_eligible[thread] && picks_of[thread] == 0) begin
-        starve_run[thread]++;
-        check(starve_run[thread] < FairWindow, $sformatf(
-              "thread %0d on misses had an eligible load and no pick for %0d cycles", thread,
-              starve_run[thread]));
+      // A crossing owed pick counts as two, and a held cycle takes pipe 0 from every thread
+      if (atomic_hold_i && expected.owed[thread]) seen_held_owed++;
+      if (atomic_hold_i && int'(atomic_thread_i) == thread) begin
+        starve_run[thread] = 0;
+      end else if (expected.has_eligible[thread] && picks_of[thread] == 0) begin
+        // a held cycle of the other thread puts the owed pick off by a cycle
+        if (!atomic_hold_i) starve_run[thread]++;
+        check(starve_run[thread] < (ahead_split[thread] ? 2 * FairWindow : FairWindow),
+              $sformatf("thread %0d on misses had an eligible load and no pick for %0d cycles",
+                        thread, starve_run[thread]));
       end else begin
         starve_run[thread] = 0;
       end
@@ -455,6 +489,7 @@ module tb_blsu_issue;
       end
       if (!expected.yielding[thread]) starve_run[thread] = 0;
     end
+    if (atomic_hold_i && load_pick_o[1].valid) seen_held_pipe1++;
     if (config_i.strict && (load_pick_o[0].valid || sta_pick_o.valid)) seen_strict_pick++;
     if (!config_i.strict && miss_waiting_i == '1 && expected.has_eligible == '1) seen_both_misses++;
   endfunction
@@ -581,29 +616,39 @@ module tb_blsu_issue;
     if (inserts == NumThreads * LanesPerThread) seen_four_inserts++;
     for (int thread = 0; thread < NumThreads; thread++) begin
       logic picked;
+      int score;
       picked = (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread)
-          || (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread);
-      if (picked) idle_cycles[thread] = 0;
-      else if (idle_cycles[thread] < FairWindow - 1) idle_cycles[thread]++;
-      on_misses[thread] = miss_waiting_i[thread] || miss_hold[thread] != 0
-          || clear_picks[thread] < MissClearPicks;
-      if (miss_result_before[thread]) begin
-        clear_picks[thread] = 0;
-      end else begin
-        clear_picks[thread] += clean_result_before[thread];
-        if (clear_picks[thread] > MissClearPicks) clear_picks[thread] = MissClearPicks;
+          || (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread)
+          || (atomic_hold_i && int'(atomic_thread_i) == thread);
+      if (expected.owed[thread] && expected.yielding[thread] && expected.pipe0_split
+          && int'(lq_thread_i[expected.pipe0_index]) == thread) begin
+        split_debt[thread] = 1'b1;
+      end else if (!picked && expected.window_over[thread]) begin
+        split_debt[thread] = 1'b0;
       end
+      if (picked || (expected.window_over[thread] && !expected.owed[thread])) begin
+        idle_cycles[thread] = 0;
+      end else if (idle_cycles[thread] < FairWindow - 1) begin
+        idle_cycles[thread]++;
+      end
+      on_misses[thread] = miss_score[thread] > MissWeight
+          || (on_misses_before[thread] && miss_waiting_i[thread]);
+      if (on_misses[thread] && miss_score[thread] <= MissWeight) seen_miss_clear++;
+      score = int'(miss_score[thread]) - int'(clean_result_before[thread]);
+      if (miss_result_before[thread]) score += MissWeight;
+      if (score < 0) score = 0;
+      if (score > ScoreMax) score = ScoreMax;
+      if (miss_result_before[thread] && miss_score[thread] == 0 && score <= MissWeight) begin
+        seen_rare_miss++;
+      end
+      miss_score[thread] = score;
       miss_result_before[thread]  = miss_of[thread];
       clean_result_before[thread] = clean_of[thread];
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       yield_state[thread] = !config_i.strict && on_misses[thread] && !on_misses[1-thread];
-      if (yield_state[thread] && !miss_waiting_i[thread] && miss_hold[thread] == 0) begin
-        seen_miss_clear++;
-      end
-      if (miss_waiting_i[thread]) miss_hold[thread] = MissHoldCycles - 1;
-      else if (miss_hold[thread] != 0) miss_hold[thread]--;
     end
+    on_misses_before = on_misses;
     cycle_count++;
     for (int thread = 0; thread < NumThreads; thread++) begin
       int bound;
@@ -640,15 +685,19 @@ module tb_blsu_issue;
     load_result_i = '0;
     sta_ready_i = '0;
     miss_waiting_i = '0;
+    lq_split_i = '0;
+    atomic_hold_i = 1'b0;
     repeat (2) @(negedge clk_i);
     rst_ni = 1'b1;
     lq_live = '0;
     sq_live = '0;
     yield_state = '0;
     miss_result_before = '0;
+    on_misses_before = '0;
+    split_debt = '0;
+    ahead_split = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
-      miss_hold[thread] = 0;
-      clear_picks[thread] = MissClearPicks;
+      miss_score[thread] = 0;
       clean_result_before[thread] = 0;
       idle_cycles[thread] = 0;
       starve_run[thread] = 0;
@@ -683,6 +732,8 @@ module tb_blsu_issue;
     load_result_i = '0;
     sta_ready_i = '0;
     miss_waiting_i = '0;
+    lq_split_i = '0;
+    atomic_hold_i = 1'b0;
   endfunction
 
   function automatic void allocate(input int unsigned thread, input int unsigned lane,
@@ -718,6 +769,35 @@ module tb_blsu_issue;
       load_result_i[pipe].outcome = LoadDone;
     end
   endfunction
+
+  // Miss results in P3 for the picks in the history
+  function automatic void miss_results();
+    done_results();
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (!load_result_i[pipe].valid) continue;
+      load_result_i[pipe].outcome = LoadWait;
+      load_result_i[pipe].reason = WaitMiss;
+      load_result_i[pipe].wake_seen = 1'b1;
+    end
+  endfunction
+
+  // Steps with miss results until the yield bits read the given value
+  task automatic step_until_yield(input logic [NumThreads-1:0] yield, input logic misses,
+                                  input int unsigned limit, input string name);
+    int unsigned cycles;
+    cycles = 0;
+    #1;
+    while (fair_yield_o != yield && cycles < limit) begin
+      if (misses) miss_results();
+      else done_results();
+      step();
+      cycles++;
+      #1;
+    end
+    load_result_i = '0;
+    check(fair_yield_o == yield, $sformatf("%s: yield bits %b after %0d cycles, %b expected",
+                                           name, fair_yield_o, cycles, yield));
+  endtask
 
   function automatic void expect_picks(input logic pipe0_valid, input int unsigned pipe0_index,
                                        input logic pipe1_valid, input int unsigned pipe1_index,
@@ -904,9 +984,8 @@ module tb_blsu_issue;
     ready_load(34, 4, 1'b0);
     directed_step(1'b1, 0, 1'b1, 1, "no misses: age order");
 
-    // thread 0 on misses goes behind thread 1 and is owed a pick every eighth cycle
-    miss_waiting_i[0] = 1'b1;
-    directed_step(1'b1, 0, 1'b1, 1, "on misses: behind from the next cycle");
+    // thread 0's misses put it behind thread 1, and it is owed a pick every 16th cycle
+    step_until_yield(2'b01, 1'b1, 12, "two miss results");
     for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
       directed_step(1'b1, 32, 1'b1, 33, "on misses: behind thread 1");
     end
@@ -928,21 +1007,33 @@ module tb_blsu_issue;
     lq_ready_i[32] = 1'b0;
     directed_step(1'b1, 0, 1'b1, 1, "other thread idle: both pipes");
 
-    // still on misses for MissHoldCycles after miss_waiting_i, then age order
+    // miss_waiting_i keeps the thread on misses whatever its score
+    miss_waiting_i[0] = 1'b1;
+    lq_replay_i[0] = 1'b0;
+    lq_replay_i[1] = 1'b0;
+    for (int unsigned cycle = 0; cycle < 2 * ScoreMax / LoadPipes; cycle++) begin
+      done_results();
+      step();
+    end
+    #1;
+    check(fair_yield_o == 2'b01, "miss_waiting_i: still on misses after 256 clean results");
+    miss_waiting_i[0] = 1'b0;
+    load_result_i = '0;
+    directed_step(1'b1, 0, 1'b1, 1, "other thread idle: both pipes");
     lq_ready_i[32] = 1'b1;
     lq_ready_i[33] = 1'b1;
-    miss_waiting_i[0] = 1'b0;
-    for (int unsigned cycle = 0; cycle < MissHoldCycles; cycle++) begin
-      if (cycle % FairWindow == 0) begin
-        directed_step(1'b1, 32, 1'b1, 33, "held on misses: behind thread 1");
-      end else begin
-        step();
-      end
-    end
-    directed_step(1'b1, 0, 1'b1, 1, "hold over: age order");
+    directed_step(1'b1, 0, 1'b1, 1, "score low, miss_waiting_i low: age order from now");
+    #1;
+    check(fair_yield_o == 2'b00, "score low: yield bit clear");
+    directed_step(1'b1, 0, 1'b1, 1, "age order");
 
     // both on misses: age order throughout
-    miss_waiting_i = '1;
+    step_until_yield(2'b01, 1'b1, 12, "thread 0 misses again");
+    lq_ready_i[0] = 1'b0;
+    lq_ready_i[1] = 1'b0;
+    step_until_yield(2'b00, 1'b1, 12, "thread 1 misses too");
+    lq_ready_i[0] = 1'b1;
+    lq_ready_i[1] = 1'b1;
     directed_step(1'b1, 0, 1'b1, 1, "both on misses: age order");
     directed_step(1'b1, 0, 1'b1, 1, "both on misses: age order");
   endtask
@@ -952,20 +1043,20 @@ module tb_blsu_issue;
     set_mode(1'b0, 16, 16);
     clear_vectors();
     slot_thread_i = '0;
-    miss_waiting_i[1] = 1'b1;
     allocate(1, 0, 1'b0, 32);
     allocate(1, 1, 1'b0, 33);
     directed_step(1'b0, 0, 1'b0, 0, "allocate");
     allocate(0, 0, 1'b0, 2);
     allocate(0, 1, 1'b0, 3);
     directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(32, 2, 1'b0);
-    ready_load(33, 3, 1'b0);
+    ready_load(32, 2, 1'b1);
+    ready_load(33, 3, 1'b1);
     ready_load(2, 5, 1'b0);
     ready_load(3, 6, 1'b0);
+    directed_step(1'b1, 32, 1'b1, 33, "age order");
+    step_until_yield(2'b10, 1'b1, 12, "thread 1 misses");
 
-    // two idle cycles already count towards the owed pick
-    for (int unsigned cycle = 3; cycle < FairWindow; cycle++) begin
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
       directed_step(1'b1, 2, 1'b1, 3, "thread 1 on misses: behind younger loads of thread 0");
     end
     directed_step(1'b1, 32, 1'b1, 2, "thread 1 owed pick on pipe 0");
@@ -981,7 +1072,99 @@ module tb_blsu_issue;
     directed_step(1'b1, 2, 1'b1, 3, "strict slot of the other thread");
   endtask
 
-  task automatic directed_miss_clear();
+  // An owed crossing pick counts as two, so the next owed pick comes 2 * FairWindow later
+  task automatic directed_split_owed();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(0, 0, 1'b1);
+    ready_load(1, 1, 1'b1);
+    ready_load(32, 2, 1'b1);
+    ready_load(33, 3, 1'b1);
+    directed_step(1'b1, 0, 1'b1, 1, "age order");
+    step_until_yield(2'b01, 1'b1, 12, "thread 0 misses");
+    lq_split_i[0] = 1'b1;
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "behind thread 1");
+    end
+    #1;
+    check(load_split_o, "owed crossing pick: load_split_o");
+    directed_step(1'b1, 0, 1'b0, 0, "owed crossing pick takes both pipes");
+    for (int unsigned cycle = 1; cycle < 2 * FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "crossing pick counted twice: behind thread 1");
+    end
+    directed_step(1'b1, 0, 1'b0, 0, "next owed pick");
+    lq_split_i[0] = 1'b0;
+    for (int unsigned cycle = 1; cycle < 2 * FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "behind thread 1");
+    end
+    directed_step(1'b1, 0, 1'b1, 32, "owed plain pick");
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "behind thread 1");
+    end
+    directed_step(1'b1, 0, 1'b1, 32, "owed plain pick one window later");
+  endtask
+
+  // The atomic's held cycle: nothing on pipe 0, pipe 1 off the atomic's bank, and a pick
+  // of the atomic's thread for the fair share
+  task automatic directed_atomic_hold();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(0, 0, 1'b1);
+    ready_load(1, 1, 1'b1);
+    ready_load(32, 2, 1'b1);
+    ready_load(33, 3, 1'b1);
+    atomic_hold_i = 1'b1;
+    atomic_thread_i = 1'b1;
+    atomic_bank_i = 0;
+    directed_step(1'b0, 0, 1'b1, 1, "held: pipe 1 skips the atomic's bank");
+    atomic_bank_i = 3;
+    directed_step(1'b0, 0, 1'b1, 0, "held: oldest on pipe 1");
+    lq_split_i[0] = 1'b1;
+    directed_step(1'b0, 0, 1'b1, 1, "held: no crossing load on pipe 1");
+    lq_split_i[0] = 1'b0;
+    atomic_hold_i = 1'b0;
+    directed_step(1'b1, 0, 1'b1, 1, "released: age order");
+    step_until_yield(2'b01, 1'b1, 12, "thread 0 misses");
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "behind thread 1");
+    end
+    atomic_hold_i = 1'b1;
+    atomic_thread_i = 1'b0;
+    atomic_bank_i = 2;
+    directed_step(1'b0, 0, 1'b1, 33, "thread 0's held cycle stands for its owed pick");
+    atomic_hold_i = 1'b0;
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "behind thread 1 after the held cycle");
+    end
+    directed_step(1'b1, 0, 1'b1, 32, "owed pick one window after the held cycle");
+    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "behind thread 1");
+    end
+    atomic_hold_i = 1'b1;
+    atomic_thread_i = 1'b1;
+    atomic_bank_i = 1;
+    directed_step(1'b0, 0, 1'b1, 32, "thread 1's held cycle: owed pick put off");
+    atomic_hold_i = 1'b0;
+    directed_step(1'b1, 0, 1'b1, 32, "owed pick in the next cycle");
+  endtask
+
+  // A miss once in 128 clean results never puts a thread on misses, two misses close
+  // together do, and 128 clean results take it off again
+  task automatic directed_miss_score();
     apply_reset();
     set_mode(1'b0, 16, 16);
     clear_vectors();
@@ -993,72 +1176,44 @@ module tb_blsu_issue;
     directed_step(1'b0, 0, 1'b0, 0, "allocate");
     ready_load(0, 0, 1'b0);
     ready_load(1, 1, 1'b0);
-    directed_step(1'b1, 0, 1'b1, 1, "thread 0 alone: both pipes");
-    lq_ready_i[0] = 1'b0;
-    lq_ready_i[1] = 1'b0;
-    directed_step(1'b0, 0, 1'b0, 0, "in flight");
-    directed_step(1'b0, 0, 1'b0, 0, "in flight");
-
-    // a miss result in P3 with miss_waiting_i and the hold both clear
-    load_result_i[0].valid = 1'b1;
-    load_result_i[0].index = lq_idx_t'(0);
-    load_result_i[0].outcome = LoadWait;
-    load_result_i[0].reason = WaitMiss;
-    load_result_i[1].valid = 1'b1;
-    load_result_i[1].index = lq_idx_t'(1);
-    load_result_i[1].outcome = LoadDone;
-    directed_step(1'b0, 0, 1'b0, 0, "miss result in P3");
-    load_result_i = '0;
-    ready_load(0, 0, 1'b0);
-    ready_load(1, 1, 1'b0);
     ready_load(32, 2, 1'b0);
     ready_load(33, 3, 1'b0);
-    directed_step(1'b1, 0, 1'b1, 1, "miss result registered: age order");
-    directed_step(1'b1, 0, 1'b1, 1, "count cleared: age order until the yield bit");
-    for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
-      directed_step(1'b1, 32, 1'b1, 33, "picks without results: behind thread 1");
+    for (int unsigned round = 0; round < 4; round++) begin
+      for (int unsigned cycle = 0; cycle <= MissWeight / LoadPipes; cycle++) begin
+        done_results();
+        if (cycle == 0 && round != 0) begin
+          load_result_i[0].outcome = LoadWait;
+          load_result_i[0].reason = WaitMiss;
+          load_result_i[0].wake_seen = 1'b1;
+        end
+        directed_step(1'b1, 0, 1'b1, 1, "rare misses: age order");
+        check(fair_yield_o == 2'b00, "one miss in 128 clean results: not on misses");
+      end
     end
-    directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
 
     // written-back replays do not count
+    step_until_yield(2'b01, 1'b1, 12, "two misses");
     lq_replay_i[0] = 1'b1;
     lq_replay_i[1] = 1'b1;
     lq_ready_i[32] = 1'b0;
     lq_ready_i[33] = 1'b0;
-    for (int unsigned cycle = 0; cycle < 40; cycle++) begin
-      if (cycle >= PickDepth - 1) done_results();
+    for (int unsigned cycle = 0; cycle < ScoreMax; cycle++) begin
+      done_results();
       directed_step(1'b1, 0, 1'b1, 1, "replays, thread 1 idle: both pipes");
     end
-    lq_ready_i[32] = 1'b1;
-    lq_ready_i[33] = 1'b1;
-    for (int unsigned cycle = 0; cycle < FairWindow - 1; cycle++) begin
-      if (cycle < PickDepth - 1) done_results();
-      else load_result_i = '0;
-      directed_step(1'b1, 32, 1'b1, 33, "replays written back: still behind thread 1");
-    end
-    directed_step(1'b1, 0, 1'b1, 32, "owed pick on pipe 0");
+    #1;
+    check(fair_yield_o == 2'b01, "replays written back: still on misses");
 
-    // Two first-time loads a cycle written back three cycles after their picks. The
-    // results of the first 31 cycles of picks leave the count at 62.
+    // first-time results take the score down by one each
     lq_replay_i[0] = 1'b0;
     lq_replay_i[1] = 1'b0;
-    lq_ready_i[32] = 1'b0;
-    lq_ready_i[33] = 1'b0;
-    for (int unsigned cycle = 0; cycle < MissClearPicks / 2 + 2; cycle++) begin
-      if (cycle >= PickDepth - 1) done_results();
-      else load_result_i = '0;
-      directed_step(1'b1, 0, 1'b1, 1, "thread 1 idle: both pipes");
+    for (int unsigned cycle = 0; cycle < MissWeight / LoadPipes - 8; cycle++) begin
+      done_results();
+      directed_step(1'b1, 0, 1'b1, 1, "clean results");
     end
-    lq_ready_i[32] = 1'b1;
-    lq_ready_i[33] = 1'b1;
-    done_results();
-    directed_step(1'b1, 32, 1'b1, 33, "63rd and 64th results in P3: behind thread 1");
-    done_results();
-    directed_step(1'b1, 32, 1'b1, 33, "64 results registered: behind thread 1");
-    done_results();
-    directed_step(1'b1, 32, 1'b1, 33, "count at 64: yield bit still set");
-    load_result_i = '0;
-    directed_step(1'b1, 0, 1'b1, 1, "64 clean results since the miss: age order");
+    #1;
+    check(fair_yield_o == 2'b01, "about 110 clean results: still on misses");
+    step_until_yield(2'b00, 1'b0, 16, "about 128 clean results");
   endtask
 
   task automatic directed_strict();
@@ -1103,6 +1258,8 @@ module tb_blsu_issue;
   int unsigned kill_percent;
   int unsigned bank_range;
   logic [NumThreads-1:0] miss_threads;  // threads that may raise miss_waiting_i
+  int unsigned split_percent;
+  int unsigned hold_percent;
 
   function automatic int free_entry(input logic store, input logic [63:0] taken);
     int unsigned entries;
@@ -1236,6 +1393,12 @@ module tb_blsu_issue;
     end
 
     if ($urandom_range(9) == 0) miss_waiting_i = 2'($urandom_range(3)) & miss_threads;
+    for (int entry = 0; entry < lq_size; entry++) begin
+      lq_split_i[entry] = lq_ready_i[entry] && $urandom_range(99) < split_percent;
+    end
+    atomic_hold_i = $urandom_range(99) < hold_percent;
+    atomic_thread_i = 1'($urandom_range(1));
+    atomic_bank_i = BankW'($urandom_range(bank_range - 1));
     slot_thread_i = ~slot_thread_i;
   endfunction
 
@@ -1265,6 +1428,8 @@ module tb_blsu_issue;
         kill_percent = $urandom_range(0, 10);
         bank_range = ($urandom_range(2) == 0) ? 2 : 8;
         miss_threads = 2'($urandom_range(3));
+        split_percent = $urandom_range(2) == 0 ? 0 : $urandom_range(1, 20);
+        hold_percent = $urandom_range(2) == 0 ? 0 : $urandom_range(1, 10);
       end
       if (cycle != 0 && cycle % 9973 == 0) begin
         apply_reset();
@@ -1325,9 +1490,9 @@ module tb_blsu_issue;
   endtask
 
   // FAIR-SHARE STREAMS
-  // Both threads allocate two loads a cycle that hit, with the yielding thread's
-  // share of the LQ held low. Thread on_misses has miss_waiting_i set, and with
-  // both set so has the other. The other thread can fill both pipes every cycle, or
+  // Both threads allocate two loads a cycle, with the yielding thread's share of the LQ
+  // held low. Every load of thread on_misses misses, and with both so does every load of
+  // the other, while the loads of a thread not on misses hit. The other thread can fill both pipes every cycle, or
   // with every load of both threads on bank 0 pipe 0 alone.
   task automatic fair_stream_phase(input int unsigned on_misses, input logic both,
                                    input logic strict, input logic same_bank);
@@ -1339,13 +1504,21 @@ module tb_blsu_issue;
     set_mode(strict, ReplayCapDefault, ReplayCapDefault);
     clear_vectors();
     slot_thread_i = '0;
-    miss_waiting_i[on_misses] = 1'b1;
-    miss_waiting_i[other] = both;
     for (int thread = 0; thread < NumThreads; thread++) picks[thread] = 0;
     for (int unsigned cycle = 0; cycle < FairCycles + 20; cycle++) begin
       logic [63:0] lq_taken;
       int unsigned live[NumThreads];
       drive_results(0, 0);
+      for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+        int unsigned thread;
+        if (!load_result_i[pipe].valid) continue;
+        thread = lq_thread_i[load_result_i[pipe].index];
+        if (thread == on_misses || both) begin
+          load_result_i[pipe].outcome = LoadWait;
+          load_result_i[pipe].reason = WaitMiss;
+          load_result_i[pipe].wake_seen = 1'b1;
+        end
+      end
       for (int entry = 0; entry < lq_size; entry++) begin
         if (lq_live[entry] && lq_picked[entry] && !lq_flight[entry]) lq_live[entry] = 1'b0;
       end
@@ -1444,6 +1617,10 @@ module tb_blsu_issue;
     seen_wait_woken = 0;
     seen_p3_kill = 0;
     seen_stale_p3 = 0;
+    seen_held_pipe1 = 0;
+    seen_held_owed = 0;
+    seen_split_owed = 0;
+    seen_rare_miss = 0;
     @(negedge clk_i);
 
     directed_age_and_banks();
@@ -1451,7 +1628,9 @@ module tb_blsu_issue;
     directed_second_winner();
     directed_fair_share();
     directed_fair_share_thread1();
-    directed_miss_clear();
+    directed_split_owed();
+    directed_atomic_hold();
+    directed_miss_score();
     directed_strict();
     stream_phase();
     fair_stream_phase(0, 1'b0, 1'b0, 1'b0);
@@ -1476,15 +1655,19 @@ module tb_blsu_issue;
              seen_bound_above_count);
     $display("  cap kept by a write-back %0d, wait results %0d, woken wait results %0d,",
              seen_leave_credit, seen_wait_result, seen_wait_woken);
-    $display("  P3 kills %0d, P3 ops of freed entries %0d, held by the write-back count %0d",
+    $display("  P3 kills %0d, P3 ops of freed entries %0d, held on misses by miss_waiting_i %0d,",
              seen_p3_kill, seen_stale_p3, seen_miss_clear);
+    $display("  pipe 1 picks in held cycles %0d, held owed cycles %0d, owed crossing picks %0d,",
+             seen_held_pipe1, seen_held_owed, seen_split_owed);
+    $display("  single misses below the score %0d", seen_rare_miss);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
         || seen_below_cap_single == 0 || seen_fair_behind == 0 || seen_fair_owed == 0
         || seen_fair_leftover == 0 || seen_both_misses == 0
         || seen_strict_pick == 0 || seen_two_picks == 0 || seen_four_inserts == 0
         || seen_cap_change == 0 || seen_bound_above_count == 0 || seen_leave_credit == 0
         || seen_wait_result == 0 || seen_wait_woken == 0 || seen_p3_kill == 0
-        || seen_stale_p3 == 0 || seen_miss_clear == 0) begin
+        || seen_stale_p3 == 0 || seen_miss_clear == 0 || seen_held_pipe1 == 0
+        || seen_held_owed == 0 || seen_split_owed == 0 || seen_rare_miss == 0) begin
       failed++;
       $display("FAIL: a situation of the random phase was never reached");
     end
