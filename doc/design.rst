@@ -90,15 +90,18 @@ free vector: thread 0 takes the lowest free indices and thread 1 the highest,
 which never collide because the granted counts never exceed the free count.
 
 While exactly one thread is on misses in shared mode (the issue unit's
-registered yield bit), that thread borrows at most half the LQ pool, so it holds
-at most 32 LQ entries and the other thread can always reach 32. Its credit is
-the smaller of the number above and the entries left below 32. The held-back
-loads stay in the LQ, and without the cap the thread on misses could hold 48
-entries and leave its partner the 16 of its reserve. A partner streaming two
-loads per cycle needs about 18 entries once the ROB takes 2 cycles or more from
-writeback to commit. The cap acts on the credits two cycles after the thread
-goes on misses, and entries already held above 32 are kept until they are freed.
-The SQ pool is not capped.
+registered yield bit) and the other thread holds at least one LQ entry, the
+thread on misses takes no LQ pool entry. Its credit is the smaller of the number
+above and the entries left below its reserve of 16, so the other thread can
+reach 48. The held-back loads stay in the LQ, and a partner streaming two loads
+per cycle needs about twice its cycles from dispatch to commit in entries, which
+is more than 32 once the ROB takes about 9 cycles from writeback to commit. A
+half-pool cap left the partner 32 entries. While the other thread holds no LQ
+entry the thread on misses borrows as usual, so a thread running alone is never
+capped. The partner's count is taken from the registered held count, which keeps
+the test off the release path into the credits. The cap acts on the credits two
+cycles after the thread goes on misses, and entries already held above the
+reserve are kept until they are freed. The SQ pool is not capped.
 
 In strict mode the queues split by index halves (LQ 0 to 31 and 32 to 63, SQ 0 to
 23 and 24 to 47) and each thread's credits depend on its own half only. While a
@@ -157,24 +160,27 @@ with six loads in flight under the default cap. The thread of a P3 op comes from
 a pick history, which is three cycles deep in shared mode and four in strict
 mode. A cycle in which the cap register changes counts as at the cap.
 
-Fair share in shared mode. A thread is on misses while it has a load waiting on
-a miss or has had a miss outcome in the last 16 cycles (``miss_waiting`` from
-the LQ). It stays on misses until 128 cycles have passed since then and 64 of
-its own first-time loads have been written back in P3 with no miss outcome of
-the thread in between. The hold covers a held-back doubleword stream, which
-misses once per line. The count covers byte and halfword streams, whose lines
-take 64 and 32 loads and outlast any practical hold at one pick in 16 cycles.
-Replays and loads that wait for other reasons are not counted. A load counts at
-its outcome rather than at its pick, so the first load of each new line clears
-the count before it can reach 64, and a byte stream stays on misses from line to
-line. Counted at the pick, that first load completed the count about three
-cycles before its miss outcome, and with 1-cycle fills the thread left the miss
-state at every line and grew past the LQ cap below. The P3 outcomes are
-registered before they reach the count, and the yield bit drops three cycles
-after the 64th write-back. Released in the middle of a line, a byte stream
-would enter age order with a backlog of old loads and take both pipes
-for about 20 cycles. With the hold alone a loads-only partner would keep about
-0.85 of its solo rate beside a byte stream.
+Fair share in shared mode. A thread goes on misses by its miss rate. Each
+thread has a miss score from 0 to 256. A cycle with a miss outcome of the thread
+in P3 (a cache miss or no free MSHR, on either pipe) adds 128, and each of the
+thread's first-time loads written back in P3 takes 1 away. Replays and loads
+that wait for other reasons do not count. The thread is on misses while its
+score is above 128, so two miss cycles less than 128 clean first-time loads
+apart put it on misses, and a thread that misses once in 128 first-time loads or
+less never goes on misses. A thread on misses also stays on misses while it has
+a load waiting on a miss or has had a miss outcome in the last 16 cycles
+(``miss_waiting`` from the LQ). Without misses it leaves after 128 clean loads.
+
+The rate test replaces a rule under which any miss put a thread on misses for
+128 cycles and until 64 clean loads in a row. With that rule a partner that
+missed once in 128 cycles was on misses too, so both threads were and plain age
+order handed the pipes to the held-back thread's backlog. Byte and halfword
+streams, which miss once in 64 and 32 loads, keep a score near 256 from line to
+line, so they are never released into age order in the middle of a line with a
+backlog of old loads. A load counts at its outcome rather than at its pick, so
+the first load of each new line shows its miss before the loads behind it count.
+The P3 outcomes are registered before they reach the score, and the yield bit
+follows the score two cycles later.
 
 While exactly one thread is on misses, its loads go behind every load of the
 other thread in the pick order, and age order holds within each thread. The
@@ -188,6 +194,15 @@ loads are all on one bank uses pipe 0 only, and keeps 15 of every 16 cycles
 (0.9375 of its solo rate). An 8-cycle window left that partner 0.875, because a
 thread on misses on the same bank can never use pipe 1 either. When both
 threads are on misses, or in strict mode, age order applies unchanged.
+
+An owed pick of a crossing load takes pipe 1 for its second half as well, so it
+counts as two owed picks. A registered debt bit per thread is set by such a
+pick, and the next time the count reaches 15 it clears the debt and starts the
+count again instead of owing a pick. The next owed pick then comes 32 cycles
+after the crossing one, and the partner still loses one pick in 16 cycles. The
+atomics unit's held pick cycle (see Atomics) counts as a pick of the atomic's
+thread, so an atomic of the thread on misses stands for its owed pick. A held
+cycle of the other thread puts an owed pick off by one cycle.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed
@@ -996,7 +1011,7 @@ access at a time for both threads:
 Step           Work
 =============  ====================================================================
 start          pick a thread, alternating when both are offered
-arm            hold every load pick for one cycle, then wait for the read cycle
+arm            hold the pipe 0 pick for one cycle, then wait for the read cycle
 read (R)       cache read on port 0 with need-writable, atomic-busy rises
 answer (R+1)   register the word, check the reservation of an SC, miss or busy ends
 ALU (R+2)      compute the new value and the result from registers, LR and a failed
@@ -1006,9 +1021,15 @@ done           AMO and SC complete on a done answer
 =============  ====================================================================
 
 The read uses load pipe 0's read port. The held pick is two cycles before R in
-shared mode and three in strict mode, so no load of either pipe reads in R and
-the two reads of the cycle can never share a bank. This costs one pick cycle
-per atomic access. The cache answer goes into a register and the ALU works
+shared mode and three in strict mode. In that cycle pipe 0 picks nothing, and
+pipe 1 picks no load on the atomic's bank (PA[5:3], which equals VA[5:3]) and no
+crossing load, so no load reads on port 0 in R and the two reads of R never
+share a bank. The issue unit takes the held bit, the atomic's thread and its
+bank from the atomics unit's registered op, so the masks come from flops like
+the ready vector. This costs one pipe 0 pick per atomic access, which the fair
+share counts as a pick of the atomic's thread. Holding both pipes cost two, and
+an ownership-miss AMO stream with 1-cycle fills, which holds two cycles in 17,
+left a loads-only partner about 0.88 of its solo rate. The cache answer goes into a register and the ALU works
 from it in the next cycle, which keeps the 500 ps input delay of the answer off
 the ALU and the write request.
 
@@ -1076,8 +1097,9 @@ A thread starts only in a cycle it owns, so its held pick lies in the cycle
 before its slot and R is its own slot. The write goes out in an owned slot
 through the CSB arbiter, and the ownership request through the miss table's
 slot rule, so every cache access, write and miss request of the atomic belongs
-to the cycle's owner. The held pick only stops the owner's own loads, because
-in strict mode the pickers pick for the next cycle's owner only. Two couplings
+to the cycle's owner. The held pick only stops the owner's own loads on pipe 0
+and on the atomic's bank, because in strict mode the pickers pick for the next
+cycle's owner only. Two couplings
 between the threads remain, both given by the specification: one thread's atomic
 does not start while the other thread's atomic is inside its window (about 5
 cycles in strict mode), and a ring write of the other thread on the window's

@@ -81,7 +81,8 @@ A thread holding fewer entries than its reserve (16 LQ, 12 SQ) in shared mode
 always gets its credit for one more entry within two cycles of the free that
 took it below. Above the reserve a thread borrows from the pool (32 LQ, 24 SQ
 entries) while pool entries are free, except that a thread held back on misses
-borrows at most 16 LQ entries (see Partition modes). In strict mode each thread
+borrows no LQ entry while the other thread holds LQ entries (see Partition
+modes). In strict mode each thread
 has a fixed half (32 LQ, 24 SQ entries). A full queue lowers only its own thread's credits.
 While a mode change is pending every credit is low.
 
@@ -694,29 +695,43 @@ Shared mode is the reset mode. Each thread has its reserve, the rest of each
 queue is pooled, the MSHR quotas come from the register, and the pipes and the
 write port serve the oldest or the alternating thread.
 
-On the load pipes a thread on misses gives way in shared mode. A thread is on
-misses while one of its loads waits for a fill or went to a miss in the last 16
-cycles. It stays on misses until 128 cycles have passed since then and 64 of its
-first-time loads (replays not counted) have been written back with no miss of
-the thread in between. While exactly one thread is on misses, that thread's
-loads are picked only in slots the other thread's loads cannot take, except that
-after 15 cycles without a load-pipe pick it takes pipe 0 ahead of the other
-thread once. It also borrows at most half of the LQ pool
-(16 entries). The rule follows the miss state of the cycle before, and the LQ
-cap applies to the credits from the cycle after that. When both threads are on
-misses the pipes serve the oldest load and the pool is shared as usual. The
-guarantees are:
+On the load pipes a thread on misses gives way in shared mode. Whether a thread
+is on misses follows its miss rate. Each thread has a score from 0 to 256. A
+cycle in which a load of the thread gets a miss outcome (a cache miss or no free
+MSHR) adds 128, and each first-time load of the thread written back (replays not
+counted) takes 1 away. The thread is on misses while its score is above 128, and
+a thread on misses stays on misses while one of its loads waits for a fill or
+went to a miss in the last 16 cycles. A thread with one miss in 128 first-time
+loads or fewer is therefore never on misses.
+
+While exactly one thread is on misses, that thread's loads are picked only in
+slots the other thread's loads cannot take, except that after 15 cycles without
+a load-pipe pick it takes pipe 0 ahead of the other thread once. A crossing load
+picked that way takes both pipes and counts as two picks, so the next owed pick
+comes no sooner than 32 cycles later. While the other thread holds at least
+one LQ entry, the thread on misses borrows no LQ pool entry, and entries it
+already holds above its reserve are kept until freed. The rule follows the miss
+state of the cycle before, and the LQ cap applies to the credits from the cycle
+after that. When both threads are on misses the pipes serve the oldest load and
+the pool is shared as usual.
+
+An atomic's access holds the pick cycle two cycles (strict mode three) before
+its cache read. Pipe 0 picks no load in that cycle, and pipe 1 picks no load on
+the atomic's bank and no crossing load. The held cycle counts as a load-pipe
+pick of the atomic's thread. The guarantees are:
 
 ====================================  ==================================================
 Thread                                Guarantee
 ====================================  ==================================================
 On misses                             At least one load-pipe pick in every 16
                                       consecutive cycles in which it has a load that
-                                      could be picked
+                                      could be picked, a crossing load counting as two
 Not on misses                         Every load-pipe slot its loads can take, less at
-                                      most one pipe-0 pick in every 16 cycles, and room
-                                      for 32 LQ entries once the thread on misses holds
-                                      32 or fewer
+                                      most one pick in every 16 cycles on average (two
+                                      together for a crossing load) and the pipe 0 slot
+                                      of every held atomic cycle, and room for 48 LQ
+                                      entries once the thread on misses holds 16 or
+                                      fewer
 ====================================  ==================================================
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.

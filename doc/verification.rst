@@ -545,6 +545,10 @@ strict_miss_request    The same program of thread 1, beside thread 0's misses wi
 latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below
+fair_atomics           Fair-share measurement beside atomics, below
+fair_split             Fair-share measurement beside crossing loads, below
+fair_rare_misses       Fair-share measurement beside a thread that misses rarely, below
+fair_lq_share          LQ share of the thread on misses, below
 strict_trace           Strict-mode isolation measurement, below
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
@@ -899,6 +903,22 @@ fairness_*_miss_picks       Load-pipe picks of the thread on misses divided by  
                             the whole periods of 16 cycles in which it has an
                             eligible load, for each of the seven ratios
 fairness_*solo_rate         The measured thread's rate alone on each stream      none
+fair_atomics                Thread 1's writebacks per cycle on a loads-only      at least 0.9
+                            all-hit stream beside thread 0 running AMOs on
+                            absent lines, each needing an ownership fill,
+                            divided by its rate alone. Same window as fairness
+fair_split                  The same beside thread 0 loading 8 bytes from 4      at least 0.9
+                            bytes into each word over absent lines, so every
+                            load crosses its word
+fair_rare_misses            The same with one of thread 1's loads in 256 on a    at least 0.9
+                            new absent line, alone and beside thread 0
+                            streaming sequential misses
+fair_lq_share               The same beside thread 0 streaming sequential        at least 0.9
+                            misses, after a phase with thread 0 on misses alone
+fair_*_miss_picks           Picks of thread 0 in the last three, a crossing      at least 1
+                            load counted twice, divided by the whole periods of
+                            16 cycles in which it has an eligible load
+fair_*_solo_rate            Thread 1's rate alone in each of the four            none
 flush_to_quiet_max_thread*  Most cycles from an interrupt to quiet over an       none
                             ``iss_sweep`` run of the thread, as defined under
                             interrupt sweep
