@@ -14,8 +14,8 @@ worked concrete cases through the changed specification. Those findings are
 A-1 to A-8. A second such reading covered the strict-mode slot alignment and
 snoop replay, with the findings A-9 to A-16. A third reading covered the fair
 share with its count of clean write-backs, the registered store-set prediction,
-the atomics unit and split accesses, with the findings B-1 to B-11. Only B-1 is
-fixed so far, in the specification.
+the atomics unit and split accesses, with the findings B-1 to B-11. B-1 is
+fixed in the specification, and B-4, B-8 and B-10 in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -218,10 +218,10 @@ fixed so far, in the specification.
        both pipes for about 20 cycles, so thread 1's loads-only stream keeps
        about 0.85 of its solo rate.
      - medium
-     - A thread leaves "on misses" only after the hold and 64 write-backs of
-       its own first-time loads with no miss outcome between them. A load
-       counts at its P3 outcome, so the first load of each new line clears
-       the count.
+     - Fixed first by a hold and a count of 64 clean write-backs, and now by
+       the miss score of A-8, which a stream missing once in 64 or 32 loads
+       keeps near its top. A load counts at its P3 outcome, so the first load
+       of each new line shows its miss before the loads behind it count.
      - ``fairness`` runs 1 to 5 (``fairness_loads_only_byte_misses`` and
        ``fairness_loads_only_halfword_misses``), issue unit testbench.
    * - A-3
@@ -277,9 +277,14 @@ fixed so far, in the specification.
        on misses and plain age order hands the pipes to the held-back
        thread's older backlog.
      - low
-     - Not fixed. The all-hit figure of the requirement is not affected. A
-       rate-based test of "on misses" would close it.
-     - Known issue ``fair-share-rare-misses``.
+     - Fixed. A thread is on misses by its rate. A miss cycle adds 128 to a
+       score of 0 to 256, a clean first-time write-back takes 1 away, and the
+       thread is on misses above 128, so one miss in 128 loads or fewer never
+       puts it on misses.
+     - ``fair_rare_misses`` runs 1 and 2 (thread 1 misses once in 256 loads
+       beside thread 0's sequential misses, is never on misses and keeps 0.970
+       and 0.999 of its solo rate at fill latencies 1 and 80), issue unit
+       testbench.
    * - A-9
      - Strict mode. Thread 1 has its 8 MSHRs in use and a load waits for one
        within quota. A fill done of thread 0 wakes it, it takes pipe 0 ahead
@@ -403,9 +408,11 @@ fixed so far, in the specification.
        two cycles in 17, which leaves a loads-only partner about 0.88 of
        solo, under the fairness target.
      - medium
-     - Not fixed. Hold pipe 0 only, keep pipe 1 off the atomic's bank and
-       count the held cycle as a pick of the atomic's thread.
-     - Known issue ``fair-share-atomics``. Test not yet written.
+     - Fixed. The held cycle stops pipe 0 only, pipe 1 picks no load on the
+       atomic's bank, and the cycle counts as a pick of the atomic's thread.
+     - ``fair_atomics`` runs 1 and 2 (thread 1's loads-only stream keeps 0.941
+       and 0.990 of its solo rate at fill latencies 1 and 80), issue unit
+       testbench.
    * - B-5
      - Every flush of a thread clears its reservation, so a violation replay
        of a load younger than an SC makes the SC fail where the
@@ -436,10 +443,11 @@ fixed so far, in the specification.
        loads per cycle only while the ROB commits within about 9 cycles of
        writeback, and it applies while the partner is idle too.
      - medium
-     - Not fixed. Cap the thread on misses at its reserve while the partner
-       allocates, and not at all while the partner is idle.
-     - Known issue ``fair-share-lq-share``. Fairness runs use commit delays
-       of 0 and 2 only.
+     - Fixed. The thread on misses takes no LQ pool entry while the other
+       thread holds an LQ entry, and borrows as usual while it holds none.
+     - ``fairness`` runs 1, 5, 6 and 7 (commit delays 1, 2, 8 and 16 cycles,
+       the loads-only stream at 0.969 to 0.974 of solo), ``fair_lq_share``
+       runs 1 and 2 (48 entries alone, at most 16 beside the partner).
    * - B-9
      - A load whose PC hits the SSIT is written back in t+6 with no store to
        wait for, where the requirements give four cycles for a hit.
@@ -451,8 +459,10 @@ fixed so far, in the specification.
      - An owed pick of a crossing load takes both pipes, so the thread not on
        misses loses two picks in 16 cycles, more than the guarantee.
      - low
-     - Not fixed. An owed crossing pick must count as two owed picks.
-     - Known issue ``fair-share-split``. Test not yet written.
+     - Fixed. An owed crossing pick sets a debt that skips the next owed
+       pick.
+     - ``fair_split`` runs 1 and 2 (thread 1 keeps 0.969 of its solo rate,
+       the thread on misses its guaranteed picks), issue unit testbench.
    * - B-11
      - The texts disagree on when a load behind an AMO or SC wakes
        (completion or commit), when ``atomic_busy_o`` falls (the commit cycle

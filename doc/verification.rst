@@ -948,21 +948,40 @@ split_load_*_half_miss      The same with only the first or only the second     
                             the same way
 ==========================  ===================================================  ========
 
-The fairness test has five runs: thread 1 measured beside thread 0 on misses
+The fairness test has seven runs: thread 1 measured beside thread 0 on misses
 and the reverse (``+measured=0``), each with a fill latency of 1 cycle (the
 shortest the model gives) and of 80 cycles (``+fill=80``), and thread 1 measured
-with the core model committing 2 cycles after writeback (``+commit_delay=2``,
-the ``commit_delay`` knob). Unlike the other measurements, a fairness ratio or
-miss-thread pick rate under its target fails the run. Every phase with misses
-also fails the run if the thread on misses holds more than 32 LQ entries
-(``status_o``) in its measurement window. Whether the thread on misses has an
-eligible load is read inside the issue unit, because no port shows it.
+with the core model committing 2, 8 and 16 cycles after writeback
+(``+commit_delay``, the ``commit_delay`` knob, 1 in the other runs, which is
+the shortest the model gives). Unlike the other measurements, a fairness ratio
+or miss-thread pick rate under its target fails the run. Every phase with
+misses also fails the run if the thread on misses holds more than its LQ
+reserve of 16 entries (``status_o``) in its measurement window. Whether the
+thread on misses has an eligible load is read inside the issue unit, because
+no port shows it.
 
-All five runs meet every ratio, pick figure and LQ check. Beside the thread on
-misses the 2:1 stream keeps 0.997 to 1.005 of its solo rate, the loads-only
-stream 0.969 in every pattern and the same-bank stream 0.937. The thread on
+The four ``fair_`` tests measure thread 1's loads-only stream in the same way,
+and a ratio or pick figure under its target fails them too. ``fair_atomics``
+also fails unless thread 0 completes at least 10 AMOs in the window with two
+held pick cycles each, ``fair_rare_misses`` fails if thread 1 counts as on
+misses in any cycle, and ``fair_lq_share`` fails unless thread 0 holds more
+than 32 LQ entries in a phase with thread 1 idle and at most 16 beside it. Each
+has a run at fill latency 1 and a second at fill latency 80, or for
+``fair_lq_share`` at a commit delay of 16.
+
+All seven fairness runs meet every ratio, pick figure and LQ check. Beside the
+thread on misses the 2:1 stream keeps 0.997 to 1.003 of its solo rate, the
+loads-only stream 0.969 to 0.974 in every pattern and the same-bank stream
+0.937. With a commit delay of 16 the loads-only stream holds 42 to 45 LQ
+entries on average, more than the 32 that a half-pool cap left it. The thread on
 misses gets at least one pick in every 16 cycles with an eligible load and holds
-at most 32 LQ entries in every phase.
+at most 16 LQ entries in every phase.
+
+Every ``fair_`` run passes. The loads-only stream keeps 0.941 and 0.990 of its
+solo rate beside ownership-miss AMOs (fill latency 1 and 80, 176 and 31 AMOs in
+the window), 0.969 beside crossing-load misses, 0.970 and 0.999 while missing
+once in 256 loads itself, and 0.969 and 0.977 in ``fair_lq_share``. Thread 0
+reaches 48 LQ entries with thread 1 idle.
 
 The issue unit testbench checks the same rules cycle by cycle against its
 model, and has directed cases for the owed pick after 15 idle cycles, for a

@@ -97,11 +97,9 @@ its runs, so a listed run does not fail `make test`. In short:
   LR window and reservation priority (B-2), the clearing of a reservation by
   every flush (B-5), LR/SC progress between harts (B-7), the fault order of a
   split load (B-6), strict-mode couplings through atomics (B-3), the shared
-  invalidation port and the cache's partition rules, the fair share beside
-  atomics and crossing loads and with a late ROB (B-4, B-8, B-10), a thread
-  that misses rarely (A-8), the snoop exemption's cycle and head-load
-  progress, and wording that differs between the interface and the design
-  notes (B-11).
+  invalidation port and the cache's partition rules, the snoop exemption's
+  cycle and head-load progress, and wording that differs between the
+  interface and the design notes (B-11).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - A split store whose halves fall in one line may be written in two line
   writes.
@@ -119,8 +117,8 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use in strict mode, both threads | `strict_load_to_use` | 5 cycles | none stated |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
-| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0 and 2 | `fairness` | 0.997 to 1.005 | at least 0.9 |
-| The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` | 0.969 | at least 0.9 |
+| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0, 2, 8 and 16 | `fairness` | 0.997 to 1.005 | at least 0.9 |
+| The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` | 0.969 to 0.974 | at least 0.9 |
 | The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` | 0.937 | at least 0.9 |
 | Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` | 1.000 to 1.005 | at least 1 (the specification's minimum) |
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
@@ -130,10 +128,11 @@ Measured by `make test`, targets from the requirements:
 
 The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
 for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
-`fairness_solo_rate`). The review findings B-4, B-8 and B-10 in
-`doc/design_review.rst` describe streams that these runs do not cover (atomics,
-a ROB that commits more than 9 cycles late, crossing loads on the thread on
-misses) and for which the bound is not met.
+`fairness_solo_rate`). Runs 6 and 7 of `fairness` commit 8 and 16 cycles after
+writeback, and the `fair_atomics`, `fair_split`, `fair_rare_misses` and
+`fair_lq_share` runs keep a loads-only stream at 0.941 to 0.999 of its solo
+rate beside ownership-miss AMOs, crossing-load misses, misses of its own once
+in 256 loads and a thread on misses that first ran alone.
 
 The litmus suite (`make test`, two-LSU runs `mp_litmus`) runs 32 tests, plain,
 fenced, with FENCE.TSO and with AMOs and LR/SC, 200 iterations each, across
