@@ -180,7 +180,7 @@ line, so they are never released into age order in the middle of a line with a
 backlog of old loads. A load counts at its outcome rather than at its pick, so
 the first load of each new line shows its miss before the loads behind it count.
 The P3 outcomes are registered before they reach the score, and the yield bit
-follows the score two cycles later.
+follows the score one cycle later.
 
 While exactly one thread is on misses, its loads go behind every load of the
 other thread in the pick order, and age order holds within each thread. The

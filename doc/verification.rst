@@ -984,11 +984,15 @@ once in 256 loads itself, and 0.969 and 0.977 in ``fair_lq_share``. Thread 0
 reaches 48 LQ entries with thread 1 idle.
 
 The issue unit testbench checks the same rules cycle by cycle against its
-model, and has directed cases for the owed pick after 15 idle cycles, for a
-thread that stays behind after a miss outcome until 64 of its first-time loads
-have been written back without a miss (picks without a result and replays not
-counted), and for streams on one bank in which the thread not on misses must
-keep 15 of every 16 cycles on pipe 0.
+model, with crossing loads and the atomic's held cycle driven at random, and
+has directed cases for the owed pick after 15 idle cycles, for the miss score
+(one miss in about 130 first-time loads never puts a thread on misses, two in a
+row do, replays do not lower the score and ``miss_waiting`` keeps a thread on
+misses), for an owed crossing pick followed by 31 cycles behind the other
+thread, for the held cycle (nothing on pipe 0, pipe 1 off the atomic's bank, a
+pick of the atomic's thread for the fair share), and for streams on one bank in
+which the thread not on misses must keep 15 of every 16 cycles on pipe 0. Its
+last run passed with 833,924 checks and no failure.
 
 The strict-mode comparison holds only while the models do not couple the
 threads through anything the specification leaves to the cache. ``strict_trace``
