@@ -983,6 +983,14 @@ the window), 0.969 beside crossing-load misses, 0.970 and 0.999 while missing
 once in 256 loads itself, and 0.969 and 0.977 in ``fair_lq_share``. Thread 0
 reaches 48 LQ entries with thread 1 idle.
 
+The same ``fair_`` runs and ``fairness`` runs 6 and 7 were also run on the RTL
+before these fair-share changes. There ``fair_atomics`` run 1 kept 0.882 and
+failed, run 2 kept 0.979, ``fair_split`` kept 0.937 (two picks lost in 16
+cycles) and passed, ``fair_rare_misses`` failed with thread 1 on misses in most
+of both windows, ``fair_lq_share`` failed with thread 0 held at 32 LQ entries
+beside an idle thread 1, and ``fairness`` runs 6 and 7 failed with the thread on
+misses at 32 LQ entries.
+
 The issue unit testbench checks the same rules cycle by cycle against its
 model, with crossing loads and the atomic's held cycle driven at random, and
 has directed cases for the owed pick after 15 idle cycles, for the miss score
