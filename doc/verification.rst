@@ -919,6 +919,9 @@ fair_*_miss_picks           Picks of thread 0 in the last three, a crossing     
                             load counted twice, divided by the whole periods of
                             16 cycles in which it has an eligible load
 fair_*_solo_rate            Thread 1's rate alone in each of the four            none
+fair_split_lost_per_16_*    Thread 1's loads lost beside crossing loads against  at most 1.040
+                            its run alone, per 16 cycles of the window, with 8
+                            loads allowed for the window's edges
 flush_to_quiet_max_thread*  Most cycles from an interrupt to quiet over an       none
                             ``iss_sweep`` run of the thread, as defined under
                             interrupt sweep
@@ -964,7 +967,9 @@ The four ``fair_`` tests measure thread 1's loads-only stream in the same way,
 and a ratio or pick figure under its target fails them too. ``fair_atomics``
 also fails unless thread 0 completes at least 10 AMOs in the window with two
 held pick cycles each, ``fair_rare_misses`` fails if thread 1 counts as on
-misses in any cycle, and ``fair_lq_share`` fails unless thread 0 holds more
+misses in any cycle, ``fair_split`` fails if thread 1 loses more than one load
+in 16 cycles (8 loads allowed for the window's edges), and ``fair_lq_share``
+fails unless thread 0 holds more
 than 32 LQ entries in a phase with thread 1 idle and at most 16 beside it. Each
 has a run at fill latency 1 and a second at fill latency 80, or for
 ``fair_lq_share`` at a commit delay of 16.

@@ -8,6 +8,7 @@ localparam real FairRatio = 0.9;
 localparam int FairPickCycles = 16;  // one pick in this many cycles with an eligible load
 localparam longint unsigned FairMissVa = 64'h2000_0000;
 localparam int FairRareGap = 256;  // loads per miss of a thread missing rarely
+localparam int FairEdgeLoads = 8;  // loads the window's edges may move between runs
 
 typedef struct {
   real rate;  // ops of the measured thread per cycle
@@ -192,11 +193,13 @@ task automatic test_fair_atomics();
   pass();
 endtask
 
-// Thread 0 streams crossing loads that miss, so every owed pick takes both pipes
+// Thread 0 streams crossing loads that miss, so every owed pick takes both pipes. Thread 1
+// may lose one pick in 16 cycles, so its loads-only stream keeps all but window / 16 loads.
 task automatic test_fair_split();
   localparam int Loads = 8000;
   fair_window_t solo;
   fair_window_t shared;
+  real lost;
   fair_setup(Loads * 8 / PageBytes + 1);
   fair_hit_loads(1, 0);
   fair_window(1, solo);
@@ -208,6 +211,14 @@ task automatic test_fair_split();
   end
   info_measure("fair_split_solo_rate", solo.rate);
   fair_judge("fair_split", solo.rate, shared, 1);
+  lost = (solo.rate - shared.rate) * real'(fair_window_cycles);
+  measure("fair_split_lost_per_16_cycles", lost * real'(FairPickCycles) / real'(fair_window_cycles),
+          real'(fair_window_cycles / FairPickCycles + FairEdgeLoads) * real'(FairPickCycles)
+          / real'(fair_window_cycles), 0);
+  if (lost > real'(fair_window_cycles / FairPickCycles + FairEdgeLoads)) begin
+    fail($sformatf("thread 1 lost %0.0f loads in %0d cycles beside crossing loads, at most %0d allowed", lost,
+                   fair_window_cycles, fair_window_cycles / FairPickCycles + FairEdgeLoads));
+  end
   finish_checks();
   pass();
 endtask
