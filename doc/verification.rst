@@ -969,8 +969,8 @@ also fails unless thread 0 completes at least 10 AMOs in the window with two
 held pick cycles each, ``fair_rare_misses`` fails if thread 1 counts as on
 misses in any cycle, ``fair_split`` fails if thread 1 loses more than one load
 in 16 cycles (8 loads allowed for the window's edges), and ``fair_lq_share``
-fails unless thread 0 holds more
-than 32 LQ entries in a phase with thread 1 idle and at most 16 beside it. Each
+fails unless thread 0 holds more than 32 LQ entries in a phase with thread 1
+idle and at most 16 beside it. Each
 has a run at fill latency 1 and a second at fill latency 80, or for
 ``fair_lq_share`` at a commit delay of 16.
 
@@ -991,7 +991,7 @@ reaches 48 LQ entries with thread 1 idle.
 The same ``fair_`` runs and ``fairness`` runs 6 and 7 were also run on the RTL
 before these fair-share changes. There ``fair_atomics`` run 1 kept 0.882 and
 failed, run 2 kept 0.979, ``fair_split`` kept 0.937 (two picks lost in 16
-cycles) and passed, ``fair_rare_misses`` failed with thread 1 on misses in most
+cycles) and passed its ratio, before its loss check was added, ``fair_rare_misses`` failed with thread 1 on misses in most
 of both windows, ``fair_lq_share`` failed with thread 0 held at 32 LQ entries
 beside an idle thread 1, and ``fairness`` runs 6 and 7 failed with the thread on
 misses at 32 LQ entries.
