@@ -575,6 +575,10 @@ strict_switch_lines    Thread 1 maps a page of thread 0 as well. In shared mode 
 latency                Load-to-use measurements, below
 throughput             Load and store rate measurements, below
 fairness               Fairness measurements, below
+fair_atomics           Fair-share measurement beside atomics, below
+fair_split             Fair-share measurement beside crossing loads, below
+fair_rare_misses       Fair-share measurement beside a thread that misses rarely, below
+fair_lq_share          LQ share of the thread on misses, below
 strict_trace           Strict-mode isolation measurement, below
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
@@ -1073,6 +1077,25 @@ fairness_*_miss_picks       Load-pipe picks of the thread on misses divided by  
                             the whole periods of 16 cycles in which it has an
                             eligible load, for each of the seven ratios
 fairness_*solo_rate         The measured thread's rate alone on each stream      none
+fair_atomics                Thread 1's writebacks per cycle on a loads-only      at least 0.9
+                            all-hit stream beside thread 0 running AMOs on
+                            absent lines, each needing an ownership fill,
+                            divided by its rate alone. Same window as fairness
+fair_split                  The same beside thread 0 loading 8 bytes from 4      at least 0.9
+                            bytes into each word over absent lines, so every
+                            load crosses its word
+fair_rare_misses            The same with one of thread 1's loads in 256 on a    at least 0.9
+                            new absent line, alone and beside thread 0
+                            streaming sequential misses
+fair_lq_share               The same beside thread 0 streaming sequential        at least 0.9
+                            misses, after a phase with thread 0 on misses alone
+fair_*_miss_picks           Picks of thread 0 in the last three, a crossing      at least 1
+                            load counted twice, divided by the whole periods of
+                            16 cycles in which it has an eligible load
+fair_*_solo_rate            Thread 1's rate alone in each of the four            none
+fair_split_lost_per_16_*    Thread 1's loads lost beside crossing loads against  at most 1.040
+                            its run alone, per 16 cycles of the window, with 8
+                            loads allowed for the window's edges
 flush_to_quiet_max_thread*  Most cycles from an interrupt to quiet over an       none
                             ``iss_sweep`` run of the thread, as defined under
                             interrupt sweep
@@ -1102,28 +1125,61 @@ split_load_*_half_miss      The same with only the first or only the second     
                             the same way
 ==========================  ===================================================  ========
 
-The fairness test has five runs: thread 1 measured beside thread 0 on misses
+The fairness test has seven runs: thread 1 measured beside thread 0 on misses
 and the reverse (``+measured=0``), each with a fill latency of 1 cycle (the
 shortest the model gives) and of 80 cycles (``+fill=80``), and thread 1 measured
-with the core model committing 2 cycles after writeback (``+commit_delay=2``,
-the ``commit_delay`` knob). Unlike the other measurements, a fairness ratio or
-miss-thread pick rate under its target fails the run. Every phase with misses
-also fails the run if the thread on misses holds more than 32 LQ entries
-(``status_o``) in its measurement window. Whether the thread on misses has an
-eligible load is read inside the issue unit, because no port shows it.
+with the core model committing 2, 8 and 16 cycles after writeback
+(``+commit_delay``, the ``commit_delay`` knob, 1 in the other runs, which is
+the shortest the model gives). Unlike the other measurements, a fairness ratio
+or miss-thread pick rate under its target fails the run. Every phase with
+misses also fails the run if the thread on misses holds more than its LQ
+reserve of 16 entries (``status_o``) in its measurement window. Whether the
+thread on misses has an eligible load is read inside the issue unit, because
+no port shows it.
 
-All five runs meet every ratio, pick figure and LQ check. Beside the thread on
-misses the 2:1 stream keeps 0.997 to 1.005 of its solo rate, the loads-only
-stream 0.969 in every pattern and the same-bank stream 0.937. The thread on
+The four ``fair_`` tests measure thread 1's loads-only stream in the same way,
+and a ratio or pick figure under its target fails them too. ``fair_atomics``
+also fails unless thread 0 completes at least 10 AMOs in the window with two
+held pick cycles each, ``fair_rare_misses`` fails if thread 1 counts as on
+misses in any cycle, ``fair_split`` fails if thread 1 loses more than one load
+in 16 cycles (8 loads allowed for the window's edges), and ``fair_lq_share``
+fails unless thread 0 holds more than 32 LQ entries in a phase with thread 1
+idle and at most 16 beside it. Each
+has a run at fill latency 1 and a second at fill latency 80, or for
+``fair_lq_share`` at a commit delay of 16.
+
+All seven fairness runs meet every ratio, pick figure and LQ check. Beside the
+thread on misses the 2:1 stream keeps 0.997 to 1.003 of its solo rate, the
+loads-only stream 0.969 to 0.974 in every pattern and the same-bank stream
+0.937. With a commit delay of 16 the loads-only stream holds 42 to 45 LQ
+entries on average, more than the 32 that a half-pool cap left it. The thread on
 misses gets at least one pick in every 16 cycles with an eligible load and holds
-at most 32 LQ entries in every phase.
+at most 16 LQ entries in every phase.
+
+Every ``fair_`` run passes. The loads-only stream keeps 0.941 and 0.990 of its
+solo rate beside ownership-miss AMOs (fill latency 1 and 80, 176 and 31 AMOs in
+the window), 0.969 beside crossing-load misses, 0.970 and 0.999 while missing
+once in 256 loads itself, and 0.969 and 0.977 in ``fair_lq_share``. Thread 0
+reaches 48 LQ entries with thread 1 idle.
+
+The same ``fair_`` runs and ``fairness`` runs 6 and 7 were also run on the RTL
+before these fair-share changes. There ``fair_atomics`` run 1 kept 0.882 and
+failed, run 2 kept 0.979, ``fair_split`` kept 0.937 (two picks lost in 16
+cycles) and passed its ratio, before its loss check was added, ``fair_rare_misses`` failed with thread 1 on misses in most
+of both windows, ``fair_lq_share`` failed with thread 0 held at 32 LQ entries
+beside an idle thread 1, and ``fairness`` runs 6 and 7 failed with the thread on
+misses at 32 LQ entries.
 
 The issue unit testbench checks the same rules cycle by cycle against its
-model, and has directed cases for the owed pick after 15 idle cycles, for a
-thread that stays behind after a miss outcome until 64 of its first-time loads
-have been written back without a miss (picks without a result and replays not
-counted), and for streams on one bank in which the thread not on misses must
-keep 15 of every 16 cycles on pipe 0.
+model, with crossing loads and the atomic's held cycle driven at random, and
+has directed cases for the owed pick after 15 idle cycles, for the miss score
+(one miss in about 130 first-time loads never puts a thread on misses, two in a
+row do, replays do not lower the score and ``miss_waiting`` keeps a thread on
+misses), for an owed crossing pick followed by 31 cycles behind the other
+thread, for the held cycle (nothing on pipe 0, pipe 1 off the atomic's bank, a
+pick of the atomic's thread for the fair share), and for streams on one bank in
+which the thread not on misses must keep 15 of every 16 cycles on pipe 0. Its
+last run passed with 833,924 checks and no failure.
 
 The strict-mode comparison holds only while the models do not couple the
 threads through anything the specification leaves to the cache. ``strict_trace``
