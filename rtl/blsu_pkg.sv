@@ -11,18 +11,34 @@ package blsu_pkg;
   localparam int unsigned TlbPorts = 3;  // load pipe 0, load pipe 1, store-address pipe
   localparam int unsigned TlbStaPort = 2;
 
+  // Queue and table sizes. BLSU_REDUCED selects the smaller set that the place-and-route runs use.
+`ifdef BLSU_REDUCED
+  localparam int unsigned LqEntries = 16;
+  localparam int unsigned LqReserve = 4;
+  localparam int unsigned SqEntries = 12;
+  localparam int unsigned SqReserve = 3;
+  localparam int unsigned CsbEntries = 2;  // line entries per thread
+  localparam int unsigned MshrEntries = 4;
+  localparam int unsigned MshrQuotaShared = 3;
+  localparam int unsigned SsitEntries = 16;
+  localparam int unsigned StoreSets = 8;
+`else
   localparam int unsigned LqEntries = 64;
   localparam int unsigned LqReserve = 16;
-  localparam int unsigned LqIdxW = $clog2(LqEntries);
   localparam int unsigned SqEntries = 48;
   localparam int unsigned SqReserve = 12;
+  localparam int unsigned CsbEntries = 8;  // line entries per thread
+  localparam int unsigned MshrEntries = 16;
+  localparam int unsigned MshrQuotaShared = 12;
+  localparam int unsigned SsitEntries = 256;
+  localparam int unsigned StoreSets = 64;
+`endif
+
+  localparam int unsigned LqIdxW = $clog2(LqEntries);
   localparam int unsigned SqIdxW = $clog2(SqEntries);
   localparam int unsigned QueueIdxW = (LqIdxW > SqIdxW) ? LqIdxW : SqIdxW;
-  localparam int unsigned CsbEntries = 8;  // line entries per thread
   localparam int unsigned CsbIdxW = $clog2(CsbEntries);
-  localparam int unsigned MshrEntries = 16;
   localparam int unsigned MshrIdxW = $clog2(MshrEntries);
-  localparam int unsigned MshrQuotaShared = 12;
   localparam int unsigned MshrQuotaStrict = MshrEntries / NumThreads;
   localparam int unsigned MshrQuotaMax = MshrEntries - 1;
   localparam int unsigned MshrCountW = $clog2(MshrEntries + 1);
@@ -30,9 +46,7 @@ package blsu_pkg;
   localparam int unsigned ReplayCapW = $clog2(LqEntries + 1);
   localparam int unsigned WalkTags = 4;  // per thread
   localparam int unsigned WalkTagW = $clog2(WalkTags);
-  localparam int unsigned SsitEntries = 256;
   localparam int unsigned SsitIdxW = $clog2(SsitEntries);
-  localparam int unsigned StoreSets = 64;
   localparam int unsigned StoreSetW = $clog2(StoreSets);
   localparam int unsigned OperandDrainCycles = 32;
   localparam int unsigned DrainCountW = $clog2(OperandDrainCycles + 1);
