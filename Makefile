@@ -75,5 +75,33 @@ timing:
 	  sta -exit $(CURDIR)/syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt
 	@grep -q '^worst slack' $(SYNTH_WORK)/timing.rpt || { echo "timing: no worst slack in the report" >&2; exit 1; }
 
+# PLACE AND ROUTE (outside CI), at the reduced sizes of BLSU_REDUCED
+PNR_WORK ?= /tmp/blsu-pnr
+PNR_CORES ?= 2
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
+PNR_NETLIST = $(PNR_WORK)/results/asap7/blsu/base/1_2_yosys.v
+
+.PHONY: pnr pnr-report pnr-lint
+
+pnr-lint:
+	@mkdir -p $(BUILD)/elab
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) +define+BLSU_REDUCED rtl/lint/waivers.vlt -f $(RTL_F)
+	$(SLANG) --top $(TOP) -D BLSU_REDUCED -f $(RTL_F) -Wextra -Wno-useless-cast -Werror
+	sed 's/^read_slang -D SYNTHESIS /read_slang -D SYNTHESIS -D BLSU_REDUCED /' syn/elab.ys > $(BUILD)/elab/reduced.ys
+	grep -q BLSU_REDUCED $(BUILD)/elab/reduced.ys
+	$(YOSYS) -q -l $(BUILD)/elab/yosys_reduced.log -s $(BUILD)/elab/reduced.ys
+	@echo "pnr-lint: the reduced build is lint clean and elaborates"
+
+pnr:
+	mkdir -p $(PNR_WORK)
+	cd $(PNR_WORK) && $(PNR_FLOW) route
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	cd $(PNR_WORK) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+	python3 syn/pnr_check.py --report $(PNR_WORK)/logs/asap7/blsu/base/pnr_report.log \
+	  --route-log $(PNR_WORK)/logs/asap7/blsu/base/5_2_route.log | tee $(PNR_WORK)/pnr_summary.txt
+
 clean:
 	rm -rf $(BUILD)

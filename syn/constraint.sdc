@@ -2,7 +2,11 @@ current_design blsu_top
 
 # 400 MHz, ASAP7 times in picoseconds
 set clk_period 2500
+
+# Logic outside the block takes 20 percent of the cycle on every port path
 set io_max [expr {$clk_period * 0.2}]
+
+# The fastest outside path is a register's clock-to-output or a short wire into one, about 50 ps
 set io_min 50
 
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
