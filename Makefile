@@ -103,5 +103,7 @@ pnr-report:
 	python3 syn/pnr_check.py --report $(PNR_WORK)/logs/asap7/blsu/base/pnr_report.log \
 	  --route-log $(PNR_WORK)/logs/asap7/blsu/base/5_2_route.log | tee $(PNR_WORK)/pnr_summary.txt
 
+include dv/gls/gls.mk
+
 clean:
 	rm -rf $(BUILD)

@@ -2263,8 +2263,12 @@ task automatic test_fairness();
         for (int port = 0; port < LoadPipes; port++) begin
           if (tlb_req_valid_o[port] && tlb_req_o[port].thread == thread_t'(missing)) picks++;
         end
+`ifdef BLSU_GLS
+        fail("the netlist keeps no name for the issue unit's eligible vector");
+`else
         if (u_dut.u_issue.has_eligible[missing]) eligible++;
         if (!u_dut.u_issue.has_eligible[measured]) measured_idle++;
+`endif
         held[0] += longint'(status_o[0].lq);
         held[1] += longint'(status_o[1].lq);
         if (int'(status_o[missing].lq) > held_most) held_most = int'(status_o[missing].lq);

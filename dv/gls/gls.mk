@@ -1,0 +1,52 @@
+# GATE-LEVEL SIMULATION of the reduced build's synthesized netlist (outside CI)
+GLS_BUILD ?= $(or $(BUILD),build)/gls
+GLS_NETLIST ?= $(PNR_NETLIST)
+GLS_JOBS ?= 2
+GLS_TEST ?= csb_order 1 +verilator+rand+reset+2 +verilator+seed+36
+GLS_TIMEOUT ?= 1800
+GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_COMB_MODELS := $(addprefix $(GLS_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v OA_RVT_TT_201020.v \
+  SIMPLE_RVT_TT_201020.v INVBUF_RVT_TT_201020.v)
+GLS_MODELS := $(GLS_COMB_MODELS) $(GLS_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GLS_BIN := $(GLS_BUILD)/tb_sim
+
+# The testbench of the RTL runs against the netlist, with the library's combinational models
+# and two-state flip-flops, at the reduced sizes the netlist was built with
+GLS_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j 2 \
+  --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
+  +define+BLSU_REDUCED +define+BLSU_GLS +incdir+rtl \
+  -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(GLS_BUILD)/obj -o tb_sim
+
+.PHONY: gls gls-build gls-test gls-reset
+
+gls: gls-reset gls-test
+
+gls-build: $(GLS_BIN)
+
+$(GLS_BIN): $(GLS_NETLIST) dv/gls/asap7_seq_verilator.v $(TB_SOURCES) rtl/blsu_pkg.sv
+	@mkdir -p $(GLS_BUILD)
+	$(TB_VERILATOR) $(GLS_VFLAGS) rtl/blsu_pkg.sv $(GLS_NETLIST) $(GLS_COMB_MODELS) dv/gls/asap7_seq_verilator.v \
+	  -f dv/tb/tb.f $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
+	$(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(TB_OPT) Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
+	large="$$(cd $(GLS_BUILD)/obj && find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +$(TB_LARGE_CPP) \
+	  | sed 's/\.cpp$$/.o/')"; \
+	  test -z "$$large" || $(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(TB_OPT) OPT_FAST=-O0 OPT_SLOW=-O0 \
+	  VK_PCH_I_FAST= VK_PCH_I_SLOW= -j$(GLS_JOBS) $$large
+	$(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(TB_OPT) -j$(GLS_JOBS)
+	cp $(GLS_BUILD)/obj/tb_sim $@
+
+gls-test: $(GLS_BIN)
+	@mkdir -p $(GLS_BUILD)/logs
+	echo "$(GLS_TEST)" > $(GLS_BUILD)/gls_tests.txt
+	$(TB_PYTHON) dv/scripts/run_tests.py --binary $(GLS_BIN) --jobs 1 --timeout $(GLS_TIMEOUT) \
+	  --logs $(GLS_BUILD)/logs $(GLS_BUILD)/gls_tests.txt
+
+# Icarus starts every register at X and runs the library's own models, UDP tables included
+gls-reset:
+	@test -f $(GLS_NETLIST) || { echo "gls-reset: no netlist at $(GLS_NETLIST), run make pnr" >&2; exit 1; }
+	@mkdir -p $(GLS_BUILD)
+	$(TB_PYTHON) dv/gls/reset_tb.py $(GLS_NETLIST) $(GLS_BUILD)/tb_gls_reset.v
+	iverilog -g2012 -o $(GLS_BUILD)/tb_gls_reset -s tb_gls_reset $(GLS_BUILD)/tb_gls_reset.v \
+	  $(GLS_NETLIST) $(GLS_MODELS)
+	vvp -n $(GLS_BUILD)/tb_gls_reset | tee $(GLS_BUILD)/gls_reset.log
+	@grep -q '^reset-tb: PASS$$' $(GLS_BUILD)/gls_reset.log
