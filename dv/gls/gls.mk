@@ -41,7 +41,8 @@ gls-test: $(GLS_BIN)
 	$(TB_PYTHON) dv/scripts/run_tests.py --binary $(GLS_BIN) --jobs 1 --timeout $(GLS_TIMEOUT) \
 	  --logs $(GLS_BUILD)/logs $(GLS_BUILD)/gls_tests.txt
 
-# Icarus starts every register at X and runs the library's own models, UDP tables included
+# Icarus starts every register at X and runs the library's own models, UDP tables included.
+# A second run without reset must see unknown outputs, which shows that the check can fail.
 gls-reset:
 	@test -f $(GLS_NETLIST) || { echo "gls-reset: no netlist at $(GLS_NETLIST), run make pnr" >&2; exit 1; }
 	@mkdir -p $(GLS_BUILD)
@@ -50,3 +51,7 @@ gls-reset:
 	  $(GLS_NETLIST) $(GLS_MODELS)
 	vvp -n $(GLS_BUILD)/tb_gls_reset | tee $(GLS_BUILD)/gls_reset.log
 	@grep -q '^reset-tb: PASS$$' $(GLS_BUILD)/gls_reset.log
+	vvp -n $(GLS_BUILD)/tb_gls_reset +skip_reset > $(GLS_BUILD)/gls_reset_skipped.log
+	@grep -q '^reset-tb: FAIL' $(GLS_BUILD)/gls_reset_skipped.log
+	@! grep -q '^reset-tb: PASS$$' $(GLS_BUILD)/gls_reset_skipped.log
+	@echo "gls-reset: every control output is known after reset, and unknown without it"

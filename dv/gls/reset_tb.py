@@ -83,7 +83,8 @@ def testbench(ports):
     lines.append("  endtask")
     lines.append("")
 
-    # Every register starts at X, the inputs other than clock and reset idle at zero
+    # Every register starts at X, the inputs other than clock and reset idle at zero.
+    # +skip_reset leaves the reset released, which must leave outputs unknown.
     lines.append("  initial begin")
     lines.append("    failures = 0;")
     for _, name in inputs:
@@ -92,7 +93,11 @@ def testbench(ports):
     lines.append(f"    {CLOCK} = 1'b0;")
     lines.append(f"    {RESET} = 1'bx;")
     lines.append("    #0.5;")
-    lines.append(f"    {RESET} = 1'b0;")
+    lines.append('    if (!$test$plusargs("skip_reset")) begin')
+    lines.append(f"      {RESET} = 1'b0;")
+    lines.append("    end else begin")
+    lines.append(f"      {RESET} = 1'b1;")
+    lines.append("    end")
     lines.append(f"    repeat ({RESET_CYCLES}) @(posedge {CLOCK});")
     lines.append(f"    @(negedge {CLOCK});")
     lines.append('    check("in reset");')
