@@ -25,7 +25,9 @@ foreach net [$block getNets] {
   incr nets
   if {[$net getWire] eq "NULL"} {
     incr unrouted
-    puts "unrouted net [$net getName]"
+    if {$unrouted <= 20} {
+      puts "unrouted net [$net getName]"
+    }
   }
 }
 puts "pnr nets $nets"
@@ -33,12 +35,13 @@ puts "pnr unrouted $unrouted"
 puts "pnr routed_check [expr {[design_is_routed] ? "pass" : "fail"}]"
 
 # TIMING
+# OpenSTA calls its analysis corners scenes and gives slack in seconds
 foreach corner $::env(CORNERS) {
-  set sta_corner [sta::find_corner $corner]
+  set scene [sta::find_scene $corner]
   foreach {check path_delay} {setup max hold min} {
-    report_checks -corner $corner -path_delay $path_delay -group_path_count 3 \
-      -fields {input_pin slew cap} -digits 1
-    set slack [sta::worst_slack_corner $sta_corner $path_delay]
+    report_checks -scenes $corner -path_delay $path_delay -group_path_count 3 \
+      -fields {input_pin slew capacitance} -digits 1
+    set slack [expr {[sta::worst_slack_scene $scene $path_delay] * 1e12}]
     puts [format "pnr %s %s %.1f" $check $corner $slack]
   }
 }
