@@ -194,7 +194,24 @@ loads through one small inverter, which alone takes about 1,180 ps. The
 hierarchical synthesis leaves this net unbuffered, and the repair of long nets
 after placement has not been run. The fourth run was made before the atomics
 unit, split accesses and the last fair-share changes were added, so the
-present RTL has not been timed. No placement or routing has been run.
+present RTL has not been timed at full size. Placement and routing run at
+reduced sizes only.
+
+## Place and route
+
+`make pnr` takes the block through the OpenROAD flow scripts for ASAP7 at
+reduced sizes (LQ 16, SQ 12, CSB 2 lines per thread, 4 MSHRs, SSIT 16, 8 store
+sets), selected by the define `BLSU_REDUCED`, from `syn/pnr.mk` and the same
+`syn/constraint.sdc` as synthesis. It fails unless every net is routed, the
+router ends with no violation and setup and hold slack are not negative at the
+WC and BC corners. The reduced build has 212,281 cells (25,511 um2) after
+synthesis, with -238 ps of setup slack at WC before placement. The one run
+made so far reached global placement on two cores of a shared machine, so
+routing and its figures are still open. `make gls-reset` passes on the reduced
+netlist: started from X in Icarus, every control output is known after reset.
+The top-level test on the netlist (`make gls-test`) has no result yet, because
+its Verilator build did not finish. `doc/pnr.rst` gives the sizes, constraints
+and what was run.
 
 ## Documents
 
@@ -206,6 +223,7 @@ present RTL has not been timed. No placement or routing has been run.
 - `doc/iss_replay.rst`: program replay traces.
 - `doc/model.rst`: the Murphi models of the ordering protocol and pipeline.
 - `doc/formal.rst`: the formal proofs.
+- `doc/pnr.rst`: place and route at reduced sizes, and the gate-level checks.
 - `sw/blsu_regs.h`: the register header for software.
 
 ## Running
@@ -230,6 +248,10 @@ make lint elab test mutants
 | `make formal` | the SymbiYosys proofs (outside CI) |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
+| `make pnr` | placement and routing of the reduced build in `PNR_WORK` (default `/tmp/blsu-pnr`), then `make pnr-report` (outside CI) |
+| `make pnr-report` | routed nets, router violations and setup and hold slack at both corners, failing on any figure that is not clean |
+| `make pnr-lint` | lint and elaboration checks of the reduced build |
+| `make gls` | `make gls-reset` and `make gls-test` on the reduced build's synthesized netlist (outside CI) |
 
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
