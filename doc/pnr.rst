@@ -3,9 +3,8 @@ Place and route
 
 We place and route the block with the stock OpenROAD flow scripts for ASAP7, from
 the same RTL, synthesis settings and constraints as the full-size synthesis. The
-full-size block synthesizes to about 95,000 um2 of cells, far past the 40,000
-cells that one run of the flow can take in reasonable time, so the layout runs
-use a reduced set of queue and table sizes. Every other parameter, the pipelines
+full-size block synthesizes to about 95,000 um2 of cells, far past 40,000 cells,
+so the layout runs use a reduced set of queue and table sizes. Every other parameter, the pipelines
 and the port timing are those of the chip build.
 
 Reduced sizes
@@ -35,9 +34,9 @@ either. ``make pnr-lint`` runs Verilator ``-Wall``, slang ``-Wextra`` and the Yo
 elaboration checks on the reduced build, and all three are clean.
 
 We found no RTL assumption that breaks at these sizes, but some tests assume the
-chip build's queues. ``fwd_full`` dispatches 16 stores and 48 loads on one thread with commit
-held off, which the reduced queues cannot hold, so it stops with no commit for
-5,000 cycles. ``csb_order``, ``miss``, ``reset`` and ``random`` (seed 2) pass on
+chip build's queues. ``fwd_full`` dispatches 16 stores and 48 loads on one
+thread with commit held off, which the reduced queues cannot hold, so it stops
+with no commit for 5,000 cycles. ``csb_order``, ``miss``, ``reset`` and ``random`` (seed 2) pass on
 the reduced RTL.
 
 Flow
@@ -55,7 +54,7 @@ and ``syn/pnr_check.py`` on its output. Every step runs on two cores
 * Clock tree synthesis with setup and hold repair over both corners.
 * Global routing with repair, then detailed routing.
 
-To keep a run near two hours, global placement is not timing driven, repair skips
+To shorten a run, global placement is not timing driven, repair skips
 its last-gasp round, and the stages write no metrics reports.
 
 The report script extracts parasitics with OpenRCX, counts every signal net with
@@ -65,12 +64,12 @@ The checker fails when a net is unrouted, when the router's last violation count
 is not zero, when a slack is negative, or when any of these figures is missing
 from the reports.
 
-=======  ============================  ============
-Corner   Libraries                     Conditions
-=======  ============================  ============
-WC       ASAP7 RVT, SS                 0.63 V, 100 C
-BC       ASAP7 RVT, FF                 0.77 V, 25 C
-=======  ============================  ============
+=======  ==============  ===============
+Corner   Libraries       Conditions
+=======  ==============  ===============
+WC       ASAP7 RVT, SS   0.63 V, 100 C
+BC       ASAP7 RVT, FF   0.77 V, 25 C
+=======  ==============  ===============
 
 Constraints
 -----------
