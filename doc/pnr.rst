@@ -137,13 +137,18 @@ flop, as at full size.
 
 What was not run to the end:
 
-* Routing. On two cores of a shared machine, synthesis took 35 minutes, the
-  floorplan 7 minutes and global placement more than 30 minutes, and the run
-  reached global placement when it was stopped. The routed figures (unrouted
-  nets, router violations, and setup and hold slack at WC and BC after
-  routing) are therefore not known. The report script and the checker were run
-  on the synthesized netlist, where they fail as they should on unrouted nets
-  and negative setup slack.
+* Routing. On two cores of a shared machine, synthesis took 35 minutes and the
+  floorplan 7 minutes. Global placement was still running after more than an hour,
+  with the overflow of its routability-driven pass near 0.57 after 1,150
+  iterations, when the run was stopped. The routed figures (unrouted nets,
+  router violations, and setup and hold slack at WC and BC after routing) are
+  therefore not known.
+* The report script and the checker were run on the synthesized netlist, where
+  they fail as they should on unrouted nets and negative setup slack. They were
+  also run end to end on the flow's ``gcd`` example for ASAP7 with the same two
+  corners. There they found 494 routed signal nets, no unrouted net and no
+  router violation, and failed on that example's negative setup slack at its
+  own clock.
 * The top-level test on the netlist. Verilator had not finished reading the
   212,000-cell netlist with the testbench after more than 45 minutes, so
   ``make gls-test`` has no result.
