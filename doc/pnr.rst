@@ -137,18 +137,19 @@ flop, as at full size.
 
 What was not run to the end:
 
-* Routing. On two cores of a shared machine, synthesis took 35 minutes and the
-  floorplan 7 minutes. Global placement was still running after more than an hour,
-  with the overflow of its routability-driven pass near 0.57 after 1,150
-  iterations, when the run was stopped. The routed figures (unrouted nets,
-  router violations, and setup and hold slack at WC and BC after routing) are
-  therefore not known.
-* The report script and the checker were run on the synthesized netlist, where
-  they fail as they should on unrouted nets and negative setup slack. They were
-  also run end to end on the flow's ``gcd`` example for ASAP7 with the same two
-  corners. There they found 494 routed signal nets, no unrouted net and no
-  router violation, and failed on that example's negative setup slack at its
-  own clock.
-* The top-level test on the netlist. Verilator had not finished reading the
-  212,000-cell netlist with the testbench after more than 45 minutes, so
-  ``make gls-test`` has no result.
+* Routing. On two cores of a shared machine, synthesis took 35 minutes, the
+  floorplan 7 minutes and placement about an hour (25,385 um2 at 46 %
+  utilization). Clock tree synthesis was running when the run was stopped. Its
+  setup repair started from -1,394 ps of worst slack at WC with 1,216 failing
+  endpoints, the worst at ``load_wb_valid_o[0]``. The routed figures (unrouted
+  nets, router violations, and setup and hold slack at WC and BC after routing)
+  are therefore not known.
+* The top-level test on the netlist. Verilator took about 80 minutes to read the
+  212,000-cell netlist with the testbench, and 11 of its 155 C++ files were
+  compiled when the build was stopped, so ``make gls-test`` has no result.
+
+The report script and the checker were run on the synthesized netlist, where
+they fail as they should on unrouted nets and negative setup slack. They were
+also run end to end on the flow's ``gcd`` example for ASAP7 with the same two
+corners. There they found 494 routed signal nets, no unrouted net and no router
+violation, and failed on that example's negative setup slack at its own clock.

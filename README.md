@@ -206,8 +206,9 @@ sets), selected by the define `BLSU_REDUCED`, from `syn/pnr.mk` and the same
 router ends with no violation and setup and hold slack are not negative at the
 WC and BC corners. The reduced build has 212,281 cells (25,511 um2) after
 synthesis, with -238 ps of setup slack at WC before placement. The one run
-made so far reached global placement on two cores of a shared machine, so
-routing and its figures are still open. `make gls-reset` passes on the reduced
+made so far was stopped in clock tree synthesis on two cores of a shared
+machine, with -1,394 ps of setup slack at WC before repair, so routing and its
+figures are still open. `make gls-reset` passes on the reduced
 netlist: started from X in Icarus, every control output is known after reset.
 The top-level test on the netlist (`make gls-test`) has no result yet, because
 its Verilator build did not finish. `doc/pnr.rst` gives the sizes, constraints
