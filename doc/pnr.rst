@@ -145,7 +145,7 @@ What was not run to the end:
   nets, router violations, and setup and hold slack at WC and BC after routing)
   are therefore not known.
 * The top-level test on the netlist. Verilator took about 80 minutes to read the
-  212,000-cell netlist with the testbench, and 11 of its 155 C++ files were
+  212,000-cell netlist with the testbench, and 13 of its 155 C++ files were
   compiled when the build was stopped, so ``make gls-test`` has no result.
 
 The report script and the checker were run on the synthesized netlist, where
