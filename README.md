@@ -199,10 +199,11 @@ failing endpoint reported:
 
 In the third run's netlist every bit of the SQ's release vector drives 254
 loads through one small inverter, which alone takes about 1,180 ps. In the
-fourth run's it drives 253 loads and takes about 1,040 ps. The strict-mode input of the issue unit is buffered as a chain of
-16 buffers of fanout 10, about 800 ps. The hierarchical synthesis leaves such
-nets as they are, and the repair of long nets after placement has not been
-run. No placement or routing has been run.
+fourth run's it drives 253 loads and takes about 1,040 ps. The strict-mode
+input of the issue unit is buffered as a chain of 16 buffers of fanout 10,
+about 800 ps. The hierarchical synthesis leaves such nets as they are, and the
+full-size block has not been placed, so the repair of long nets after
+placement has not been run on it.
 
 Two changes after the fourth run act on these paths, with no change of
 latency:
@@ -226,6 +227,23 @@ results. The paths through the issue unit's strict-mode input (-152 and -47 ps),
 replay port (-112 ps) and the release net into the CSR (-1 ps) are not
 changed.
 
+## Place and route
+
+`make pnr` takes the block through the OpenROAD flow scripts for ASAP7 at
+reduced sizes (LQ 16, SQ 12, CSB 2 lines per thread, 4 MSHRs, SSIT 16, 8 store
+sets), selected by the define `BLSU_REDUCED`, from `syn/pnr.mk` and the same
+`syn/constraint.sdc` as synthesis. It fails unless every net is routed, the
+router ends with no violation and setup and hold slack are not negative at the
+WC and BC corners. The reduced build has 212,281 cells (25,511 um2) after
+synthesis, with -238 ps of setup slack at WC before placement. The one run
+made so far was stopped in clock tree synthesis on two cores of a shared
+machine, with -1,394 ps of setup slack at WC before repair, so routing and its
+figures are still open. `make gls-reset` passes on the reduced
+netlist: started from X in Icarus, every control output is known after reset.
+The top-level test on the netlist (`make gls-test`) has no result yet, because
+its Verilator build did not finish. `doc/pnr.rst` gives the sizes, constraints
+and what was run.
+
 ## Documents
 
 - `doc/interface.rst`: ports, handshakes, registers, reset, timing, and the
@@ -236,6 +254,7 @@ changed.
 - `doc/iss_replay.rst`: program replay traces.
 - `doc/model.rst`: the Murphi models of the ordering protocol and pipeline.
 - `doc/formal.rst`: the formal proofs.
+- `doc/pnr.rst`: place and route at reduced sizes, and the gate-level checks.
 - `sw/blsu_regs.h`: the register header for software.
 
 ## Running
@@ -262,6 +281,10 @@ make lint elab test mutants formal coverage
 | `make formal` | the SymbiYosys proofs of the allocation queue and the CSB, the bounded check of the miss table (depth 8), their cover runs and the random runs of the three harnesses (`doc/formal.rst`) |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
+| `make pnr` | placement and routing of the reduced build in `PNR_WORK` (default `/tmp/blsu-pnr`), then `make pnr-report` (outside CI) |
+| `make pnr-report` | routed nets, router violations and setup and hold slack at both corners, failing on any figure that is not clean |
+| `make pnr-lint` | lint and elaboration checks of the reduced build |
+| `make gls` | `make gls-reset` and `make gls-test` on the reduced build's synthesized netlist (outside CI) |
 
 The top-level testbench is built with coverage, and `make test` gives each of
 its runs its own data file in `build/tb/coverage`. A run started by hand
