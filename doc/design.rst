@@ -1050,9 +1050,18 @@ Reservations
 Each thread has one reservation, a valid bit and a line. LR sets it with its
 hit answer. It is cleared by an SC of the thread (either outcome), a notice
 accepted on the line, a write of the other thread to the line answered done,
-and every flush of the thread. An SC reads the reservation in R+1, which holds
-every clear up to R, and the window keeps every later clear away until the
-write.
+and a flush that leaves no older op of the thread uncommitted. An SC reads the
+reservation in R+1, which holds every clear up to R, and the window keeps every
+later clear away until the write.
+
+The unit keeps the flushed ID for a cycle and compares it with the next
+cycle's ROB head. No head, or a head at or after the flushed ID, means a trap
+or an interrupt, and the reservation is cleared in that cycle. A head older
+than the flushed ID means a replay or a mispredict, and the reservation stays.
+The late clear is never seen, because an LR or SC of the thread that answers
+in that cycle read in the flush cycle, is still uncommitted and so is an older
+head (assertion ``a_no_answer_on_head_flush``). A flush cannot kill an LR that
+has set the reservation, because the LR is busy from its read to its commit.
 
 Atomic-busy and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1090,11 +1099,12 @@ The unit testbench models the cache read port, the write port, the miss table
 with joins and fills (also in the grant cycle), notices and the other thread's
 ring writes around ``blsu_atomic``. Directed cases run every AMO function in
 both sizes and both word halves with negative operands, LR and SC of both
-sizes, and an LR then SC with no clear, a notice, the other thread's write and
-a flush between them, and both threads adding to one word from unwritable
-lines. The random phase then runs 3,000 ops per thread in shared mode and
+sizes, and an LR then SC with no clear, a notice, the other thread's write, a
+trap, a replay with an older op left and an interrupt in the LR's commit cycle
+between them, and both threads adding to one word from unwritable lines. The random phase then runs 3,000 ops per thread in shared mode and
 again in strict mode, with busy answers, refused writes, refused MSHRs,
-flushes before the read and notices. It checks in every cycle the read
+flushes before the read, flushes with and without an older op left, and
+notices. It checks in every cycle the read
 address and need-writable, the held pick two (strict three) cycles before the
 read, the read and write slots, serialization, the window and the
 invalidation hold, the fill hold, atomic-busy against its own model, every

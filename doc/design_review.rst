@@ -411,9 +411,12 @@ fixed so far, in the specification.
        of a load younger than an SC makes the SC fail where the
        instruction-set simulator succeeds, and a loop can fail every time.
      - high
-     - Not fixed. Only a flush that kills the LR or names the ROB head (a
-       trap or interrupt) must clear the reservation.
-     - Known issue ``reservation-flush``. Test not yet written.
+     - Fixed. A flush clears the reservation only when it leaves no older op
+       of the thread uncommitted, which the unit reads from the next cycle's
+       ROB head. A replay or mispredict keeps it.
+     - Atomics unit testbench: directed trap, replay with an older op left
+       and interrupt in the LR's commit cycle, and random flushes of both
+       kinds checked against the reservation model.
    * - B-6
      - A split load whose first half misses in the TLB (and would fault) and
        whose second half faults is written back at once with the second

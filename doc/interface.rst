@@ -518,6 +518,28 @@ thread's stores before its later loads. Other fences and FENCE.TSO need no
 action, because stores drain in order and loads behave as if performed at
 commit.
 
+Atomics
+-------
+
+AMO, LR and SC run at the ROB head, once every older store of the thread has
+been written to the cache. Each thread has one reservation, a valid bit and a
+line. An LR that hits sets it on its line, and these clear it:
+
+* an SC of the thread, whether it succeeds or fails,
+* a notice accepted on the line, or a write of the other thread to the line
+  answered done,
+* a flush that leaves no op of the thread older than the flushed ID
+  uncommitted, which is the case for a trap or an interrupt at the ROB head,
+  also one taken in the cycle of the head's commit, and for a flush of the LR
+  itself.
+
+A flush that leaves an older op of the thread uncommitted, such as the replay
+of a load younger than the LR or a mispredict, keeps the reservation. The block
+sees this from ``rob_head_valid_i`` and ``rob_head_i`` in the cycle after the
+flush. An SC succeeds only when the thread's reservation holds the SC's line at
+its read. It then writes its operand and returns 0. Otherwise it returns 1 and
+writes nothing.
+
 Exceptions
 ----------
 

@@ -9,6 +9,8 @@ module blsu_atomic
     input  atomic_req_t    [NumThreads-1:0]                     request_i,
     input  logic           [NumThreads-1:0]                     flush_valid_i,
     input  rob_id_t        [NumThreads-1:0]                     flush_rob_id_i,
+    input  logic           [NumThreads-1:0]                     rob_head_valid_i,
+    input  rob_id_t        [NumThreads-1:0]                     rob_head_i,
     input  logic           [NumThreads-1:0][   CommitLanes-1:0] commit_valid_i,
     input  alloc_tag_t     [NumThreads-1:0][   CommitLanes-1:0] commit_tag_i,
     output logic                                                pick_block_o,
@@ -83,6 +85,8 @@ module blsu_atomic
   logic        [NumThreads-1:0]                reserved_q;
   logic        [NumThreads-1:0]                reserved_d;
   line_addr_t  [NumThreads-1:0]                reserved_line_q;
+  logic        [NumThreads-1:0]                flush_seen_q;
+  rob_id_t     [NumThreads-1:0]                flush_seen_rob_id_q;
 
   logic unused_config;
   assign unused_config = ^{config_i.mode_pending,
@@ -363,14 +367,21 @@ module blsu_atomic
 
   // RESERVATIONS
   // LR sets the thread's reservation with its hit. An SC of either outcome, a notice or the
-  // other thread's write on the line, and every flush of the thread clear it.
+  // other thread's write on the line, and a flush that leaves no older op of the thread clear it.
+  // The flush is judged a cycle late by the ROB head: a head older than the flushed ID means a
+  // replay or mispredict, which keeps the reservation. No SC or LR of the thread can answer in
+  // that cycle, so the late clear is never seen. A flush of the LR itself needs no term, because
+  // the LR is busy from its read to its commit.
+  logic [NumThreads-1:0] head_flush;
   logic [NumThreads-1:0] reserve_set;
   logic [NumThreads-1:0] reserve_clear;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
+      head_flush[t] = flush_seen_q[t]
+          && !(rob_head_valid_i[t] && rob_older(rob_head_i[t], flush_seen_rob_id_q[t]));
       reserve_set[t] = answer_hit && (op_q.op == OpLr) && (thread_q == thread_t'(t));
-      reserve_clear[t] = flush_valid_i[t]
+      reserve_clear[t] = head_flush[t]
           || (((answer_hit && op_q.op == OpSc) || answer_sc_fail) && (thread_q == thread_t'(t)))
           || (inval_valid_i && (inval_line_i == reserved_line_q[t]));
       for (int u = 0; u < NumThreads; u++) begin
@@ -382,7 +393,7 @@ module blsu_atomic
       if (reserve_set[t]) begin
         reserved_d[t] = 1'b1;
       end
-      if (flush_valid_i[t] || (reserve_clear[t] && !reserve_set[t])) begin
+      if (reserve_clear[t] && !reserve_set[t]) begin
         reserved_d[t] = 1'b0;
       end
     end
@@ -403,6 +414,7 @@ module blsu_atomic
       fill_hold_q   <= '0;
       busy_q        <= '0;
       reserved_q    <= '0;
+      flush_seen_q  <= '0;
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
@@ -418,6 +430,7 @@ module blsu_atomic
       fill_hold_q <= fill_hold_d;
       busy_q      <= busy_d;
       reserved_q  <= reserved_d;
+      flush_seen_q <= flush_valid_i;
     end
   end
 
@@ -455,6 +468,9 @@ module blsu_atomic
       if (reserve_set[t]) begin
         reserved_line_q[t] <= op_line;
       end
+      if (flush_valid_i[t]) begin
+        flush_seen_rob_id_q[t] <= flush_rob_id_i[t];
+      end
     end
   end
 
@@ -476,6 +492,8 @@ module blsu_atomic
                  (busy_q[t] && flush_valid_i[t]) |-> !rob_killed(busy_rob_id_q[t], flush_rob_id_i[t]))
     `BLSU_ASSERT(a_waiting_thread_idle,
                  (own_q[t] != OwnNone) |-> !((step_q != StepIdle) && (thread_q == thread_t'(t))))
+    `BLSU_ASSERT(a_no_answer_on_head_flush,
+                 head_flush[t] |-> !((step_q == StepAnswer) && (thread_q == thread_t'(t))))
     `BLSU_ASSERT(a_strict_own_slot, (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
   end
 
@@ -496,6 +514,7 @@ module blsu_atomic
   `BLSU_COVER(c_both_wait_fill, &fill_hold_q)
   `BLSU_COVER(c_both_eligible, &eligible && step_q == StepIdle)
   `BLSU_COVER(c_kill_armed, (step_q == StepArm) && op_killed)
+  `BLSU_COVER(c_flush_keeps_reservation, |(flush_seen_q & reserved_q & ~head_flush))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

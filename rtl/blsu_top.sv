@@ -492,6 +492,8 @@ module blsu_top
     .request_i        (atomic_req),
     .flush_valid_i,
     .flush_rob_id_i,
+    .rob_head_valid_i,
+    .rob_head_i,
     .commit_valid_i,
     .commit_tag_i,
     .pick_block_o     (pick_block),

@@ -21,6 +21,8 @@ module tb_blsu_atomic;
   atomic_req_t    [NumThreads-1:0]                 request_i;
   logic           [NumThreads-1:0]                 flush_valid_i;
   rob_id_t        [NumThreads-1:0]                 flush_rob_id_i;
+  logic           [NumThreads-1:0]                 rob_head_valid_i;
+  rob_id_t        [NumThreads-1:0]                 rob_head_i;
   logic           [NumThreads-1:0][CommitLanes-1:0] commit_valid_i;
   alloc_tag_t     [NumThreads-1:0][CommitLanes-1:0] commit_tag_i;
   logic                                            pick_block_o;
@@ -51,6 +53,8 @@ module tb_blsu_atomic;
       .request_i,
       .flush_valid_i,
       .flush_rob_id_i,
+      .rob_head_valid_i,
+      .rob_head_i,
       .commit_valid_i,
       .commit_tag_i,
       .pick_block_o,
@@ -82,6 +86,7 @@ module tb_blsu_atomic;
     SeenScFailInval,
     SeenScFailWrite,
     SeenScFailFlush,
+    SeenScPassFlush,
     SeenAmoWord,
     SeenAmoDouble,
     SeenSignExtend,
@@ -175,6 +180,7 @@ module tb_blsu_atomic;
     longint          done_cycle;
     longint          commit_cycle;
     bit              expect_pass;  // SC
+    bit              flush_kept;  // a flush left the reservation
     longint unsigned old_value;
     bit              old_known;
     int              fail_cause;  // SeenScFail... of the reservation clear
@@ -194,6 +200,8 @@ module tb_blsu_atomic;
   int p_inval;
   int p_external;
   int p_flush;
+  int p_plain;
+  int force_flush;  // directed flush kind, -1 random
   int p_mshr_refuse;
   int p_unwritable;
   bit random_ops;
@@ -203,6 +211,15 @@ module tb_blsu_atomic;
   bit model_reserved[NumThreads];
   line_addr_t model_line[NumThreads];
   int model_clear_cause[NumThreads];
+  bit model_flush_kept[NumThreads];
+  xdata_t last_sc_data[NumThreads];
+
+  // ROB MODEL
+  // Beside the atomic at its head a thread may hold one plain op ahead of the next atomic,
+  // so a flush can leave an older op uncommitted as a replay does.
+  bit plain_valid[NumThreads];
+  rob_id_t plain_rob[NumThreads];
+  longint plain_until[NumThreads];
 
   // ACCESS TRACKING
   longint pick_block_cycle[$];
@@ -259,6 +276,7 @@ module tb_blsu_atomic;
     bit write_now;
     bit external_now;
     bit refuse_write;
+    bit committed_now;
 
     @(negedge clk_i);
     cycle++;
@@ -275,6 +293,14 @@ module tb_blsu_atomic;
 
     for (int t = 0; t < NumThreads; t++) begin
       busy_expected[t] = current[t].valid && current[t].read_seen;
+    end
+
+    // ROB head before the cycle's commits
+    for (int t = 0; t < NumThreads; t++) begin
+      rob_head_valid_i[t] = current[t].valid || plain_valid[t];
+      rob_head_i[t] = current[t].valid ? current[t].req.rob_id : plain_rob[t];
+      if (!rob_head_valid_i[t]) rob_head_i[t] = rob_id_t'($urandom);
+      if (plain_valid[t] && cycle >= plain_until[t]) plain_valid[t] = 1'b0;
     end
 
     cache_rd_resp_i = '0;
@@ -309,6 +335,7 @@ module tb_blsu_atomic;
 
     for (int t = 0; t < NumThreads; t++) begin
       // commit a done op after a short delay
+      committed_now = 1'b0;
       if (current[t].valid && current[t].done && cycle >= current[t].commit_cycle) begin
         commit_valid_i[t][$urandom_range(CommitLanes - 1)] = 1'b1;
         commit_tag_i[t] = '0;
@@ -317,22 +344,35 @@ module tb_blsu_atomic;
           commit_tag_i[t][c].index = QueueIdxW'(current[t].req.index);
         end
         current[t].valid = 1'b0;
+        committed_now = 1'b1;
         ops_done[t]++;
         gap_until[t] = cycle + $urandom_range(1, 4);
       end
 
-      // flush only while the atomic may still be flushed
-      if (!atomic_busy_o[t] && $urandom_range(999) < p_flush) begin
+      // A flush may kill the atomic until its read, or name a younger op, also in the cycle
+      // of the atomic's commit as an interrupt taken after it does.
+      if ((!atomic_busy_o[t] || committed_now) && $urandom_range(999) < p_flush) begin
         flush_valid_i[t] = 1'b1;
-        if (current[t].valid && !current[t].done && $urandom_range(1)) begin
+        if (current[t].valid && !current[t].done &&
+            (force_flush == 0 || (force_flush < 0 && $urandom_range(1)))) begin
           flush_rob_id_i[t] = current[t].req.rob_id;
         end else begin
           flush_rob_id_i[t] = next_rob[t];
         end
       end
 
+      // a plain op ahead of the next atomic
+      if (!current[t].valid && !plain_valid[t] && threads_on[t] && !flush_valid_i[t] &&
+          $urandom_range(99) < p_plain) begin
+        plain_valid[t] = 1'b1;
+        plain_rob[t] = next_rob[t];
+        plain_until[t] = cycle + $urandom_range(1, 6);
+        next_rob[t]++;
+      end
+
       // present the next op
-      if (!current[t].valid && threads_on[t] && cycle >= gap_until[t] && !flush_valid_i[t]) begin
+      if (!current[t].valid && !plain_valid[t] && threads_on[t] && cycle >= gap_until[t] &&
+          !flush_valid_i[t]) begin
         atomic_req_t req;
         req.valid = 1'b0;
         if (script[t].size() != 0) begin
@@ -348,7 +388,7 @@ module tb_blsu_atomic;
           next_rob[t]++;
           current[t] = '{valid: 1'b1, req: req, present_cycle: cycle, read_seen: 1'b0,
                          read_cycle: -1, done: 1'b0, done_cycle: -1, commit_cycle: -1,
-                         expect_pass: 1'b0, old_value: 0, old_known: 1'b0, fail_cause: -1};
+                         expect_pass: 1'b0, flush_kept: 1'b0, old_value: 0, old_known: 1'b0, fail_cause: -1};
         end
       end
       request_i[t] = '0;
@@ -478,6 +518,7 @@ module tb_blsu_atomic;
       if (current[t].req.op == OpSc) begin
         current[t].expect_pass = model_reserved[t] &&
             model_line[t] == current[t].req.pa[PaW-1:LineOffW];
+        current[t].flush_kept = model_flush_kept[t];
       end
       if (current[t].req.op == OpSc && !current[t].expect_pass) begin
         current[t].fail_cause = model_clear_cause[t];
@@ -490,6 +531,7 @@ module tb_blsu_atomic;
           model_reserved[t] = 1'b1;
           model_line[t] = current[t].req.pa[PaW-1:LineOffW];
           model_clear_cause[t] = SeenScFail;
+          model_flush_kept[t] = 1'b0;
           in_window[t] = 1'b0;
         end else if (current[t].req.op == OpSc) begin
           model_reserved[t] = 1'b0;
@@ -580,7 +622,10 @@ module tb_blsu_atomic;
         word = current[t].req.size == SizeWord;
         if (current[t].req.op == OpSc) begin
           expected_result = current[t].expect_pass ? 0 : 1;
-          if (current[t].expect_pass) seen[SeenScPass]++;
+          if (current[t].expect_pass) begin
+            seen[SeenScPass]++;
+            if (current[t].flush_kept) seen[SeenScPassFlush]++;
+          end
           else begin
             seen[SeenScFail]++;
             if (current[t].fail_cause >= 0) seen[current[t].fail_cause]++;
@@ -596,6 +641,7 @@ module tb_blsu_atomic;
           else seen[SeenAmoDouble]++;
           check(current[t].old_known, "result after a hit");
         end
+        if (current[t].req.op == OpSc) last_sc_data[t] = done_o.data;
         check(done_o.data == expected_result, $sformatf("thread %0d %0s result %h expected %h", t,
                                                         current[t].req.op.name(), done_o.data,
                                                         expected_result));
@@ -615,13 +661,19 @@ module tb_blsu_atomic;
     // RESERVATION EVENTS OF THE CYCLE
     for (int t = 0; t < NumThreads; t++) begin
       if (flush_valid_i[t]) begin
-        if (model_reserved[t]) model_clear_cause[t] = SeenScFailFlush;
-        model_reserved[t] = 1'b0;
+        bit older_left;
         if (current[t].valid && !current[t].read_seen &&
             !rob_older(current[t].req.rob_id, flush_rob_id_i[t])) begin
           current[t].valid = 1'b0;
           ops_killed[t]++;
           if (u_dut.step_q != 0) seen[SeenKillArmed]++;
+        end
+        // only a flush with no older op left, a trap or an interrupt, clears the reservation
+        older_left = current[t].valid || plain_valid[t];
+        if (model_reserved[t] && older_left) model_flush_kept[t] = 1'b1;
+        if (model_reserved[t] && !older_left) begin
+          model_clear_cause[t] = SeenScFailFlush;
+          model_reserved[t] = 1'b0;
         end
       end
       if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i) begin
@@ -658,6 +710,8 @@ module tb_blsu_atomic;
     p_inval = 0;
     p_external = 0;
     p_flush = 0;
+    p_plain = 0;
+    force_flush = -1;
     p_mshr_refuse = 0;
     p_unwritable = 0;
     force_line = -1;
@@ -670,6 +724,8 @@ module tb_blsu_atomic;
     p_inval = 4;
     p_external = 10;
     p_flush = 6;
+    p_plain = 20;
+    force_flush = -1;
     p_mshr_refuse = 20;
     p_unwritable = 4;
     force_line = -1;
@@ -722,16 +778,27 @@ module tb_blsu_atomic;
     threads_on[0] = 1'b0;
   endtask
 
-  // LR, then a clearing event, then SC, on thread 0 while thread 1 writes or notices arrive
+  // LR, then a clearing event or a flush, then SC, on thread 0 while thread 1 writes or notices
+  // arrive
   task automatic case_reservation();
+    xdata_t sc_expected[6] = '{0, 1, 1, 1, 0, 1};
     knobs_quiet();
     foreach (lines[l]) writable[lines[l]] = 1'b1;
     threads_on[0] = 1'b1;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 6; k++) begin
       script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeWord, 1, 0, 1'b0, 0));
+      if (k == 5) begin
+        // interrupt in the LR's commit cycle
+        while (!current[0].valid || !current[0].done) step();
+        p_flush = 1000;
+        force_flush = 1;
+        while (current[0].valid) step();
+        p_flush = 0;
+        force_flush = -1;
+      end
       drain(200);
       case (k)
-        0: ;
+        0, 5: ;
         1: begin
           force_line = 1;
           p_inval = 100;
@@ -746,15 +813,30 @@ module tb_blsu_atomic;
           p_external = 0;
           force_line = -1;
         end
-        default: begin
+        3: begin
+          // trap at the head with nothing older
           p_flush = 1000;
           step();
           p_flush = 0;
+        end
+        default: begin
+          // replay of a younger op while an older one is left
+          plain_valid[0] = 1'b1;
+          plain_rob[0] = next_rob[0];
+          plain_until[0] = cycle + 4;
+          next_rob[0]++;
+          p_flush = 1000;
+          force_flush = 1;
+          step();
+          p_flush = 0;
+          force_flush = -1;
         end
       endcase
       foreach (lines[l]) writable[lines[l]] = 1'b1;
       script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
       drain(200);
+      check(last_sc_data[0] == sc_expected[k], $sformatf("directed SC %0d result %0d expected %0d",
+                                                          k, last_sc_data[0], sc_expected[k]));
     end
     threads_on[0] = 1'b0;
   endtask
@@ -802,6 +884,7 @@ module tb_blsu_atomic;
       next_rob[t] = rob_id_t'($urandom);
       next_index[t] = sq_idx_t'(t * 24);
       current[t].valid = 1'b0;
+      plain_valid[t] = 1'b0;
       threads_on[t] = 1'b0;
       gap_until[t] = 0;
     end
@@ -809,6 +892,8 @@ module tb_blsu_atomic;
     request_i = '0;
     flush_valid_i = '0;
     flush_rob_id_i = '0;
+    rob_head_valid_i = '0;
+    rob_head_i = '0;
     commit_valid_i = '0;
     commit_tag_i = '0;
     cache_rd_resp_i = '0;
