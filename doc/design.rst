@@ -1022,8 +1022,9 @@ missed.
 Window and holds
 ~~~~~~~~~~~~~~~~
 
-The window is open from R through the cycle in which the write is granted.
-While it is open ``inval_ready_o`` is low and the CSB arbiter holds the other
+The window of an AMO or SC is open from R through the cycle in which the write
+is granted, and that of an LR or a failed SC from R through R+1, which ends
+with the answer that sets or fails the reservation. While it is open ``inval_ready_o`` is low and the CSB arbiter holds the other
 thread's head when it is on the window's line. The write goes out in place of
 the atomic thread's own ring, which is empty while the atomic runs. The atomic's
 done answer is given to the load pipes, the LQ and the reservations as a write
@@ -1052,7 +1053,8 @@ hit answer. It is cleared by an SC of the thread (either outcome), a notice
 accepted on the line, a write of the other thread to the line answered done,
 and a flush that leaves no older op of the thread uncommitted. An SC reads the
 reservation in R+1, which holds every clear up to R, and the window keeps every
-later clear away until the write.
+later clear away until the write. A clear wins over a set in the same cycle,
+and it is matched against the line being set, not the one held before.
 
 The unit keeps the flushed ID for a cycle and compares it with the next
 cycle's ROB head. No head, or a head at or after the flushed ID, means a trap
@@ -1107,7 +1109,7 @@ flushes before the read, flushes with and without an older op left, and
 notices. It checks in every cycle the read
 address and need-writable, the held pick two (strict three) cycles before the
 read, the read and write slots, serialization, the window and the
-invalidation hold, the fill hold, atomic-busy against its own model, every
+invalidation hold (both exactly), the fill hold, atomic-busy against its own model, every
 write byte against its own ALU and every result. The reservation is kept in a
 model and each SC outcome is checked against it. A first run of this testbench
 found that a write answered not writable asked for ownership of the line of an

@@ -384,9 +384,12 @@ fixed so far, in the specification.
        accepted in the cycle after the LR's read, or the other thread's write
        granted in its read cycle, can be lost, so a later SC succeeds.
      - high
-     - Not fixed. The window of an LR (and of a failed SC) must run from its
-       read through the next cycle, and a clear must win over a set.
-     - Known issue ``lr-window``. Test not yet written.
+     - Fixed. The window of an LR or a failed SC runs from its read through
+       the next cycle, and a clear wins over a set, matched against the line
+       being set.
+     - Atomics unit testbench: window and invalidation hold checked exactly
+       in every cycle, a directed notice in the cycle after an LR's window,
+       and random notices there checked against the reservation model.
    * - B-3
      - Strict mode. The two threads' atomics are serialized and the window
        holds the invalidation ready for every line, so thread 0's atomics move

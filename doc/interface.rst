@@ -522,8 +522,14 @@ Atomics
 -------
 
 AMO, LR and SC run at the ROB head, once every older store of the thread has
-been written to the cache. Each thread has one reservation, a valid bit and a
-line. An LR that hits sets it on its line, and these clear it:
+been written to the cache. The read-write window of an AMO or a successful SC
+runs from its cache read through the cycle in which its write is granted, and
+that of an LR or a failed SC from its cache read through the next cycle. While
+a window is open ``inval_ready_o`` is low and no write of the other thread to
+the window's line is granted.
+
+Each thread has one reservation, a valid bit and a line. An LR that hits sets
+it on its line, and these clear it:
 
 * an SC of the thread, whether it succeeds or fails,
 * a notice accepted on the line, or a write of the other thread to the line
@@ -538,7 +544,8 @@ of a load younger than the LR or a mispredict, keeps the reservation. The block
 sees this from ``rob_head_valid_i`` and ``rob_head_i`` in the cycle after the
 flush. An SC succeeds only when the thread's reservation holds the SC's line at
 its read. It then writes its operand and returns 0. Otherwise it returns 1 and
-writes nothing.
+writes nothing. A clear wins over a set in the same cycle. A notice accepted
+in the cycle after an LR's window clears the reservation that the LR set.
 
 Exceptions
 ----------
@@ -668,12 +675,12 @@ outcome.
      - Takes effect from the next cycle for new MSHRs or new first-time picks.
    * - Register write and read of one register in consecutive cycles
      - The read returns the written value.
-   * - Atomic read-write window (from its cache read to its write) and a store of
-       the other thread to that line
+   * - Atomic read-write window (see Atomics) and a store of the other thread
+       to that line
      - The other thread's write is held until the window closes.
    * - Atomic read-write window and an invalidation
      - ``inval_ready_o`` is low during the window. The invalidation is accepted
-       after the atomic's write.
+       after the window.
    * - An SC and an invalidation of its reserved line accepted before the SC's
        read
      - The SC fails and writes nothing.

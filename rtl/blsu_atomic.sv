@@ -250,8 +250,10 @@ module blsu_atomic
   assign write_o.mask = write_mask;
   assign write_o.data = write_value;
 
-  // The window runs from the read through the cycle of the write grant
-  assign window_o.valid = step_q inside {StepRead, StepAnswer, StepAlu, StepWrite};
+  // The window runs from the read through the cycle of the write grant, and for an LR or a
+  // failed SC through the answer
+  assign window_o.valid = (step_q inside {StepRead, StepAnswer, StepWrite})
+      || ((step_q == StepAlu) && (op_q.op != OpLr) && !sc_fail_q);
   assign window_o.thread = thread_q;
   assign window_o.line = op_line;
 
@@ -366,7 +368,7 @@ module blsu_atomic
   end
 
   // RESERVATIONS
-  // LR sets the thread's reservation with its hit. An SC of either outcome, a notice or the
+  // LR sets the thread's reservation with its hit, unless a clear falls in the same cycle. An SC of either outcome, a notice or the
   // other thread's write on the line, and a flush that leaves no older op of the thread clear it.
   // The flush is judged a cycle late by the ROB head: a head older than the flushed ID means a
   // replay or mispredict, which keeps the reservation. No SC or LR of the thread can answer in
@@ -375,27 +377,24 @@ module blsu_atomic
   logic [NumThreads-1:0] head_flush;
   logic [NumThreads-1:0] reserve_set;
   logic [NumThreads-1:0] reserve_clear;
+  line_addr_t [NumThreads-1:0] reserve_line;  // line a clear of the cycle is matched against
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       head_flush[t] = flush_seen_q[t]
           && !(rob_head_valid_i[t] && rob_older(rob_head_i[t], flush_seen_rob_id_q[t]));
       reserve_set[t] = answer_hit && (op_q.op == OpLr) && (thread_q == thread_t'(t));
+      reserve_line[t] = reserve_set[t] ? op_line : reserved_line_q[t];
       reserve_clear[t] = head_flush[t]
           || (((answer_hit && op_q.op == OpSc) || answer_sc_fail) && (thread_q == thread_t'(t)))
-          || (inval_valid_i && (inval_line_i == reserved_line_q[t]));
+          || (inval_valid_i && (inval_line_i == reserve_line[t]));
       for (int u = 0; u < NumThreads; u++) begin
-        if ((u != t) && write_done_i[u] && (write_line_i == reserved_line_q[t])) begin
+        if ((u != t) && write_done_i[u] && (write_line_i == reserve_line[t])) begin
           reserve_clear[t] = 1'b1;
         end
       end
-      reserved_d[t] = reserved_q[t];
-      if (reserve_set[t]) begin
-        reserved_d[t] = 1'b1;
-      end
-      if (reserve_clear[t] && !reserve_set[t]) begin
-        reserved_d[t] = 1'b0;
-      end
+      // a clear wins over a set of the same cycle
+      reserved_d[t] = (reserved_q[t] || reserve_set[t]) && !reserve_clear[t];
     end
   end
 

@@ -98,6 +98,7 @@ module tb_blsu_atomic;
     SeenBothWaiting,
     SeenFillInGrant,
     SeenRefusedWrite,
+    SeenNoticeAfterLr,
     SeenCount
   } seen_e;
 
@@ -223,6 +224,7 @@ module tb_blsu_atomic;
 
   // ACCESS TRACKING
   longint pick_block_cycle[$];
+  longint lr_read_cycle[NumThreads];
   bit in_window[NumThreads];
   bit fill_hold[NumThreads];
   bit own_wait[NumThreads];
@@ -485,6 +487,7 @@ module tb_blsu_atomic;
       end
       current[t].read_seen = 1'b1;
       current[t].read_cycle = cycle;
+      if (current[t].req.op == OpLr) lr_read_cycle[t] = cycle;
       busy_expected[t] = 1'b1;
       in_window[t] = 1'b1;
       fill_hold[t] = 1'b0;
@@ -509,6 +512,23 @@ module tb_blsu_atomic;
         check(inval_hold_o, "invalidations held in the window");
       end
       if (fill_hold[t]) check(inval_hold_o, "invalidations held after the fill");
+    end
+
+    // no hold outside the window and the fill hold
+    begin
+      bit hold_expected;
+      hold_expected = in_window[0] || in_window[1] || fill_hold[0] || fill_hold[1];
+      for (int t = 0; t < NumThreads; t++) begin
+        if (fill_valid_i && own_wait[t] &&
+            ((own_asked[t] && own_index[t] == fill_mshr_i) ||
+             (mshr_resp_i.granted && mshr_req_o.thread == thread_t'(t) &&
+              mshr_resp_i.index == fill_mshr_i))) begin
+          hold_expected = 1'b1;
+        end
+      end
+      check(window_o.valid == (in_window[0] || in_window[1]), "window exactly while an op is in it");
+      check(inval_hold_o == hold_expected, $sformatf("invalidation hold %b expected %b",
+                                                     inval_hold_o, hold_expected));
     end
 
     // answer of last cycle's read
@@ -676,6 +696,10 @@ module tb_blsu_atomic;
           model_reserved[t] = 1'b0;
         end
       end
+      if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i &&
+          lr_read_cycle[t] == cycle - 2) begin
+        seen[SeenNoticeAfterLr]++;
+      end
       if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i) begin
         model_reserved[t] = 1'b0;
         model_clear_cause[t] = SeenScFailInval;
@@ -781,11 +805,18 @@ module tb_blsu_atomic;
   // LR, then a clearing event or a flush, then SC, on thread 0 while thread 1 writes or notices
   // arrive
   task automatic case_reservation();
-    xdata_t sc_expected[6] = '{0, 1, 1, 1, 0, 1};
+    xdata_t sc_expected[7] = '{0, 1, 1, 1, 0, 1, 1};
+    int notices_before;
     knobs_quiet();
     foreach (lines[l]) writable[lines[l]] = 1'b1;
     threads_on[0] = 1'b1;
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 7; k++) begin
+      notices_before = seen[SeenNoticeAfterLr];
+      if (k == 6) begin
+        // notices on the line in every ready cycle, so one lands right after the LR's window
+        force_line = 1;
+        p_inval = 100;
+      end
       script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeWord, 1, 0, 1'b0, 0));
       if (k == 5) begin
         // interrupt in the LR's commit cycle
@@ -799,6 +830,11 @@ module tb_blsu_atomic;
       drain(200);
       case (k)
         0, 5: ;
+        6: begin
+          p_inval = 0;
+          force_line = -1;
+          check(seen[SeenNoticeAfterLr] > notices_before, "notice in the cycle after the LR's window");
+        end
         1: begin
           force_line = 1;
           p_inval = 100;
@@ -885,6 +921,7 @@ module tb_blsu_atomic;
       next_index[t] = sq_idx_t'(t * 24);
       current[t].valid = 1'b0;
       plain_valid[t] = 1'b0;
+      lr_read_cycle[t] = -1;
       threads_on[t] = 1'b0;
       gap_until[t] = 0;
     end
