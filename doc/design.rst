@@ -1065,6 +1065,17 @@ in that cycle read in the flush cycle, is still uncommitted and so is an older
 head (assertion ``a_no_answer_on_head_flush``). A flush cannot kill an LR that
 has set the reservation, because the LR is busy from its read to its commit.
 
+An LR hit also starts the thread's LR/SC hold, a flag and a 5-bit count
+(``LrScHoldCycles`` is 32). While the flag is set and the reservation holds,
+the unit holds ``inval_ready_o`` low when the presented notice names the
+reserved line. The flag falls on the thread's next read, on a clear of the
+reservation, or after 32 cycles. Without the hold, two harts running LR/SC
+loops on one line could each take the line from the other between its LR and
+its SC. The compare of the notice's line puts a path from ``inval_i`` to
+``inval_ready_o`` through one 42-bit compare per thread. Assertions
+``a_lrsc_hold_counts`` and ``a_lrsc_hold_bound`` check that the hold counts
+every cycle and ends at the bound.
+
 Atomic-busy and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1092,7 +1103,8 @@ in strict mode the pickers pick for the next cycle's owner only. Two couplings
 between the threads remain, both given by the specification: one thread's atomic
 does not start while the other thread's atomic is inside its window (about 5
 cycles in strict mode), and a ring write of the other thread on the window's
-line waits for the window.
+line waits for the window. The LR/SC hold delays notices of the reserved line
+for both threads, because the port is shared.
 
 Verification
 ~~~~~~~~~~~~
@@ -1103,7 +1115,9 @@ ring writes around ``blsu_atomic``. Directed cases run every AMO function in
 both sizes and both word halves with negative operands, LR and SC of both
 sizes, and an LR then SC with no clear, a notice, the other thread's write, a
 trap, a replay with an older op left and an interrupt in the LR's commit cycle
-between them, and both threads adding to one word from unwritable lines. The random phase then runs 3,000 ops per thread in shared mode and
+between them, an SC right behind its LR under a notice on the line in every
+cycle, an LR with no SC whose notice must get in exactly 32 cycles after the
+hold starts, and both threads adding to one word from unwritable lines. The random phase then runs 3,000 ops per thread in shared mode and
 again in strict mode, with busy answers, refused writes, refused MSHRs,
 flushes before the read, flushes with and without an older op left, and
 notices. It checks in every cycle the read

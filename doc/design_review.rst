@@ -433,10 +433,15 @@ fixed so far, in the specification.
        shorter than the LR-to-SC distance, each LR taking the line from the
        other before its SC, so neither makes progress.
      - medium
-     - Not fixed. After an LR hit, hold the ready low for a notice on the
-       reserved line until the SC reads or a stated bound ends.
-     - Known issue ``lrsc-progress``. ``mp_litmus`` run 137 (LR/SC counter)
-       does not force the timing.
+     - Fixed. After an LR hit the ready is held low for a notice on the
+       reserved line until the thread's next atomic reads, the reservation is
+       cleared or 32 cycles pass, and the specification states the bound as
+       the LR/SC forward-progress rule.
+     - Atomics unit testbench: the hold checked exactly in every cycle, an SC
+       right behind its LR succeeding under a notice in every cycle, and a
+       notice taken exactly at the bound. Assertions ``a_lrsc_hold_counts``
+       and ``a_lrsc_hold_bound``. ``mp_litmus`` run 137 (LR/SC counter) does
+       not force the timing.
    * - B-8
      - The half-pool cap leaves the partner 32 LQ entries, which carries 2
        loads per cycle only while the ROB commits within about 9 cycles of

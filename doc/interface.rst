@@ -324,7 +324,8 @@ Port                   Dir    Content
 The cache reports every line that leaves it, by an L2 invalidation or by its own
 eviction, because a silently evicted line would escape snoop replay. The line is
 gone from the cache from the cycle after the notice is accepted. Ready is low in
-reset, during an atomic's read-write window, and from the cycle of a fill done
+reset, during an atomic's read-write window, for a notice on a line that an LR
+holds (see Atomics), and from the cycle of a fill done
 for an MSHR that a CSB head waits on until that head has presented its retried
 write, for at most 4 cycles after the fill. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
@@ -544,8 +545,16 @@ of a load younger than the LR or a mispredict, keeps the reservation. The block
 sees this from ``rob_head_valid_i`` and ``rob_head_i`` in the cycle after the
 flush. An SC succeeds only when the thread's reservation holds the SC's line at
 its read. It then writes its operand and returns 0. Otherwise it returns 1 and
-writes nothing. A clear wins over a set in the same cycle. A notice accepted
-in the cycle after an LR's window clears the reservation that the LR set.
+writes nothing. A clear wins over a set in the same cycle.
+
+LR/SC forward progress follows the constrained LR/SC loop of the RISC-V
+specification. After an LR that reads in cycle R and hits, ``inval_ready_o`` is
+low for a notice on the LR's line from R+2 until the thread's next AMO, LR or
+SC reads, the reservation is cleared, or the end of R+33, whichever comes
+first. The hold lasts at most 32 cycles, and notices on other lines are not
+held by it. A notice therefore never fails an SC that reads by R+33. The core
+must bring the SC to its read within this bound for the loop to make progress,
+and an SC that reads later can fail under steady notice traffic.
 
 Exceptions
 ----------

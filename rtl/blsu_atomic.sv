@@ -40,6 +40,7 @@ module blsu_atomic
   localparam int unsigned LeadShared = 1;
   localparam int unsigned LeadStrict = 2;
   localparam int unsigned LeadW = 2;
+  localparam int unsigned LrScCountW = $clog2(LrScHoldCycles);
 
   typedef enum logic [2:0] {
     StepIdle        = 3'd0,
@@ -85,6 +86,12 @@ module blsu_atomic
   logic        [NumThreads-1:0]                reserved_q;
   logic        [NumThreads-1:0]                reserved_d;
   line_addr_t  [NumThreads-1:0]                reserved_line_q;
+  logic        [NumThreads-1:0]                lrsc_hold_q;
+  logic        [NumThreads-1:0]                lrsc_hold_d;
+  logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_q;
+  logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_d;
+  logic        [NumThreads-1:0]                lrsc_start;
+  logic        [NumThreads-1:0]                lrsc_notice_held;
   logic        [NumThreads-1:0]                flush_seen_q;
   rob_id_t     [NumThreads-1:0]                flush_seen_rob_id_q;
 
@@ -338,7 +345,7 @@ module blsu_atomic
     end
   end
 
-  assign inval_hold_o = window_o.valid || (|fill_hold_q) || (|hold_start);
+  assign inval_hold_o = window_o.valid || (|fill_hold_q) || (|hold_start) || (|lrsc_notice_held);
 
   // BUSY UNTIL COMMIT
   logic [NumThreads-1:0] commit_seen;
@@ -398,6 +405,30 @@ module blsu_atomic
     end
   end
 
+  // LR/SC HOLD
+  // After an LR hit a notice on the reserved line waits until the thread's next atomic reads
+  // or LrScHoldCycles have passed, so two harts' LR/SC loops on one line cannot take it from
+  // each other before every SC.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      lrsc_start[t] = reserve_set[t] && !reserve_clear[t];
+      lrsc_hold_d[t] = lrsc_hold_q[t];
+      lrsc_count_d[t] = lrsc_count_q[t];
+      if (lrsc_start[t]) begin
+        lrsc_hold_d[t]  = 1'b1;
+        lrsc_count_d[t] = '0;
+      end else if (lrsc_hold_q[t]) begin
+        lrsc_count_d[t] = lrsc_count_q[t] + LrScCountW'(1);
+        if (!reserved_q[t] || ((step_q == StepRead) && (thread_q == thread_t'(t)))
+            || (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1))) begin
+          lrsc_hold_d[t] = 1'b0;
+        end
+      end
+      lrsc_notice_held[t] = lrsc_hold_q[t] && reserved_q[t]
+          && (inval_line_i == reserved_line_q[t]);
+    end
+  end
+
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,6 +445,8 @@ module blsu_atomic
       busy_q        <= '0;
       reserved_q    <= '0;
       flush_seen_q  <= '0;
+      lrsc_hold_q   <= '0;
+      lrsc_count_q  <= '0;
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
@@ -430,6 +463,8 @@ module blsu_atomic
       busy_q      <= busy_d;
       reserved_q  <= reserved_d;
       flush_seen_q <= flush_valid_i;
+      lrsc_hold_q  <= lrsc_hold_d;
+      lrsc_count_q <= lrsc_count_d;
     end
   end
 
@@ -493,6 +528,15 @@ module blsu_atomic
                  (own_q[t] != OwnNone) |-> !((step_q != StepIdle) && (thread_q == thread_t'(t))))
     `BLSU_ASSERT(a_no_answer_on_head_flush,
                  head_flush[t] |-> !((step_q == StepAnswer) && (thread_q == thread_t'(t))))
+    // the hold of one LR counts every cycle and ends after LrScHoldCycles
+    `BLSU_ASSERT(a_lrsc_hold_bound,
+                 (lrsc_hold_q[t] && !lrsc_start[t]
+                  && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1))) |=> !lrsc_hold_q[t])
+    `BLSU_ASSERT(a_lrsc_hold_counts,
+                 (lrsc_hold_q[t] && !lrsc_start[t]) |=>
+                 (!lrsc_hold_q[t] || (lrsc_count_q[t] == $past(lrsc_count_q[t]) + LrScCountW'(1))))
+    `BLSU_COVER(c_lrsc_hold_to_bound,
+                lrsc_hold_q[t] && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1)))
     `BLSU_ASSERT(a_strict_own_slot, (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
   end
 

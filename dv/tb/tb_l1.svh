@@ -80,6 +80,8 @@ class tb_l1;
   longint unsigned inval_value;
   longint last_own_fill = -100;
   longint last_fill = -100;  // any kind, since a CSB write miss can wait on a read fill
+  longint atomic_read_cycle[NumThreads] = '{default: -100};  // last need-writable read
+  line_addr_t atomic_read_line[NumThreads];
   bit strict_mode;
   bit refuse[NumThreads];  // strict mode: miss requests in the thread's slots are refused
   bit miss_held;  // strict mode: a request not taken, due again in its owner's next slot
@@ -364,6 +366,7 @@ class tb_l1;
                        cache_rd_req_t [LoadPipes-1:0] rd_req, logic wr_valid,
                        cache_wr_req_t wr_req, logic miss_valid, miss_req_t miss_req,
                        logic inval_ready, logic [NumThreads-1:0] atomic_busy);
+    bit lrsc_held;
     // reads
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       read_valid[pipe] = !in_reset && rd_valid[pipe];
@@ -377,6 +380,10 @@ class tb_l1;
         string problem;
         problem = core.atomic_read(int'(rd_req[pipe].thread), longint'(rd_req[pipe].pa), rd_req[pipe].need_writable);
         if (problem != "") fail($sformatf("cache read port %0d: %0s", pipe, problem));
+      end
+      if (rd_req[pipe].need_writable) begin
+        atomic_read_cycle[rd_req[pipe].thread] = cycle;
+        atomic_read_line[rd_req[pipe].thread] = rd_req[pipe].pa[PaW-1:LineOffW];
       end
       if (keep_read_log) begin
         tb_read_log_t entry;
@@ -485,7 +492,14 @@ class tb_l1;
       entry.kind = inval.kind;
       inval_log.push_back(entry);
     end
-    if (!in_reset && !inval_ready && cycle - last_fill > OwnershipHoldCycles && atomic_busy == 0) begin
+    // an LR's hold of notices on its line outlasts atomic_busy_o
+    lrsc_held = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (inval_valid && inval.line == atomic_read_line[t] &&
+          cycle - atomic_read_cycle[t] <= LrScHoldCycles + 1) lrsc_held = 1;
+    end
+    if (!in_reset && !inval_ready && cycle - last_fill > OwnershipHoldCycles && atomic_busy == 0 &&
+        !lrsc_held) begin
       fail(last_fill < 0 ? "inval_ready_o low with no fill before it and no atomic busy" :
            $sformatf("inval_ready_o low %0d cycles after the last fill, no atomic busy",
                      cycle - last_fill));

@@ -99,6 +99,7 @@ module tb_blsu_atomic;
     SeenFillInGrant,
     SeenRefusedWrite,
     SeenNoticeAfterLr,
+    SeenLrScHeld,
     SeenCount
   } seen_e;
 
@@ -225,6 +226,10 @@ module tb_blsu_atomic;
   // ACCESS TRACKING
   longint pick_block_cycle[$];
   longint lr_read_cycle[NumThreads];
+  longint lrsc_from[NumThreads];  // cycles in which a notice on the reserved line is held
+  longint lrsc_to[NumThreads];
+  longint last_notice_cycle;
+  longint flush_clear_due[NumThreads];
   bit in_window[NumThreads];
   bit fill_hold[NumThreads];
   bit own_wait[NumThreads];
@@ -457,10 +462,15 @@ module tb_blsu_atomic;
 
     #1;
 
-    // THIRD INPUT: notices, only when the port is ready
-    if (!inval_hold_o && $urandom_range(99) < p_inval) begin
-      inval_valid_i = 1'b1;
-      inval_line_i  = lines[force_line >= 0 ? force_line : $urandom_range(Lines - 1)];
+    // THIRD INPUT: notices, only when the port is ready for the line
+    inval_line_i = lines[force_line >= 0 ? force_line : $urandom_range(Lines - 1)];
+    #1;
+    if ($urandom_range(99) < p_inval) begin
+      if (!inval_hold_o) begin
+        inval_valid_i = 1'b1;
+      end else if (!in_window[0] && !in_window[1] && !fill_hold[0] && !fill_hold[1]) begin
+        seen[SeenLrScHeld]++;
+      end
     end
 
     #1;
@@ -488,6 +498,7 @@ module tb_blsu_atomic;
       current[t].read_seen = 1'b1;
       current[t].read_cycle = cycle;
       if (current[t].req.op == OpLr) lr_read_cycle[t] = cycle;
+      if (lrsc_to[t] > cycle) lrsc_to[t] = cycle;
       busy_expected[t] = 1'b1;
       in_window[t] = 1'b1;
       fill_hold[t] = 1'b0;
@@ -518,6 +529,12 @@ module tb_blsu_atomic;
     begin
       bit hold_expected;
       hold_expected = in_window[0] || in_window[1] || fill_hold[0] || fill_hold[1];
+      for (int t = 0; t < NumThreads; t++) begin
+        if (model_reserved[t] && model_line[t] == inval_line_i && cycle >= lrsc_from[t] &&
+            cycle <= lrsc_to[t]) begin
+          hold_expected = 1'b1;
+        end
+      end
       for (int t = 0; t < NumThreads; t++) begin
         if (fill_valid_i && own_wait[t] &&
             ((own_asked[t] && own_index[t] == fill_mshr_i) ||
@@ -552,6 +569,8 @@ module tb_blsu_atomic;
           model_line[t] = current[t].req.pa[PaW-1:LineOffW];
           model_clear_cause[t] = SeenScFail;
           model_flush_kept[t] = 1'b0;
+          lrsc_from[t] = cycle + 1;
+          lrsc_to[t] = cycle + LrScHoldCycles;
           in_window[t] = 1'b0;
         end else if (current[t].req.op == OpSc) begin
           model_reserved[t] = 1'b0;
@@ -680,6 +699,10 @@ module tb_blsu_atomic;
 
     // RESERVATION EVENTS OF THE CYCLE
     for (int t = 0; t < NumThreads; t++) begin
+      if (flush_clear_due[t] == cycle && model_reserved[t]) begin
+        model_clear_cause[t] = SeenScFailFlush;
+        model_reserved[t] = 1'b0;
+      end
       if (flush_valid_i[t]) begin
         bit older_left;
         if (current[t].valid && !current[t].read_seen &&
@@ -688,18 +711,14 @@ module tb_blsu_atomic;
           ops_killed[t]++;
           if (u_dut.step_q != 0) seen[SeenKillArmed]++;
         end
-        // only a flush with no older op left, a trap or an interrupt, clears the reservation
+        // only a flush with no older op left, a trap or an interrupt, clears the reservation,
+        // in the next cycle
         older_left = current[t].valid || plain_valid[t];
         if (model_reserved[t] && older_left) model_flush_kept[t] = 1'b1;
-        if (model_reserved[t] && !older_left) begin
-          model_clear_cause[t] = SeenScFailFlush;
-          model_reserved[t] = 1'b0;
-        end
+        if (!older_left) flush_clear_due[t] = cycle + 1;
       end
-      if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i &&
-          lr_read_cycle[t] == cycle - 2) begin
-        seen[SeenNoticeAfterLr]++;
-      end
+
+      if (inval_valid_i && lr_read_cycle[t] == cycle - 2) seen[SeenNoticeAfterLr]++;
       if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i) begin
         model_reserved[t] = 1'b0;
         model_clear_cause[t] = SeenScFailInval;
@@ -711,7 +730,10 @@ module tb_blsu_atomic;
         end
       end
     end
-    if (inval_valid_i) writable[inval_line_i] = 1'b0;
+    if (inval_valid_i) begin
+      writable[inval_line_i] = 1'b0;
+      last_notice_cycle = cycle;
+    end
 
     // hang check
     for (int t = 0; t < NumThreads; t++) begin
@@ -805,19 +827,30 @@ module tb_blsu_atomic;
   // LR, then a clearing event or a flush, then SC, on thread 0 while thread 1 writes or notices
   // arrive
   task automatic case_reservation();
-    xdata_t sc_expected[7] = '{0, 1, 1, 1, 0, 1, 1};
+    xdata_t sc_expected[9] = '{0, 0, 1, 1, 0, 1, 0, 1, 0};
     int notices_before;
     knobs_quiet();
     foreach (lines[l]) writable[lines[l]] = 1'b1;
     threads_on[0] = 1'b1;
-    for (int k = 0; k < 7; k++) begin
+    for (int k = 0; k < 9; k++) begin
       notices_before = seen[SeenNoticeAfterLr];
       if (k == 6) begin
-        // notices on the line in every ready cycle, so one lands right after the LR's window
-        force_line = 1;
+        // notices on another line in every ready cycle, so one lands right after the LR's window
+        force_line = 2;
         p_inval = 100;
       end
       script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeWord, 1, 0, 1'b0, 0));
+      if (k == 8) begin
+        // notices on the line from the LR's completion, and the SC right behind it
+        while (!current[0].valid || !current[0].done) step();
+        force_line = 1;
+        p_inval = 100;
+        script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
+        drain(200);
+        p_inval = 0;
+        force_line = -1;
+        check(last_sc_data[0] == 0, "SC within the hold succeeds under notices");
+      end
       if (k == 5) begin
         // interrupt in the LR's commit cycle
         while (!current[0].valid || !current[0].done) step();
@@ -830,6 +863,21 @@ module tb_blsu_atomic;
       drain(200);
       case (k)
         0, 5: ;
+        7: begin
+          // no SC: the first notice gets in right after the hold
+          longint set_cycle;
+          set_cycle = lrsc_from[0] - 1;
+          force_line = 1;
+          p_inval = 100;
+          last_notice_cycle = -1;
+          while (last_notice_cycle < 0 && cycle < set_cycle + 100) step();
+          p_inval = 0;
+          force_line = -1;
+          check(last_notice_cycle == set_cycle + LrScHoldCycles + 1,
+                $sformatf("notice after the LR/SC hold in cycle %0d, the LR set in %0d",
+                          last_notice_cycle, set_cycle));
+        end
+        8: ;
         6: begin
           p_inval = 0;
           force_line = -1;
@@ -869,7 +917,7 @@ module tb_blsu_atomic;
         end
       endcase
       foreach (lines[l]) writable[lines[l]] = 1'b1;
-      script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
+      if (k != 8) script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
       drain(200);
       check(last_sc_data[0] == sc_expected[k], $sformatf("directed SC %0d result %0d expected %0d",
                                                           k, last_sc_data[0], sc_expected[k]));
@@ -922,6 +970,9 @@ module tb_blsu_atomic;
       current[t].valid = 1'b0;
       plain_valid[t] = 1'b0;
       lr_read_cycle[t] = -1;
+      lrsc_from[t] = -1;
+      lrsc_to[t] = -1;
+      flush_clear_due[t] = -1;
       threads_on[t] = 1'b0;
       gap_until[t] = 0;
     end
