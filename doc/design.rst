@@ -1039,10 +1039,10 @@ chosen like the CSB's, alternating in shared mode and in the owner's slot in
 strict mode. From the cycle of the fill done it waits on, a thread holds the
 invalidation port until its next read. The thread may start again in the fill
 cycle, so with the unit free its read comes 3 cycles after the fill in shared
-mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. Both
-threads can wait on one fill, and
-each keeps its hold until it has read, so the port stays low until both have
-tried once. A busy answer or a write answered not writable starts the op
+mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. When
+the other thread's atomic holds the unit, the start and so the hold wait until
+it has finished. Both threads can wait on one fill, and each keeps its hold
+until it has read, so the port stays low until both have tried once. A busy answer or a write answered not writable starts the op
 again from the pick, the latter through a new ownership request.
 
 Reservations
@@ -1085,7 +1085,8 @@ can be flushed until R, and an armed op that a flush kills is dropped before
 its read. The SQ frees an atomic's entry at commit, like a fence.
 
 A load whose youngest older overlapping SQ op is an AMO or SC waits with
-reason atomic and wakes when that entry is freed, then reads memory. An LR is
+reason atomic and wakes when that entry is freed, which is the cycle after
+the atomic's commit, then reads memory. An LR is
 never a forwarding source and never makes a load wait. The aq and rl bits need
 no action. Older stores have drained before the access, younger stores commit
 after the atomic, and younger loads keep their order through snoop replay up to

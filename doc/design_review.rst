@@ -471,5 +471,12 @@ fixed so far, in the specification.
        the fair-share hold and count leave "since then", MSHR waits and split
        loads open.
      - low
-     - Not fixed. One text must state each rule.
-     - Known issue ``atomic-spec-wording``.
+     - Fixed for the atomics, as the RTL behaves. The specification gives
+       once that a load behind an AMO or SC wakes in the cycle after its
+       commit, that ``atomic_busy_o`` falls in the cycle after the commit, and
+       that an atomic's fill hold lasts until its retried read, past 4 cycles
+       when the other thread's atomic holds the unit. The fair-share wording
+       is not fixed.
+     - Reading of both texts against the RTL (``blsu_lq_wake``, ``blsu_sq``,
+       ``blsu_atomic``). The atomics unit testbench checks
+       ``atomic_busy_o`` and the fill hold in every cycle.

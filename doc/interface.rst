@@ -214,8 +214,10 @@ A flush kills every uncommitted op of the thread whose ROB ID is at or after
 states. Committed stores, CSB entries and MSHRs are never flushed. ROB IDs are
 compared with a wrap bit, so two live IDs of one thread are less than 128 apart.
 
-``atomic_busy_o`` is asserted from the first cache access of an AMO, LR or SC
-until the block receives its commit. While it is asserted the ROB must not flush
+``atomic_busy_o`` is asserted from the cycle of the first cache access of an
+AMO, LR or SC through the cycle in which the block receives its commit, and it
+falls in the cycle after the commit. It stays high over misses and retried
+reads. While it is asserted the ROB must not flush
 that op, and the ROB commits a completed atomic before it takes an interrupt, so
 an interrupt lands before or after the atomic and never between its write and
 its commit.
@@ -329,9 +331,13 @@ holds (see Atomics), and from the cycle of a fill done
 for an MSHR that a CSB head waits on until that head has presented its retried
 write, for at most 4 cycles after the fill. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
-that waits on a fill holds ready low in the same way until it has presented its
-retried read, and when both threads' atomics wait on one fill, until both
-have. ``atomic_busy_o`` of the waiting thread is high over that hold.
+that waits on an ownership fill holds ready low from the cycle of that fill
+done until it has presented its retried read, and when both threads' atomics
+wait on one fill, until both have. With no other atomic in the block the read
+comes 3 cycles after the fill in shared mode and 4 in strict mode. When the
+other thread's atomic holds the block, the read waits until that atomic has
+finished, so this hold is not bound to 4 cycles. ``atomic_busy_o`` of the
+waiting thread is high over the hold.
 
 A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
 acts on the loads of its line in both threads. The two kinds act alike. A CSB
@@ -493,8 +499,8 @@ older store of thread t to that byte, or the value in memory when no older store
 of thread t that is not yet in the cache writes it. No forwarding crosses
 threads. When the youngest older overlapping store holds only some of the load's
 bytes, the load waits until that store has been written to the cache, and then
-reads memory. An AMO or SC is never a forwarding source, and a load whose
-youngest older overlapping op is one waits until it completes.
+reads memory. An AMO or SC is never a forwarding source (see Atomics for the
+load that waits on one).
 
 Each thread's stores reach the cache in program order, each exactly once.
 Committed stores of one thread that fall in the same line may merge into one
@@ -546,6 +552,11 @@ sees this from ``rob_head_valid_i`` and ``rob_head_i`` in the cycle after the
 flush. An SC succeeds only when the thread's reservation holds the SC's line at
 its read. It then writes its operand and returns 0. Otherwise it returns 1 and
 writes nothing. A clear wins over a set in the same cycle.
+
+A load whose youngest older overlapping op of its thread is an AMO or SC waits
+until that op has committed. It wakes in the cycle after the commit and then
+reads memory. An LR is never a forwarding source and never makes a load
+wait.
 
 LR/SC forward progress follows the constrained LR/SC loop of the RISC-V
 specification. After an LR that reads in cycle R and hits, ``inval_ready_o`` is
