@@ -1024,8 +1024,10 @@ Window and holds
 
 The window of an AMO or SC is open from R through the cycle in which the write
 is granted, and that of an LR or a failed SC from R through R+1, which ends
-with the answer that sets or fails the reservation. While it is open ``inval_ready_o`` is low and the CSB arbiter holds the other
-thread's head when it is on the window's line. The write goes out in place of
+with the answer that sets or fails the reservation. While it is open the unit
+holds ``inval_ready_o`` low when the presented notice names the window's line,
+and the CSB arbiter holds the other thread's head when it is on that line.
+Notices on other lines pass, so an atomic no longer delays them. The write goes out in place of
 the atomic thread's own ring, which is empty while the atomic runs. The atomic's
 done answer is given to the load pipes, the LQ and the reservations as a write
 of that thread (``write_done_o`` and ``write_line_o`` of the CSB), so the other
@@ -1101,10 +1103,9 @@ through the CSB arbiter, and the ownership request through the miss table's
 slot rule, so every cache access, write and miss request of the atomic belongs
 to the cycle's owner. The held pick only stops the owner's own loads, because
 in strict mode the pickers pick for the next cycle's owner only. Two couplings
-between the threads remain, both given by the specification: one thread's atomic
-does not start while the other thread's atomic is inside its window (about 5
-cycles in strict mode), and a ring write of the other thread on the window's
-line waits for the window. The LR/SC hold delays notices of the reserved line
+between the threads remain: one thread's atomic does not start while the other
+thread's atomic is in the unit (one sequencer serves both threads), and a ring
+write or a notice on the window's line waits for the window. The LR/SC hold delays notices of the reserved line
 for both threads, because the port is shared.
 
 Verification

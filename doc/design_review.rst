@@ -330,10 +330,9 @@ fixed so far, in the specification.
        not start inside the other's read-write window, and the window's hold
        of the invalidation ready for every line, couple the threads.
      - medium
-     - Not fixed. The atomics unit serializes every atomic of both threads
-       and holds the ready for every line. Serializing only atomics to one
-       line and holding the ready only for that line would remove the
-       coupling (finding B-3).
+     - Partly fixed. The window holds the ready only for a notice on its own
+       line. The atomics unit still serializes the atomics of both threads
+       (finding B-3).
      - Known issue ``strict-atomics``. ``strict_trace`` run 2 shows no
        difference, but its thread 1 runs no atomics and sees one notice.
    * - A-14
@@ -395,11 +394,13 @@ fixed so far, in the specification.
        holds the invalidation ready for every line, so thread 0's atomics move
        thread 1's atomic starts and notices (as A-13).
      - medium
-     - Not fixed. One sequencer per thread in strict mode, serialization only
-       for one line, and the ready held only for the window's line.
-     - Known issue ``strict-atomics``. ``strict_trace`` run 2 (thread 0 runs
-       atomics) has thread 1 without atomics or notices, so it does not show
-       the case.
+     - Partly fixed. The ready is held only for a notice on the window's
+       line. One sequencer per thread in strict mode is not built, so one
+       thread's atomic still waits for the other's.
+     - Known issue ``strict-atomics``. Atomics unit testbench: the hold
+       checked exactly in every cycle, with notices on other lines taken
+       inside windows. ``strict_trace`` run 2 (thread 0 runs atomics) has
+       thread 1 without atomics or notices, so it does not show the case.
    * - B-4
      - Shared mode. The atomic's held pick cycle takes both pipes from the
        other thread, and an ownership-miss AMO stream with 1-cycle fills holds

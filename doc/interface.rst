@@ -326,8 +326,8 @@ Port                   Dir    Content
 The cache reports every line that leaves it, by an L2 invalidation or by its own
 eviction, because a silently evicted line would escape snoop replay. The line is
 gone from the cache from the cycle after the notice is accepted. Ready is low in
-reset, during an atomic's read-write window, for a notice on a line that an LR
-holds (see Atomics), and from the cycle of a fill done
+reset, for a notice on the line of an atomic's read-write window or on a line
+that an LR holds (see Atomics), and from the cycle of a fill done
 for an MSHR that a CSB head waits on until that head has presented its retried
 write, for at most 4 cycles after the fill. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
@@ -532,8 +532,9 @@ AMO, LR and SC run at the ROB head, once every older store of the thread has
 been written to the cache. The read-write window of an AMO or a successful SC
 runs from its cache read through the cycle in which its write is granted, and
 that of an LR or a failed SC from its cache read through the next cycle. While
-a window is open ``inval_ready_o`` is low and no write of the other thread to
-the window's line is granted.
+a window is open ``inval_ready_o`` is low for a notice on the window's line,
+and no write of the other thread to that line is granted. Notices on other
+lines are not held by the window.
 
 Each thread has one reservation, a valid bit and a line. An LR that hits sets
 it on its line, and these clear it:
@@ -699,8 +700,9 @@ outcome.
        to that line
      - The other thread's write is held until the window closes.
    * - Atomic read-write window and an invalidation
-     - ``inval_ready_o`` is low during the window. The invalidation is accepted
-       after the window.
+     - ``inval_ready_o`` is low during the window for a notice on the
+       window's line, which is accepted after the window. A notice on another
+       line is accepted at once.
    * - An SC and an invalidation of its reserved line accepted before the SC's
        read
      - The SC fails and writes nothing.

@@ -345,7 +345,9 @@ module blsu_atomic
     end
   end
 
-  assign inval_hold_o = window_o.valid || (|fill_hold_q) || (|hold_start) || (|lrsc_notice_held);
+  // the window holds only a notice on its own line
+  assign inval_hold_o = (window_o.valid && (inval_line_i == op_line)) || (|fill_hold_q)
+      || (|hold_start) || (|lrsc_notice_held);
 
   // BUSY UNTIL COMMIT
   logic [NumThreads-1:0] commit_seen;
@@ -549,7 +551,7 @@ module blsu_atomic
                (step_q == StepAnswer) |-> !$isunknown(cache_rd_resp_i.status))
   `BLSU_ASSERT(a_write_answer_known, (step_q == StepWriteAnswer) |-> !$isunknown(write_resp_i))
   `BLSU_ASSERT(a_done_once, done_o.valid |=> !done_o.valid)
-  `BLSU_ASSERT(a_window_holds_inval, window_o.valid |-> inval_hold_o)
+  `BLSU_ASSERT(a_window_holds_inval, (window_o.valid && (inval_line_i == op_line)) |-> inval_hold_o)
 
   `BLSU_COVER(c_sc_fail, answer_sc_fail)
   `BLSU_COVER(c_miss_retry, answer_miss)

@@ -557,7 +557,8 @@ module blsu_top
 
   // The pick block two (strict three) cycles earlier keeps both load pipes off the cache
   `BLSU_ASSERT(a_atomic_read_alone, atomic_rd_valid |-> pipe_rd_valid == '0)
-  `BLSU_ASSERT(a_atomic_window_no_inval, atomic_window.valid |-> !inval_ready_o)
+  `BLSU_ASSERT(a_atomic_window_no_inval,
+               (atomic_window.valid && (inval_i.line == atomic_window.line)) |-> !inval_ready_o)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

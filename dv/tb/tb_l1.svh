@@ -520,7 +520,7 @@ class tb_l1;
       end
     end
     foreach (inval_log[index]) begin
-      if (inval_log[index].cycle >= atomic.last_read) begin
+      if (inval_log[index].cycle >= atomic.last_read && inval_log[index].line == line) begin
         fail($sformatf("invalidation of line %h taken in cycle %0d, inside the window of %0s (read %0d, write %0d)",
                        longint'(inval_log[index].line) << LineOffW, inval_log[index].cycle, atomic.text(),
                        atomic.last_read, cycle));

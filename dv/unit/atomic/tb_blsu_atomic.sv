@@ -100,6 +100,7 @@ module tb_blsu_atomic;
     SeenRefusedWrite,
     SeenNoticeAfterLr,
     SeenLrScHeld,
+    SeenNoticeBesideWindow,
     SeenCount
   } seen_e;
 
@@ -468,7 +469,7 @@ module tb_blsu_atomic;
     if ($urandom_range(99) < p_inval) begin
       if (!inval_hold_o) begin
         inval_valid_i = 1'b1;
-      end else if (!in_window[0] && !in_window[1] && !fill_hold[0] && !fill_hold[1]) begin
+      end else if (!window_o.valid && !fill_hold[0] && !fill_hold[1]) begin
         seen[SeenLrScHeld]++;
       end
     end
@@ -501,7 +502,6 @@ module tb_blsu_atomic;
       if (lrsc_to[t] > cycle) lrsc_to[t] = cycle;
       busy_expected[t] = 1'b1;
       in_window[t] = 1'b1;
-      fill_hold[t] = 1'b0;
       read_thread = t;
       read_data = read_word(cache_rd_o.pa[PaW-1:WordOffW]);
       if ($urandom_range(99) < p_busy) begin
@@ -520,7 +520,9 @@ module tb_blsu_atomic;
       if (in_window[t]) begin
         check(window_o.valid && window_o.thread == thread_t'(t) &&
               window_o.line == current[t].req.pa[PaW-1:LineOffW], "window names the op");
-        check(inval_hold_o, "invalidations held in the window");
+        if (inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
+          check(inval_hold_o, "invalidations of the line held in the window");
+        end
       end
       if (fill_hold[t]) check(inval_hold_o, "invalidations held after the fill");
     end
@@ -528,8 +530,11 @@ module tb_blsu_atomic;
     // no hold outside the window and the fill hold
     begin
       bit hold_expected;
-      hold_expected = in_window[0] || in_window[1] || fill_hold[0] || fill_hold[1];
+      hold_expected = fill_hold[0] || fill_hold[1];
       for (int t = 0; t < NumThreads; t++) begin
+        if (in_window[t] && inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
+          hold_expected = 1'b1;
+        end
         if (model_reserved[t] && model_line[t] == inval_line_i && cycle >= lrsc_from[t] &&
             cycle <= lrsc_to[t]) begin
           hold_expected = 1'b1;
@@ -719,6 +724,7 @@ module tb_blsu_atomic;
       end
 
       if (inval_valid_i && lr_read_cycle[t] == cycle - 2) seen[SeenNoticeAfterLr]++;
+      if (inval_valid_i && in_window[t]) seen[SeenNoticeBesideWindow]++;
       if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i) begin
         model_reserved[t] = 1'b0;
         model_clear_cause[t] = SeenScFailInval;
@@ -743,6 +749,8 @@ module tb_blsu_atomic;
       end
     end
 
+    // the fill hold lasts through the retried read
+    if (cache_rd_valid_o) fill_hold[cache_rd_o.thread] = 1'b0;
     read_pending = cache_rd_valid_o;
     answer_pending = write_grant_i;
     answer_thread = write_o.thread;
