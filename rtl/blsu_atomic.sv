@@ -377,8 +377,9 @@ module blsu_atomic
   end
 
   // RESERVATIONS
-  // LR sets the thread's reservation with its hit, unless a clear falls in the same cycle. An SC of either outcome, a notice or the
-  // other thread's write on the line, and a flush that leaves no older op of the thread clear it.
+  // LR sets the thread's reservation with its hit, unless a clear falls in the same cycle. An
+  // SC of either outcome, a notice or the other thread's write on the line, and a flush that
+  // leaves no older op of the thread clear it.
   // The flush is judged a cycle late by the ROB head: a head older than the flushed ID means a
   // replay or mispredict, which keeps the reservation. No SC or LR of the thread can answer in
   // that cycle, so the late clear is never seen. A flush of the LR itself needs no term, because

@@ -396,7 +396,8 @@ module tb_blsu_atomic;
           next_rob[t]++;
           current[t] = '{valid: 1'b1, req: req, present_cycle: cycle, read_seen: 1'b0,
                          read_cycle: -1, done: 1'b0, done_cycle: -1, commit_cycle: -1,
-                         expect_pass: 1'b0, flush_kept: 1'b0, old_value: 0, old_known: 1'b0, fail_cause: -1};
+                         expect_pass: 1'b0, flush_kept: 1'b0, old_value: 0, old_known: 1'b0,
+                         fail_cause: -1};
         end
       end
       request_i[t] = '0;
@@ -548,7 +549,8 @@ module tb_blsu_atomic;
           hold_expected = 1'b1;
         end
       end
-      check(window_o.valid == (in_window[0] || in_window[1]), "window exactly while an op is in it");
+      check(window_o.valid == (in_window[0] || in_window[1]),
+            "window exactly while an op is in it");
       check(inval_hold_o == hold_expected, $sformatf("invalidation hold %b expected %b",
                                                      inval_hold_o, hold_expected));
     end
@@ -870,28 +872,9 @@ module tb_blsu_atomic;
       end
       drain(200);
       case (k)
-        0, 5: ;
-        7: begin
-          // no SC: the first notice gets in right after the hold
-          longint set_cycle;
-          set_cycle = lrsc_from[0] - 1;
-          force_line = 1;
-          p_inval = 100;
-          last_notice_cycle = -1;
-          while (last_notice_cycle < 0 && cycle < set_cycle + 100) step();
-          p_inval = 0;
-          force_line = -1;
-          check(last_notice_cycle == set_cycle + LrScHoldCycles + 1,
-                $sformatf("notice after the LR/SC hold in cycle %0d, the LR set in %0d",
-                          last_notice_cycle, set_cycle));
-        end
-        8: ;
-        6: begin
-          p_inval = 0;
-          force_line = -1;
-          check(seen[SeenNoticeAfterLr] > notices_before, "notice in the cycle after the LR's window");
-        end
+        0, 5, 8: ;
         1: begin
+          // a notice on the line waits for the SC
           force_line = 1;
           p_inval = 100;
           repeat (2) step();
@@ -911,7 +894,7 @@ module tb_blsu_atomic;
           step();
           p_flush = 0;
         end
-        default: begin
+        4: begin
           // replay of a younger op while an older one is left
           plain_valid[0] = 1'b1;
           plain_rob[0] = next_rob[0];
@@ -922,6 +905,26 @@ module tb_blsu_atomic;
           step();
           p_flush = 0;
           force_flush = -1;
+        end
+        6: begin
+          p_inval = 0;
+          force_line = -1;
+          check(seen[SeenNoticeAfterLr] > notices_before,
+                "notice in the cycle after the LR's window");
+        end
+        default: begin
+          // no SC: the first notice gets in right after the hold
+          longint set_cycle;
+          set_cycle = lrsc_from[0] - 1;
+          force_line = 1;
+          p_inval = 100;
+          last_notice_cycle = -1;
+          while (last_notice_cycle < 0 && cycle < set_cycle + 100) step();
+          p_inval = 0;
+          force_line = -1;
+          check(last_notice_cycle == set_cycle + LrScHoldCycles + 1,
+                $sformatf("notice after the LR/SC hold in cycle %0d, the LR set in %0d",
+                          last_notice_cycle, set_cycle));
         end
       endcase
       foreach (lines[l]) writable[lines[l]] = 1'b1;
