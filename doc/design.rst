@@ -1023,29 +1023,30 @@ Window and holds
 ~~~~~~~~~~~~~~~~
 
 The window of an AMO or SC is open from R through the cycle in which the write
-is granted, and that of an LR or a failed SC from R through R+1, which ends
-with the answer that sets or fails the reservation. While it is open the unit
-holds ``inval_ready_o`` low when the presented notice names the window's line,
-and the CSB arbiter holds the other thread's head when it is on that line.
-Notices on other lines pass, so an atomic no longer delays them. The write goes out in place of
-the atomic thread's own ring, which is empty while the atomic runs. The atomic's
-done answer is given to the load pipes, the LQ and the reservations as a write
-of that thread (``write_done_o`` and ``write_line_o`` of the CSB), so the other
-thread's loads of the line are replayed as for a ring write. A ring head whose
-ownership hold is open while a window holds its line starts the hold again
-when the window closes.
+is granted, and that of an LR or a failed SC from R through R+1, which ends with
+the answer that sets or fails the reservation. While it is open the unit holds
+``inval_ready_o`` low when the presented notice names the window's line, and the
+CSB arbiter holds the other thread's head when it is on that line. Notices on
+other lines pass, so an atomic no longer delays them. The write goes out in
+place of the atomic thread's own ring, which is empty while the atomic runs. The
+atomic's done answer is given to the load pipes, the LQ and the reservations as
+a write of that thread (``write_done_o`` and ``write_line_o`` of the CSB), so
+the other thread's loads of the line are replayed as for a ring write. A ring
+head whose ownership hold is open while a window holds its line starts the hold
+again when the window closes.
 
-A miss (need-writable on a line that is absent or not writable) sends the op
-to an ownership request on the unit's own miss-table port. The request is
-chosen like the CSB's, alternating in shared mode and in the owner's slot in
-strict mode. From the cycle of the fill done it waits on, a thread holds the
+A miss (need-writable on a line that is absent or not writable) sends the op to
+an ownership request on the unit's own miss-table port. The request is chosen
+like the CSB's, alternating in shared mode and in the owner's slot in strict
+mode. From the cycle of the fill done it waits on, a thread holds the
 invalidation port until its next read. The thread may start again in the fill
 cycle, so with the unit free its read comes 3 cycles after the fill in shared
-mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. When
-the other thread's atomic holds the unit, the start and so the hold wait until
-it has finished. Both threads can wait on one fill, and each keeps its hold
-until it has read, so the port stays low until both have tried once. A busy answer or a write answered not writable starts the op
-again from the pick, the latter through a new ownership request.
+mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. When the
+other thread's atomic holds the unit, the start and so the hold wait until it
+has finished. Both threads can wait on one fill, and each keeps its hold until
+it has read, so the port stays low until both have tried once. A busy answer or
+a write answered not writable starts the op again from the pick, the latter
+through a new ownership request.
 
 Reservations
 ~~~~~~~~~~~~
@@ -1099,14 +1100,14 @@ Strict mode
 
 A thread starts only in a cycle it owns, so its held pick lies in the cycle
 before its slot and R is its own slot. The write goes out in an owned slot
-through the CSB arbiter, and the ownership request through the miss table's
-slot rule, so every cache access, write and miss request of the atomic belongs
-to the cycle's owner. The held pick only stops the owner's own loads, because
-in strict mode the pickers pick for the next cycle's owner only. Two couplings
-between the threads remain: one thread's atomic does not start while the other
-thread's atomic is in the unit (one sequencer serves both threads), and a ring
-write or a notice on the window's line waits for the window. The LR/SC hold delays notices of the reserved line
-for both threads, because the port is shared.
+through the CSB arbiter, and the ownership request through the miss table's slot
+rule, so every cache access, write and miss request of the atomic belongs to the
+cycle's owner. The held pick only stops the owner's own loads, because in strict
+mode the pickers pick for the next cycle's owner only. Two couplings between the
+threads remain: one thread's atomic does not start while the other thread's
+atomic is in the unit (one sequencer serves both threads), and a ring write or a
+notice on the window's line waits for the window. The LR/SC hold delays notices
+of the reserved line for both threads, because the port is shared.
 
 Verification
 ~~~~~~~~~~~~
@@ -1114,45 +1115,47 @@ Verification
 The unit testbench models the cache read port, the write port, the miss table
 with joins and fills (also in the grant cycle), notices and the other thread's
 ring writes around ``blsu_atomic``. Directed cases run every AMO function in
-both sizes and both word halves with negative operands, LR and SC of both
-sizes, and an LR then SC with no clear, a notice, the other thread's write, a
-trap, a replay with an older op left and an interrupt in the LR's commit cycle
-between them, an SC right behind its LR under a notice on the line in every
-cycle, an LR with no SC whose notice must get in exactly 32 cycles after the
-hold starts, and both threads adding to one word from unwritable lines. The random phase then runs 3,000 ops per thread in shared mode and
-again in strict mode, with busy answers, refused writes, refused MSHRs,
-flushes before the read, flushes with and without an older op left, and
-notices. It checks in every cycle the read
+both sizes and both word halves with negative operands, LR and SC of both sizes,
+and an LR then SC with no clear, a notice, the other thread's write, a trap, a
+replay with an older op left and an interrupt in the LR's commit cycle between
+them, an SC right behind its LR under a notice on the line in every cycle, an LR
+with no SC whose notice must get in exactly 32 cycles after the hold starts, and
+both threads adding to one word from unwritable lines. The random phase then
+runs 3,000 ops per thread in shared mode and again in strict mode, with busy
+answers, refused writes, refused MSHRs, flushes before the read, flushes with
+and without an older op left, and notices. It checks in every cycle the read
 address and need-writable, the held pick two (strict three) cycles before the
-read, the read and write slots, serialization, the window and the
-invalidation hold (both exactly), the fill hold, atomic-busy against its own model, every
+read, the read and write slots, serialization, the window and the invalidation
+hold (both exactly), the fill hold, atomic-busy against its own model, every
 write byte against its own ALU and every result. The reservation is kept in a
 model and each SC outcome is checked against it. A first run of this testbench
 found that a write answered not writable asked for ownership of the line of an
 earlier miss.
 
+A run of the exact hold check found that a clear matched against the line
+held before an LR's set dropped the new reservation, so the clear is now
+matched against the line being set.
+
 ==================================================  ==================================
 Run                                                 Result
 ==================================================  ==================================
 ``make lint elab``                                  clean
-atomics unit testbench, seeds 1 to 4                about 455,000 checks each, all
-                                                    passed, about 6,000 ops per thread
-atomics unit testbench against 6 faults put into a  each fails through the
-copy of the RTL (word sign extension, window        testbench's own checks
-through the write wait, reservation clear by the
-other thread's write, AMOMINU compare, fill hold,
-strict-mode lead)
-SQ unit testbench, seed 1                           5,513,801 checks passed
-top-level ``random`` 1 to 4, ``latency``,           passed (2.00 loads and 1.00
-``throughput``, ``violation_*``, ``snoop_*``        stores per cycle), except
-                                                    ``snoop_stages`` 1 and
-                                                    ``snoop_random`` 2, which fail
-                                                    as their known issues say
+atomics unit testbench, seeds 1 to 4                about 700,000 checks each, all
+                                                    passed
+atomics unit testbench against 3 faults put into a  each fails through the
+copy of the RTL (every flush clears the             testbench's own checks
+reservation, LR window through the ALU step,
+LR/SC hold one cycle short)
+top-level ``atomic_*`` (4 runs),                    passed
+``r2_atomic_interrupt``, ``r3_atomic_read_cycle``,
+``r5_atomic_ownership``, ``dr1_atomic_forward``,
+``random`` 14 and 15, ``strict_trace`` 2
 ==================================================  ==================================
 
-The top-level runs above were made with a testbench binary built before the
-last change to ``blsu_atomic`` (the start in the fill cycle), which no run
-without atomics can reach.
+The top-level runs were made with a testbench binary built before the window
+was narrowed to its own line. The other top-level runs (``random`` 1 to 4,
+``latency``, ``throughput``, ``violation_*``, ``snoop_*``) were not made
+again after these changes.
 
 Flush, commit and reset
 -----------------------
