@@ -94,14 +94,12 @@ its runs, so a listed run does not fail `make test`. In short:
 
 - No run of the lists fails today.
 - Review findings not yet fixed, each a row of `doc/design_review.rst`: the
-  LR window and reservation priority (B-2), the clearing of a reservation by
-  every flush (B-5), LR/SC progress between harts (B-7), the fault order of a
-  split load (B-6), strict-mode couplings through atomics (B-3), the shared
+  fault order of a split load (B-6), the serialization of both threads'
+  atomics in strict mode (B-3), the shared
   invalidation port and the cache's partition rules, the fair share beside
   atomics and crossing loads and with a late ROB (B-4, B-8, B-10), a thread
   that misses rarely (A-8), the snoop exemption's cycle and head-load
-  progress, and wording that differs between the interface and the design
-  notes (B-11).
+  progress, and the fair-share wording (B-11).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - A split store whose halves fall in one line may be written in two line
   writes.
