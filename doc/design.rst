@@ -1025,7 +1025,7 @@ Window and holds
 The window of an AMO or SC is open from R through the cycle in which the write
 is granted, and that of an LR or a failed SC from R through R+1, which ends with
 the answer that sets or fails the reservation. While it is open the unit holds
-``inval_ready_o`` low when the presented notice names the window's line, and the
+``inval_ready_o`` low when the line on ``inval_i`` is the window's line, and the
 CSB arbiter holds the other thread's head when it is on that line. Notices on
 other lines pass, so an atomic no longer delays them. The write goes out in
 place of the atomic thread's own ring, which is empty while the atomic runs. The
@@ -1070,8 +1070,9 @@ has set the reservation, because the LR is busy from its read to its commit.
 
 An LR hit also starts the thread's LR/SC hold, a flag and a 5-bit count
 (``LrScHoldCycles`` is 32). While the flag is set and the reservation holds,
-the unit holds ``inval_ready_o`` low when the presented notice names the
-reserved line. The flag falls on the thread's next read, on a clear of the
+the unit holds ``inval_ready_o`` low when the line on ``inval_i`` is the
+reserved line. The compare does not look at ``inval_valid_i``, because the unit
+sees only the accepted notice, so ready can be low with no notice presented. The flag falls on the thread's next read, on a clear of the
 reservation, or after 32 cycles. Without the hold, two harts running LR/SC
 loops on one line could each take the line from the other between its LR and
 its SC. The compare of the notice's line puts a path from ``inval_i`` to

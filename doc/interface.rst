@@ -566,7 +566,9 @@ SC reads, the reservation is cleared, or the end of R+33, whichever comes
 first. The hold lasts at most 32 cycles, and notices on other lines are not
 held by it. A notice therefore never fails an SC that reads by R+33. The core
 must bring the SC to its read within this bound for the loop to make progress,
-and an SC that reads later can fail under steady notice traffic.
+and an SC that reads later can fail under steady notice traffic. The window and
+this hold compare the line on ``inval_i`` whether or not ``inval_valid_i`` is
+high, so ready can also be low with no notice presented.
 
 Exceptions
 ----------

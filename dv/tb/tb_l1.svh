@@ -492,11 +492,13 @@ class tb_l1;
       entry.kind = inval.kind;
       inval_log.push_back(entry);
     end
-    // an LR's hold of notices on its line outlasts atomic_busy_o
+    // An LR's hold of notices on its line outlasts atomic_busy_o. It follows the line on
+    // inval_i with or without a notice presented.
     lrsc_held = 0;
     for (int t = 0; t < NumThreads; t++) begin
-      if (inval_valid && inval.line == atomic_read_line[t] &&
-          cycle - atomic_read_cycle[t] <= LrScHoldCycles + 1) lrsc_held = 1;
+      if (inval.line == atomic_read_line[t] && cycle - atomic_read_cycle[t] <= LrScHoldCycles + 1) begin
+        lrsc_held = 1;
+      end
     end
     if (!in_reset && !inval_ready && cycle - last_fill > OwnershipHoldCycles && atomic_busy == 0 &&
         !lrsc_held) begin
