@@ -14,8 +14,9 @@ worked concrete cases through the changed specification. Those findings are
 A-1 to A-8. A second such reading covered the strict-mode slot alignment and
 snoop replay, with the findings A-9 to A-16. A third reading covered the fair
 share with its count of clean write-backs, the registered store-set prediction,
-the atomics unit and split accesses, with the findings B-1 to B-11. Only B-1 is
-fixed so far, in the specification.
+the atomics unit and split accesses, with the findings B-1 to B-11. B-1 is
+fixed in the specification, and B-2, B-5, B-7 and the atomics part of B-11 in
+the specification and the RTL.
 
 .. list-table::
    :header-rows: 1
