@@ -1151,12 +1151,14 @@ top-level ``atomic_*`` (4 runs),                    passed
 ``r2_atomic_interrupt``, ``r3_atomic_read_cycle``,
 ``r5_atomic_ownership``, ``dr1_atomic_forward``,
 ``random`` 14 and 15, ``strict_trace`` 2
+two-LSU ``mp_litmus`` 134 to 137 (``mp_amo``,       passed, lrsc_counter with 85
+``sb_amo``, ``corr_amo``, ``lrsc_counter``)         outcomes in 200 iterations
 ==================================================  ==================================
 
-The top-level runs were made with a testbench binary built before the window
-was narrowed to its own line. The other top-level runs (``random`` 1 to 4,
-``latency``, ``throughput``, ``violation_*``, ``snoop_*``) were not made
-again after these changes.
+The single-LSU top-level runs were made with a testbench binary built before
+the window was narrowed to its own line, and the litmus runs with the present
+RTL. The other top-level runs (``random`` 1 to 4, ``latency``, ``throughput``,
+``violation_*``, ``snoop_*``) were not made again after these changes.
 
 Flush, commit and reset
 -----------------------
