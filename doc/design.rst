@@ -1081,27 +1081,31 @@ missed.
 Window and holds
 ~~~~~~~~~~~~~~~~
 
-The window is open from R through the cycle in which the write is granted.
-While it is open ``inval_ready_o`` is low and the CSB arbiter holds the other
-thread's head when it is on the window's line. The write goes out in place of
-the atomic thread's own ring, which is empty while the atomic runs. The atomic's
-done answer is given to the load pipes, the LQ and the reservations as a write
-of that thread (``write_done_o`` and ``write_line_o`` of the CSB), so the other
-thread's loads of the line are replayed as for a ring write. A ring head whose
-ownership hold is open while a window holds its line starts the hold again
-when the window closes.
+The window of an AMO or SC is open from R through the cycle in which the write
+is granted, and that of an LR or a failed SC from R through R+1, which ends with
+the answer that sets or fails the reservation. While it is open the unit holds
+``inval_ready_o`` low when the line on ``inval_i`` is the window's line, and the
+CSB arbiter holds the other thread's head when it is on that line. Notices on
+other lines pass, so an atomic no longer delays them. The write goes out in
+place of the atomic thread's own ring, which is empty while the atomic runs. The
+atomic's done answer is given to the load pipes, the LQ and the reservations as
+a write of that thread (``write_done_o`` and ``write_line_o`` of the CSB), so
+the other thread's loads of the line are replayed as for a ring write. A ring
+head whose ownership hold is open while a window holds its line starts the hold
+again when the window closes.
 
-A miss (need-writable on a line that is absent or not writable) sends the op
-to an ownership request on the unit's own miss-table port. The request is
-chosen like the CSB's, alternating in shared mode and in the owner's slot in
-strict mode. From the cycle of the fill done it waits on, a thread holds the
+A miss (need-writable on a line that is absent or not writable) sends the op to
+an ownership request on the unit's own miss-table port. The request is chosen
+like the CSB's, alternating in shared mode and in the owner's slot in strict
+mode. From the cycle of the fill done it waits on, a thread holds the
 invalidation port until its next read. The thread may start again in the fill
 cycle, so with the unit free its read comes 3 cycles after the fill in shared
-mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. Both
-threads can wait on one fill, and
-each keeps its hold until it has read, so the port stays low until both have
-tried once. A busy answer or a write answered not writable starts the op
-again from the pick, the latter through a new ownership request.
+mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. When the
+other thread's atomic holds the unit, the start and so the hold wait until it
+has finished. Both threads can wait on one fill, and each keeps its hold until
+it has read, so the port stays low until both have tried once. A busy answer or
+a write answered not writable starts the op again from the pick, the latter
+through a new ownership request.
 
 Reservations
 ~~~~~~~~~~~~
@@ -1109,9 +1113,31 @@ Reservations
 Each thread has one reservation, a valid bit and a line. LR sets it with its
 hit answer. It is cleared by an SC of the thread (either outcome), a notice
 accepted on the line, a write of the other thread to the line answered done,
-and every flush of the thread. An SC reads the reservation in R+1, which holds
-every clear up to R, and the window keeps every later clear away until the
-write.
+and a flush that leaves no older op of the thread uncommitted. An SC reads the
+reservation in R+1, which holds every clear up to R, and the window keeps every
+later clear away until the write. A clear wins over a set in the same cycle,
+and it is matched against the line being set, not the one held before.
+
+The unit keeps the flushed ID for a cycle and compares it with the next
+cycle's ROB head. No head, or a head at or after the flushed ID, means a trap
+or an interrupt, and the reservation is cleared in that cycle. A head older
+than the flushed ID means a replay or a mispredict, and the reservation stays.
+The late clear is never seen, because an LR or SC of the thread that answers
+in that cycle read in the flush cycle, is still uncommitted and so is an older
+head (assertion ``a_no_answer_on_head_flush``). A flush cannot kill an LR that
+has set the reservation, because the LR is busy from its read to its commit.
+
+An LR hit also starts the thread's LR/SC hold, a flag and a 5-bit count
+(``LrScHoldCycles`` is 32). While the flag is set and the reservation holds,
+the unit holds ``inval_ready_o`` low when the line on ``inval_i`` is the
+reserved line. The compare does not look at ``inval_valid_i``, because the unit
+sees only the accepted notice, so ready can be low with no notice presented. The flag falls on the thread's next read, on a clear of the
+reservation, or after 32 cycles. Without the hold, two harts running LR/SC
+loops on one line could each take the line from the other between its LR and
+its SC. The compare of the notice's line puts a path from ``inval_i`` to
+``inval_ready_o`` through one 42-bit compare per thread. Assertions
+``a_lrsc_hold_counts`` and ``a_lrsc_hold_bound`` check that the hold counts
+every cycle and ends at the bound.
 
 Atomic-busy and ordering
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1122,7 +1148,8 @@ can be flushed until R, and an armed op that a flush kills is dropped before
 its read. The SQ frees an atomic's entry at commit, like a fence.
 
 A load whose youngest older overlapping SQ op is an AMO or SC waits with
-reason atomic and wakes when that entry is freed, then reads memory. An LR is
+reason atomic and wakes when that entry is freed, which is the cycle after
+the atomic's commit, then reads memory. An LR is
 never a forwarding source and never makes a load wait. The aq and rl bits need
 no action. Older stores have drained before the access, younger stores commit
 after the atomic, and younger loads keep their order through snoop replay up to
@@ -1133,15 +1160,15 @@ Strict mode
 
 A thread starts only in a cycle it owns, so its held pick lies in the cycle
 before its slot and R is its own slot. The write goes out in an owned slot
-through the CSB arbiter, and the ownership request through the miss table's
-slot rule, so every cache access, write and miss request of the atomic belongs
-to the cycle's owner. The held pick only stops the owner's own loads on pipe 0
-and on the atomic's bank, because in strict mode the pickers pick for the next
-cycle's owner only. Two couplings
-between the threads remain, both given by the specification: one thread's atomic
-does not start while the other thread's atomic is inside its window (about 5
-cycles in strict mode), and a ring write of the other thread on the window's
-line waits for the window.
+through the CSB arbiter, and the ownership request through the miss table's slot
+rule, so every cache access, write and miss request of the atomic belongs to the
+cycle's owner. The held pick only stops the owner's own loads on pipe 0 and on
+the atomic's bank, because in strict mode the pickers pick for the next cycle's
+owner only. Two couplings between the threads remain: one thread's atomic does
+not start while the other thread's atomic is in the unit (one sequencer serves
+both threads), and a ring write or a notice on the window's line waits for the
+window. The LR/SC hold delays notices of the reserved line for both threads,
+because the port is shared.
 
 Verification
 ~~~~~~~~~~~~
@@ -1149,42 +1176,49 @@ Verification
 The unit testbench models the cache read port, the write port, the miss table
 with joins and fills (also in the grant cycle), notices and the other thread's
 ring writes around ``blsu_atomic``. Directed cases run every AMO function in
-both sizes and both word halves with negative operands, LR and SC of both
-sizes, and an LR then SC with no clear, a notice, the other thread's write and
-a flush between them, and both threads adding to one word from unwritable
-lines. The random phase then runs 3,000 ops per thread in shared mode and
-again in strict mode, with busy answers, refused writes, refused MSHRs,
-flushes before the read and notices. It checks in every cycle the read
+both sizes and both word halves with negative operands, LR and SC of both sizes,
+and an LR then SC with no clear, a notice, the other thread's write, a trap, a
+replay with an older op left and an interrupt in the LR's commit cycle between
+them, an SC right behind its LR under a notice on the line in every cycle, an LR
+with no SC whose notice must get in exactly 32 cycles after the hold starts, and
+both threads adding to one word from unwritable lines. The random phase then
+runs 3,000 ops per thread in shared mode and again in strict mode, with busy
+answers, refused writes, refused MSHRs, flushes before the read, flushes with
+and without an older op left, and notices. It checks in every cycle the read
 address and need-writable, the held pick two (strict three) cycles before the
-read, the read and write slots, serialization, the window and the
-invalidation hold, the fill hold, atomic-busy against its own model, every
+read, the read and write slots, serialization, the window and the invalidation
+hold (both exactly), the fill hold, atomic-busy against its own model, every
 write byte against its own ALU and every result. The reservation is kept in a
 model and each SC outcome is checked against it. A first run of this testbench
 found that a write answered not writable asked for ownership of the line of an
 earlier miss.
 
+A run of the exact hold check found that a clear matched against the line
+held before an LR's set dropped the new reservation, so the clear is now
+matched against the line being set.
+
 ==================================================  ==================================
 Run                                                 Result
 ==================================================  ==================================
 ``make lint elab``                                  clean
-atomics unit testbench, seeds 1 to 4                about 455,000 checks each, all
-                                                    passed, about 6,000 ops per thread
-atomics unit testbench against 6 faults put into a  each fails through the
-copy of the RTL (word sign extension, window        testbench's own checks
-through the write wait, reservation clear by the
-other thread's write, AMOMINU compare, fill hold,
-strict-mode lead)
-SQ unit testbench, seed 1                           5,513,801 checks passed
-top-level ``random`` 1 to 4, ``latency``,           passed (2.00 loads and 1.00
-``throughput``, ``violation_*``, ``snoop_*``        stores per cycle), except
-                                                    ``snoop_stages`` 1 and
-                                                    ``snoop_random`` 2, which fail
-                                                    as their known issues say
+atomics unit testbench, seeds 1 to 4                about 700,000 checks each, all
+                                                    passed
+atomics unit testbench against 3 faults put into a  each fails through the
+copy of the RTL (every flush clears the             testbench's own checks
+reservation, LR window through the ALU step,
+LR/SC hold one cycle short)
+top-level ``atomic_*`` (4 runs),                    passed
+``r2_atomic_interrupt``, ``r3_atomic_read_cycle``,
+``r5_atomic_ownership``, ``dr1_atomic_forward``,
+``random`` 14 and 15, ``strict_trace`` 2
+two-LSU ``mp_litmus`` 134 to 137 (``mp_amo``,       passed, lrsc_counter with 85
+``sb_amo``, ``corr_amo``, ``lrsc_counter``)         outcomes in 200 iterations
 ==================================================  ==================================
 
-The top-level runs above were made with a testbench binary built before the
-last change to ``blsu_atomic`` (the start in the fill cycle), which no run
-without atomics can reach.
+The single-LSU top-level runs were made with a testbench binary built before
+the window was narrowed to its own line, and the litmus runs with the present
+RTL. The other top-level runs (``random`` 1 to 4, ``latency``, ``throughput``,
+``violation_*``, ``snoop_*``) were not made again after these changes.
 
 Flush, commit and reset
 -----------------------

@@ -15,7 +15,8 @@ A-1 to A-8. A second such reading covered the strict-mode slot alignment and
 snoop replay, with the findings A-9 to A-16. A third reading covered the fair
 share with its count of clean write-backs, the registered store-set prediction,
 the atomics unit and split accesses, with the findings B-1 to B-11. B-1 is
-fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
+fixed in the specification, B-2, B-5, B-7 and the atomics part of B-11 in the
+specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -343,10 +344,9 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        not start inside the other's read-write window, and the window's hold
        of the invalidation ready for every line, couple the threads.
      - medium
-     - Not fixed. The atomics unit serializes every atomic of both threads
-       and holds the ready for every line. Serializing only atomics to one
-       line and holding the ready only for that line would remove the
-       coupling (finding B-3).
+     - Partly fixed. The window holds the ready only for a notice on its own
+       line. The atomics unit still serializes the atomics of both threads
+       (finding B-3).
      - Known issue ``strict-atomics``. ``strict_trace`` run 2 shows no
        difference, but its thread 1 runs no atomics and sees one notice.
    * - A-14
@@ -401,19 +401,24 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        accepted in the cycle after the LR's read, or the other thread's write
        granted in its read cycle, can be lost, so a later SC succeeds.
      - high
-     - Not fixed. The window of an LR (and of a failed SC) must run from its
-       read through the next cycle, and a clear must win over a set.
-     - Known issue ``lr-window``. Test not yet written.
+     - Fixed. The window of an LR or a failed SC runs from its read through
+       the next cycle, and a clear wins over a set, matched against the line
+       being set.
+     - Atomics unit testbench: window and invalidation hold checked exactly
+       in every cycle, a directed notice in the cycle after an LR's window,
+       and random notices there checked against the reservation model.
    * - B-3
      - Strict mode. The two threads' atomics are serialized and the window
        holds the invalidation ready for every line, so thread 0's atomics move
        thread 1's atomic starts and notices (as A-13).
      - medium
-     - Not fixed. One sequencer per thread in strict mode, serialization only
-       for one line, and the ready held only for the window's line.
-     - Known issue ``strict-atomics``. ``strict_trace`` run 2 (thread 0 runs
-       atomics) has thread 1 without atomics or notices, so it does not show
-       the case.
+     - Partly fixed. The ready is held only for a notice on the window's
+       line. One sequencer per thread in strict mode is not built, so one
+       thread's atomic still waits for the other's.
+     - Known issue ``strict-atomics``. Atomics unit testbench: the hold
+       checked exactly in every cycle, with notices on other lines taken
+       inside windows. ``strict_trace`` run 2 (thread 0 runs atomics) has
+       thread 1 without atomics or notices, so it does not show the case.
    * - B-4
      - Shared mode. The atomic's held pick cycle takes both pipes from the
        other thread, and an ownership-miss AMO stream with 1-cycle fills holds
@@ -430,9 +435,12 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        of a load younger than an SC makes the SC fail where the
        instruction-set simulator succeeds, and a loop can fail every time.
      - high
-     - Not fixed. Only a flush that kills the LR or names the ROB head (a
-       trap or interrupt) must clear the reservation.
-     - Known issue ``reservation-flush``. Test not yet written.
+     - Fixed. A flush clears the reservation only when it leaves no older op
+       of the thread uncommitted, which the unit reads from the next cycle's
+       ROB head. A replay or mispredict keeps it.
+     - Atomics unit testbench: directed trap, replay with an older op left
+       and interrupt in the LR's commit cycle, and random flushes of both
+       kinds checked against the reservation model.
    * - B-6
      - A split load whose first half misses in the TLB (and would fault) and
        whose second half faults is written back at once with the second
@@ -449,10 +457,15 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        shorter than the LR-to-SC distance, each LR taking the line from the
        other before its SC, so neither makes progress.
      - medium
-     - Not fixed. After an LR hit, hold the ready low for a notice on the
-       reserved line until the SC reads or a stated bound ends.
-     - Known issue ``lrsc-progress``. ``mp_litmus`` run 137 (LR/SC counter)
-       does not force the timing.
+     - Fixed. After an LR hit the ready is held low for a notice on the
+       reserved line until the thread's next atomic reads, the reservation is
+       cleared or 32 cycles pass, and the specification states the bound as
+       the LR/SC forward-progress rule.
+     - Atomics unit testbench: the hold checked exactly in every cycle, an SC
+       right behind its LR succeeding under a notice in every cycle, and a
+       notice taken exactly at the bound. Assertions ``a_lrsc_hold_counts``
+       and ``a_lrsc_hold_bound``. ``mp_litmus`` run 137 (LR/SC counter) does
+       not force the timing.
    * - B-8
      - The half-pool cap leaves the partner 32 LQ entries, which carries 2
        loads per cycle only while the ROB commits within about 9 cycles of
@@ -485,5 +498,12 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        the fair-share hold and count leave "since then", MSHR waits and split
        loads open.
      - low
-     - Not fixed. One text must state each rule.
-     - Known issue ``atomic-spec-wording``.
+     - Fixed for the atomics, as the RTL behaves. The specification gives
+       once that a load behind an AMO or SC wakes in the cycle after its
+       commit, that ``atomic_busy_o`` falls in the cycle after the commit, and
+       that an atomic's fill hold lasts until its retried read, past 4 cycles
+       when the other thread's atomic holds the unit. The fair-share wording
+       is not fixed.
+     - Reading of both texts against the RTL (``blsu_lq_wake``, ``blsu_sq``,
+       ``blsu_atomic``). The atomics unit testbench checks
+       ``atomic_busy_o`` and the fill hold in every cycle.

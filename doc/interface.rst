@@ -215,8 +215,10 @@ A flush kills every uncommitted op of the thread whose ROB ID is at or after
 states. Committed stores, CSB entries and MSHRs are never flushed. ROB IDs are
 compared with a wrap bit, so two live IDs of one thread are less than 128 apart.
 
-``atomic_busy_o`` is asserted from the first cache access of an AMO, LR or SC
-until the block receives its commit. While it is asserted the ROB must not flush
+``atomic_busy_o`` is asserted from the cycle of the first cache access of an
+AMO, LR or SC through the cycle in which the block receives its commit, and it
+falls in the cycle after the commit. It stays high over misses and retried
+reads. While it is asserted the ROB must not flush
 that op, and the ROB commits a completed atomic before it takes an interrupt, so
 an interrupt lands before or after the atomic and never between its write and
 its commit.
@@ -326,14 +328,19 @@ Port                   Dir    Content
 The cache reports every line that leaves it, by an L2 invalidation or by its own
 eviction, because a silently evicted line would escape snoop replay. The line is
 gone from the cache from the cycle after the notice is accepted. Ready is low in
-reset and during an atomic's read-write window. For a notice of the line of a
-CSB head that waits on a fill, ready is also low from the cycle of that fill
-done until the head has presented its retried write, for at most 4 cycles after
-the fill. Notices of other lines are accepted meanwhile. The CSB cannot tell a
-read fill from an ownership fill, so the hold follows every fill it waits on. An atomic
-that waits on a fill holds ready low in the same way until it has presented its
-retried read, and when both threads' atomics wait on one fill, until both
-have. ``atomic_busy_o`` of the waiting thread is high over that hold.
+reset, for a notice on the line of an atomic's read-write window or on a line
+that an LR holds (see Atomics), and, for a notice of the line of a CSB head
+that waits on a fill, from the cycle of that fill done until the head has
+presented its retried write, for at most 4 cycles after the fill. Notices of
+other lines are accepted during the CSB's hold. The CSB cannot tell a read fill
+from an ownership fill, so the hold follows every fill it waits on. An atomic
+that waits on an ownership fill holds ready low from the cycle of that fill
+done until it has presented its retried read, and when both threads' atomics
+wait on one fill, until both have. With no other atomic in the block the read
+comes 3 cycles after the fill in shared mode and 4 in strict mode. When the
+other thread's atomic holds the block, the read waits until that atomic has
+finished, so this hold is not bound to 4 cycles. ``atomic_busy_o`` of the
+waiting thread is high over the hold.
 
 A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
 acts on the loads of its line in both threads. The two kinds act alike. A CSB
@@ -503,8 +510,8 @@ older store of thread t to that byte, or the value in memory when no older store
 of thread t that is not yet in the cache writes it. No forwarding crosses
 threads. When the youngest older overlapping store holds only some of the load's
 bytes, the load waits until that store has been written to the cache, and then
-reads memory. An AMO or SC is never a forwarding source, and a load whose
-youngest older overlapping op is one waits until it completes.
+reads memory. An AMO or SC is never a forwarding source (see Atomics for the
+load that waits on one).
 
 Each thread's stores reach the cache in program order, each exactly once.
 Committed stores of one thread that fall in the same line may merge into one
@@ -537,6 +544,51 @@ FENCE with W before and R after orders the
 thread's stores before its later loads. Other fences and FENCE.TSO need no
 action, because stores drain in order and loads behave as if performed at
 commit.
+
+Atomics
+-------
+
+AMO, LR and SC run at the ROB head, once every older store of the thread has
+been written to the cache. The read-write window of an AMO or a successful SC
+runs from its cache read through the cycle in which its write is granted, and
+that of an LR or a failed SC from its cache read through the next cycle. While
+a window is open ``inval_ready_o`` is low for a notice on the window's line,
+and no write of the other thread to that line is granted. Notices on other
+lines are not held by the window.
+
+Each thread has one reservation, a valid bit and a line. An LR that hits sets
+it on its line, and these clear it:
+
+* an SC of the thread, whether it succeeds or fails,
+* a notice accepted on the line, or a write of the other thread to the line
+  answered done,
+* a flush that leaves no op of the thread older than the flushed ID
+  uncommitted, which is the case for a trap or an interrupt at the ROB head,
+  also one taken in the cycle of the head's commit, and for a flush of the LR
+  itself.
+
+A flush that leaves an older op of the thread uncommitted, such as the replay
+of a load younger than the LR or a mispredict, keeps the reservation. The block
+sees this from ``rob_head_valid_i`` and ``rob_head_i`` in the cycle after the
+flush. An SC succeeds only when the thread's reservation holds the SC's line at
+its read. It then writes its operand and returns 0. Otherwise it returns 1 and
+writes nothing. A clear wins over a set in the same cycle.
+
+A load whose youngest older overlapping op of its thread is an AMO or SC waits
+until that op has committed. It wakes in the cycle after the commit and then
+reads memory. An LR is never a forwarding source and never makes a load
+wait.
+
+LR/SC forward progress follows the constrained LR/SC loop of the RISC-V
+specification. After an LR that reads in cycle R and hits, ``inval_ready_o`` is
+low for a notice on the LR's line from R+2 until the thread's next AMO, LR or
+SC reads, the reservation is cleared, or the end of R+33, whichever comes
+first. The hold lasts at most 32 cycles, and notices on other lines are not
+held by it. A notice therefore never fails an SC that reads by R+33. The core
+must bring the SC to its read within this bound for the loop to make progress,
+and an SC that reads later can fail under steady notice traffic. The window and
+this hold compare the line on ``inval_i`` whether or not ``inval_valid_i`` is
+high, so ready can also be low with no notice presented.
 
 Exceptions
 ----------
@@ -667,12 +719,13 @@ outcome.
      - Takes effect from the next cycle for new MSHRs or new first-time picks.
    * - Register write and read of one register in consecutive cycles
      - The read returns the written value.
-   * - Atomic read-write window (from its cache read to its write) and a store of
-       the other thread to that line
+   * - Atomic read-write window (see Atomics) and a store of the other thread
+       to that line
      - The other thread's write is held until the window closes.
    * - Atomic read-write window and an invalidation
-     - ``inval_ready_o`` is low during the window. The invalidation is accepted
-       after the atomic's write.
+     - ``inval_ready_o`` is low during the window for a notice on the
+       window's line, which is accepted after the window. A notice on another
+       line is accepted at once.
    * - An SC and an invalidation of its reserved line accepted before the SC's
        read
      - The SC fails and writes nothing.

@@ -9,6 +9,8 @@ module blsu_atomic
     input  atomic_req_t    [NumThreads-1:0]                     request_i,
     input  logic           [NumThreads-1:0]                     flush_valid_i,
     input  rob_id_t        [NumThreads-1:0]                     flush_rob_id_i,
+    input  logic           [NumThreads-1:0]                     rob_head_valid_i,
+    input  rob_id_t        [NumThreads-1:0]                     rob_head_i,
     input  logic           [NumThreads-1:0][   CommitLanes-1:0] commit_valid_i,
     input  alloc_tag_t     [NumThreads-1:0][   CommitLanes-1:0] commit_tag_i,
     output logic                                                pick_block_o,
@@ -39,6 +41,7 @@ module blsu_atomic
   localparam int unsigned LeadShared = 1;
   localparam int unsigned LeadStrict = 2;
   localparam int unsigned LeadW = 2;
+  localparam int unsigned LrScCountW = $clog2(LrScHoldCycles);
 
   typedef enum logic [2:0] {
     StepIdle        = 3'd0,
@@ -84,6 +87,14 @@ module blsu_atomic
   logic        [NumThreads-1:0]                reserved_q;
   logic        [NumThreads-1:0]                reserved_d;
   line_addr_t  [NumThreads-1:0]                reserved_line_q;
+  logic        [NumThreads-1:0]                lrsc_hold_q;
+  logic        [NumThreads-1:0]                lrsc_hold_d;
+  logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_q;
+  logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_d;
+  logic        [NumThreads-1:0]                lrsc_start;
+  logic        [NumThreads-1:0]                lrsc_notice_held;
+  logic        [NumThreads-1:0]                flush_seen_q;
+  rob_id_t     [NumThreads-1:0]                flush_seen_rob_id_q;
 
   logic unused_config;
   assign unused_config = ^{config_i.mode_pending,
@@ -247,8 +258,10 @@ module blsu_atomic
   assign write_o.mask = write_mask;
   assign write_o.data = write_value;
 
-  // The window runs from the read through the cycle of the write grant
-  assign window_o.valid = step_q inside {StepRead, StepAnswer, StepAlu, StepWrite};
+  // The window runs from the read through the cycle of the write grant, and for an LR or a
+  // failed SC through the answer
+  assign window_o.valid = (step_q inside {StepRead, StepAnswer, StepWrite})
+      || ((step_q == StepAlu) && (op_q.op != OpLr) && !sc_fail_q);
   assign window_o.thread = thread_q;
   assign window_o.line = op_line;
 
@@ -333,7 +346,9 @@ module blsu_atomic
     end
   end
 
-  assign inval_hold_o = window_o.valid || (|fill_hold_q) || (|hold_start);
+  // the window holds only a notice on its own line
+  assign inval_hold_o = (window_o.valid && (inval_line_i == op_line)) || (|fill_hold_q)
+      || (|hold_start) || (|lrsc_notice_held);
 
   // BUSY UNTIL COMMIT
   logic [NumThreads-1:0] commit_seen;
@@ -363,29 +378,58 @@ module blsu_atomic
   end
 
   // RESERVATIONS
-  // LR sets the thread's reservation with its hit. An SC of either outcome, a notice or the
-  // other thread's write on the line, and every flush of the thread clear it.
+  // LR sets the thread's reservation with its hit, unless a clear falls in the same cycle. An
+  // SC of either outcome, a notice or the other thread's write on the line, and a flush that
+  // leaves no older op of the thread clear it.
+  // The flush is judged a cycle late by the ROB head: a head older than the flushed ID means a
+  // replay or mispredict, which keeps the reservation. No SC or LR of the thread can answer in
+  // that cycle, so the late clear is never seen. A flush of the LR itself needs no term, because
+  // the LR is busy from its read to its commit.
+  logic [NumThreads-1:0] head_flush;
   logic [NumThreads-1:0] reserve_set;
   logic [NumThreads-1:0] reserve_clear;
+  line_addr_t [NumThreads-1:0] reserve_line;  // line a clear of the cycle is matched against
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
+      head_flush[t] = flush_seen_q[t]
+          && !(rob_head_valid_i[t] && rob_older(rob_head_i[t], flush_seen_rob_id_q[t]));
       reserve_set[t] = answer_hit && (op_q.op == OpLr) && (thread_q == thread_t'(t));
-      reserve_clear[t] = flush_valid_i[t]
+      reserve_line[t] = reserve_set[t] ? op_line : reserved_line_q[t];
+      reserve_clear[t] = head_flush[t]
           || (((answer_hit && op_q.op == OpSc) || answer_sc_fail) && (thread_q == thread_t'(t)))
-          || (inval_valid_i && (inval_line_i == reserved_line_q[t]));
+          || (inval_valid_i && (inval_line_i == reserve_line[t]));
       for (int u = 0; u < NumThreads; u++) begin
-        if ((u != t) && write_done_i[u] && (write_line_i == reserved_line_q[t])) begin
+        if ((u != t) && write_done_i[u] && (write_line_i == reserve_line[t])) begin
           reserve_clear[t] = 1'b1;
         end
       end
-      reserved_d[t] = reserved_q[t];
-      if (reserve_set[t]) begin
-        reserved_d[t] = 1'b1;
+      // a clear wins over a set of the same cycle
+      reserved_d[t] = (reserved_q[t] || reserve_set[t]) && !reserve_clear[t];
+    end
+  end
+
+  // LR/SC HOLD
+  // After an LR hit a notice on the reserved line waits until the thread's next atomic reads
+  // or LrScHoldCycles have passed, so two harts' LR/SC loops on one line cannot take it from
+  // each other before every SC.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      lrsc_start[t] = reserve_set[t] && !reserve_clear[t];
+      lrsc_hold_d[t] = lrsc_hold_q[t];
+      lrsc_count_d[t] = lrsc_count_q[t];
+      if (lrsc_start[t]) begin
+        lrsc_hold_d[t]  = 1'b1;
+        lrsc_count_d[t] = '0;
+      end else if (lrsc_hold_q[t]) begin
+        lrsc_count_d[t] = lrsc_count_q[t] + LrScCountW'(1);
+        if (!reserved_q[t] || ((step_q == StepRead) && (thread_q == thread_t'(t)))
+            || (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1))) begin
+          lrsc_hold_d[t] = 1'b0;
+        end
       end
-      if (flush_valid_i[t] || (reserve_clear[t] && !reserve_set[t])) begin
-        reserved_d[t] = 1'b0;
-      end
+      lrsc_notice_held[t] = lrsc_hold_q[t] && reserved_q[t]
+          && (inval_line_i == reserved_line_q[t]);
     end
   end
 
@@ -404,6 +448,9 @@ module blsu_atomic
       fill_hold_q   <= '0;
       busy_q        <= '0;
       reserved_q    <= '0;
+      flush_seen_q  <= '0;
+      lrsc_hold_q   <= '0;
+      lrsc_count_q  <= '0;
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
@@ -419,6 +466,9 @@ module blsu_atomic
       fill_hold_q <= fill_hold_d;
       busy_q      <= busy_d;
       reserved_q  <= reserved_d;
+      flush_seen_q <= flush_valid_i;
+      lrsc_hold_q  <= lrsc_hold_d;
+      lrsc_count_q <= lrsc_count_d;
     end
   end
 
@@ -456,6 +506,9 @@ module blsu_atomic
       if (reserve_set[t]) begin
         reserved_line_q[t] <= op_line;
       end
+      if (flush_valid_i[t]) begin
+        flush_seen_rob_id_q[t] <= flush_rob_id_i[t];
+      end
     end
   end
 
@@ -477,6 +530,17 @@ module blsu_atomic
                  (busy_q[t] && flush_valid_i[t]) |-> !rob_killed(busy_rob_id_q[t], flush_rob_id_i[t]))
     `BLSU_ASSERT(a_waiting_thread_idle,
                  (own_q[t] != OwnNone) |-> !((step_q != StepIdle) && (thread_q == thread_t'(t))))
+    `BLSU_ASSERT(a_no_answer_on_head_flush,
+                 head_flush[t] |-> !((step_q == StepAnswer) && (thread_q == thread_t'(t))))
+    // the hold of one LR counts every cycle and ends after LrScHoldCycles
+    `BLSU_ASSERT(a_lrsc_hold_bound,
+                 (lrsc_hold_q[t] && !lrsc_start[t]
+                  && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1))) |=> !lrsc_hold_q[t])
+    `BLSU_ASSERT(a_lrsc_hold_counts,
+                 (lrsc_hold_q[t] && !lrsc_start[t]) |=>
+                 (!lrsc_hold_q[t] || (lrsc_count_q[t] == $past(lrsc_count_q[t]) + LrScCountW'(1))))
+    `BLSU_COVER(c_lrsc_hold_to_bound,
+                lrsc_hold_q[t] && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1)))
     `BLSU_ASSERT(a_strict_own_slot, (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
   end
 
@@ -489,7 +553,7 @@ module blsu_atomic
                (step_q == StepAnswer) |-> !$isunknown(cache_rd_resp_i.status))
   `BLSU_ASSERT(a_write_answer_known, (step_q == StepWriteAnswer) |-> !$isunknown(write_resp_i))
   `BLSU_ASSERT(a_done_once, done_o.valid |=> !done_o.valid)
-  `BLSU_ASSERT(a_window_holds_inval, window_o.valid |-> inval_hold_o)
+  `BLSU_ASSERT(a_window_holds_inval, (window_o.valid && (inval_line_i == op_line)) |-> inval_hold_o)
 
   `BLSU_COVER(c_sc_fail, answer_sc_fail)
   `BLSU_COVER(c_miss_retry, answer_miss)
@@ -497,6 +561,7 @@ module blsu_atomic
   `BLSU_COVER(c_both_wait_fill, &fill_hold_q)
   `BLSU_COVER(c_both_eligible, &eligible && step_q == StepIdle)
   `BLSU_COVER(c_kill_armed, (step_q == StepArm) && op_killed)
+  `BLSU_COVER(c_flush_keeps_reservation, |(flush_seen_q & reserved_q & ~head_flush))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

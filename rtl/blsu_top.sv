@@ -502,6 +502,8 @@ module blsu_top
     .request_i        (atomic_req),
     .flush_valid_i,
     .flush_rob_id_i,
+    .rob_head_valid_i,
+    .rob_head_i,
     .commit_valid_i,
     .commit_tag_i,
     .pick_block_o     (pick_block),
@@ -570,7 +572,8 @@ module blsu_top
   `BLSU_ASSERT(a_atomic_read_alone,
                atomic_rd_valid |-> !pipe_rd_valid[AtomicReadPort] && (!pipe_rd_valid[1]
                || pipe_rd[1].pa[LineOffW-1:WordOffW] != atomic_rd.pa[LineOffW-1:WordOffW]))
-  `BLSU_ASSERT(a_atomic_window_no_inval, atomic_window.valid |-> !inval_ready_o)
+  `BLSU_ASSERT(a_atomic_window_no_inval,
+               (atomic_window.valid && (inval_i.line == atomic_window.line)) |-> !inval_ready_o)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -87,6 +87,8 @@ class tb_l1;
   longint unsigned inval_value;
   longint last_own_fill = -100;
   longint last_fill = -100;  // any kind, since a CSB write miss can wait on a read fill
+  longint atomic_read_cycle[NumThreads] = '{default: -100};  // last need-writable read
+  line_addr_t atomic_read_line[NumThreads];
   bit strict_mode;
   bit refuse[NumThreads];  // strict mode: miss requests in the thread's slots are refused
   bit miss_held;  // strict mode: a request not taken, due again in its owner's next slot
@@ -451,6 +453,7 @@ class tb_l1;
                        cache_rd_req_t [LoadPipes-1:0] rd_req, logic wr_valid,
                        cache_wr_req_t wr_req, logic miss_valid, miss_req_t miss_req,
                        logic inval_ready, logic [NumThreads-1:0] atomic_busy);
+    bit lrsc_held;
     // reads
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       read_valid[pipe] = !in_reset && rd_valid[pipe];
@@ -465,6 +468,10 @@ class tb_l1;
         string problem;
         problem = core.atomic_read(int'(rd_req[pipe].thread), longint'(rd_req[pipe].pa), rd_req[pipe].need_writable);
         if (problem != "") fail($sformatf("cache read port %0d: %0s", pipe, problem));
+      end
+      if (rd_req[pipe].need_writable) begin
+        atomic_read_cycle[rd_req[pipe].thread] = cycle;
+        atomic_read_line[rd_req[pipe].thread] = rd_req[pipe].pa[PaW-1:LineOffW];
       end
       if (keep_read_log) begin
         tb_read_log_t entry;
@@ -573,7 +580,16 @@ class tb_l1;
       entry.kind = inval.kind;
       inval_log.push_back(entry);
     end
-    if (!in_reset && !inval_ready && cycle - last_fill > OwnershipHoldCycles && atomic_busy == 0) begin
+    // An LR's hold of notices on its line outlasts atomic_busy_o. It follows the line on
+    // inval_i with or without a notice presented.
+    lrsc_held = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (inval.line == atomic_read_line[t] && cycle - atomic_read_cycle[t] <= LrScHoldCycles + 1) begin
+        lrsc_held = 1;
+      end
+    end
+    if (!in_reset && !inval_ready && cycle - last_fill > OwnershipHoldCycles && atomic_busy == 0 &&
+        !lrsc_held) begin
       fail(last_fill < 0 ? "inval_ready_o low with no fill before it and no atomic busy" :
            $sformatf("inval_ready_o low %0d cycles after the last fill, no atomic busy",
                      cycle - last_fill));
@@ -594,7 +610,7 @@ class tb_l1;
       end
     end
     foreach (inval_log[index]) begin
-      if (inval_log[index].cycle >= atomic.last_read) begin
+      if (inval_log[index].cycle >= atomic.last_read && inval_log[index].line == line) begin
         fail($sformatf("invalidation of line %h taken in cycle %0d, inside the window of %0s (read %0d, write %0d)",
                        longint'(inval_log[index].line) << LineOffW, inval_log[index].cycle, atomic.text(),
                        atomic.last_read, cycle));

@@ -21,6 +21,8 @@ module tb_blsu_atomic;
   atomic_req_t    [NumThreads-1:0]                 request_i;
   logic           [NumThreads-1:0]                 flush_valid_i;
   rob_id_t        [NumThreads-1:0]                 flush_rob_id_i;
+  logic           [NumThreads-1:0]                 rob_head_valid_i;
+  rob_id_t        [NumThreads-1:0]                 rob_head_i;
   logic           [NumThreads-1:0][CommitLanes-1:0] commit_valid_i;
   alloc_tag_t     [NumThreads-1:0][CommitLanes-1:0] commit_tag_i;
   logic                                            pick_block_o;
@@ -52,6 +54,8 @@ module tb_blsu_atomic;
       .request_i,
       .flush_valid_i,
       .flush_rob_id_i,
+      .rob_head_valid_i,
+      .rob_head_i,
       .commit_valid_i,
       .commit_tag_i,
       .pick_block_o,
@@ -87,6 +91,7 @@ module tb_blsu_atomic;
     SeenScFailInval,
     SeenScFailWrite,
     SeenScFailFlush,
+    SeenScPassFlush,
     SeenAmoWord,
     SeenAmoDouble,
     SeenSignExtend,
@@ -98,6 +103,9 @@ module tb_blsu_atomic;
     SeenBothWaiting,
     SeenFillInGrant,
     SeenRefusedWrite,
+    SeenNoticeAfterLr,
+    SeenLrScHeld,
+    SeenNoticeBesideWindow,
     SeenCount
   } seen_e;
 
@@ -180,6 +188,7 @@ module tb_blsu_atomic;
     longint          done_cycle;
     longint          commit_cycle;
     bit              expect_pass;  // SC
+    bit              flush_kept;  // a flush left the reservation
     longint unsigned old_value;
     bit              old_known;
     int              fail_cause;  // SeenScFail... of the reservation clear
@@ -199,6 +208,8 @@ module tb_blsu_atomic;
   int p_inval;
   int p_external;
   int p_flush;
+  int p_plain;
+  int force_flush;  // directed flush kind, -1 random
   int p_mshr_refuse;
   int p_unwritable;
   bit random_ops;
@@ -208,9 +219,23 @@ module tb_blsu_atomic;
   bit model_reserved[NumThreads];
   line_addr_t model_line[NumThreads];
   int model_clear_cause[NumThreads];
+  bit model_flush_kept[NumThreads];
+  xdata_t last_sc_data[NumThreads];
+
+  // ROB MODEL
+  // Beside the atomic at its head a thread may hold one plain op ahead of the next atomic,
+  // so a flush can leave an older op uncommitted as a replay does.
+  bit plain_valid[NumThreads];
+  rob_id_t plain_rob[NumThreads];
+  longint plain_until[NumThreads];
 
   // ACCESS TRACKING
   longint pick_block_cycle[$];
+  longint lr_read_cycle[NumThreads];
+  longint lrsc_from[NumThreads];  // cycles in which a notice on the reserved line is held
+  longint lrsc_to[NumThreads];
+  longint last_notice_cycle;
+  longint flush_clear_due[NumThreads];
   bit in_window[NumThreads];
   bit fill_hold[NumThreads];
   bit own_wait[NumThreads];
@@ -264,6 +289,7 @@ module tb_blsu_atomic;
     bit write_now;
     bit external_now;
     bit refuse_write;
+    bit committed_now;
 
     @(negedge clk_i);
     cycle++;
@@ -280,6 +306,14 @@ module tb_blsu_atomic;
 
     for (int t = 0; t < NumThreads; t++) begin
       busy_expected[t] = current[t].valid && current[t].read_seen;
+    end
+
+    // ROB head before the cycle's commits
+    for (int t = 0; t < NumThreads; t++) begin
+      rob_head_valid_i[t] = current[t].valid || plain_valid[t];
+      rob_head_i[t] = current[t].valid ? current[t].req.rob_id : plain_rob[t];
+      if (!rob_head_valid_i[t]) rob_head_i[t] = rob_id_t'($urandom);
+      if (plain_valid[t] && cycle >= plain_until[t]) plain_valid[t] = 1'b0;
     end
 
     cache_rd_resp_i = '0;
@@ -314,6 +348,7 @@ module tb_blsu_atomic;
 
     for (int t = 0; t < NumThreads; t++) begin
       // commit a done op after a short delay
+      committed_now = 1'b0;
       if (current[t].valid && current[t].done && cycle >= current[t].commit_cycle) begin
         commit_valid_i[t][$urandom_range(CommitLanes - 1)] = 1'b1;
         commit_tag_i[t] = '0;
@@ -322,22 +357,35 @@ module tb_blsu_atomic;
           commit_tag_i[t][c].index = QueueIdxW'(current[t].req.index);
         end
         current[t].valid = 1'b0;
+        committed_now = 1'b1;
         ops_done[t]++;
         gap_until[t] = cycle + $urandom_range(1, 4);
       end
 
-      // flush only while the atomic may still be flushed
-      if (!atomic_busy_o[t] && $urandom_range(999) < p_flush) begin
+      // A flush may kill the atomic until its read, or name a younger op, also in the cycle
+      // of the atomic's commit as an interrupt taken after it does.
+      if ((!atomic_busy_o[t] || committed_now) && $urandom_range(999) < p_flush) begin
         flush_valid_i[t] = 1'b1;
-        if (current[t].valid && !current[t].done && $urandom_range(1)) begin
+        if (current[t].valid && !current[t].done &&
+            (force_flush == 0 || (force_flush < 0 && $urandom_range(1)))) begin
           flush_rob_id_i[t] = current[t].req.rob_id;
         end else begin
           flush_rob_id_i[t] = next_rob[t];
         end
       end
 
+      // a plain op ahead of the next atomic
+      if (!current[t].valid && !plain_valid[t] && threads_on[t] && !flush_valid_i[t] &&
+          $urandom_range(99) < p_plain) begin
+        plain_valid[t] = 1'b1;
+        plain_rob[t] = next_rob[t];
+        plain_until[t] = cycle + $urandom_range(1, 6);
+        next_rob[t]++;
+      end
+
       // present the next op
-      if (!current[t].valid && threads_on[t] && cycle >= gap_until[t] && !flush_valid_i[t]) begin
+      if (!current[t].valid && !plain_valid[t] && threads_on[t] && cycle >= gap_until[t] &&
+          !flush_valid_i[t]) begin
         atomic_req_t req;
         req.valid = 1'b0;
         if (script[t].size() != 0) begin
@@ -353,7 +401,8 @@ module tb_blsu_atomic;
           next_rob[t]++;
           current[t] = '{valid: 1'b1, req: req, present_cycle: cycle, read_seen: 1'b0,
                          read_cycle: -1, done: 1'b0, done_cycle: -1, commit_cycle: -1,
-                         expect_pass: 1'b0, old_value: 0, old_known: 1'b0, fail_cause: -1};
+                         expect_pass: 1'b0, flush_kept: 1'b0, old_value: 0, old_known: 1'b0,
+                         fail_cause: -1};
         end
       end
       request_i[t] = '0;
@@ -420,10 +469,15 @@ module tb_blsu_atomic;
 
     #1;
 
-    // THIRD INPUT: notices, only when the port is ready
-    if (!inval_hold_o && $urandom_range(99) < p_inval) begin
-      inval_valid_i = 1'b1;
-      inval_line_i  = lines[force_line >= 0 ? force_line : $urandom_range(Lines - 1)];
+    // THIRD INPUT: notices, only when the port is ready for the line
+    inval_line_i = lines[force_line >= 0 ? force_line : $urandom_range(Lines - 1)];
+    #1;
+    if ($urandom_range(99) < p_inval) begin
+      if (!inval_hold_o) begin
+        inval_valid_i = 1'b1;
+      end else if (!window_o.valid && !fill_hold[0] && !fill_hold[1]) begin
+        seen[SeenLrScHeld]++;
+      end
     end
 
     #1;
@@ -450,9 +504,10 @@ module tb_blsu_atomic;
       end
       current[t].read_seen = 1'b1;
       current[t].read_cycle = cycle;
+      if (current[t].req.op == OpLr) lr_read_cycle[t] = cycle;
+      if (lrsc_to[t] > cycle) lrsc_to[t] = cycle;
       busy_expected[t] = 1'b1;
       in_window[t] = 1'b1;
-      fill_hold[t] = 1'b0;
       read_thread = t;
       read_data = read_word(cache_rd_o.pa[PaW-1:WordOffW]);
       if ($urandom_range(99) < p_busy) begin
@@ -471,9 +526,38 @@ module tb_blsu_atomic;
       if (in_window[t]) begin
         check(window_o.valid && window_o.thread == thread_t'(t) &&
               window_o.line == current[t].req.pa[PaW-1:LineOffW], "window names the op");
-        check(inval_hold_o, "invalidations held in the window");
+        if (inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
+          check(inval_hold_o, "invalidations of the line held in the window");
+        end
       end
       if (fill_hold[t]) check(inval_hold_o, "invalidations held after the fill");
+    end
+
+    // no hold outside the window and the fill hold
+    begin
+      bit hold_expected;
+      hold_expected = fill_hold[0] || fill_hold[1];
+      for (int t = 0; t < NumThreads; t++) begin
+        if (in_window[t] && inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
+          hold_expected = 1'b1;
+        end
+        if (model_reserved[t] && model_line[t] == inval_line_i && cycle >= lrsc_from[t] &&
+            cycle <= lrsc_to[t]) begin
+          hold_expected = 1'b1;
+        end
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        if (fill_valid_i && own_wait[t] &&
+            ((own_asked[t] && own_index[t] == fill_mshr_i) ||
+             (mshr_resp_i.granted && mshr_req_o.thread == thread_t'(t) &&
+              mshr_resp_i.index == fill_mshr_i))) begin
+          hold_expected = 1'b1;
+        end
+      end
+      check(window_o.valid == (in_window[0] || in_window[1]),
+            "window exactly while an op is in it");
+      check(inval_hold_o == hold_expected, $sformatf("invalidation hold %b expected %b",
+                                                     inval_hold_o, hold_expected));
     end
 
     // answer of last cycle's read
@@ -483,6 +567,7 @@ module tb_blsu_atomic;
       if (current[t].req.op == OpSc) begin
         current[t].expect_pass = model_reserved[t] &&
             model_line[t] == current[t].req.pa[PaW-1:LineOffW];
+        current[t].flush_kept = model_flush_kept[t];
       end
       if (current[t].req.op == OpSc && !current[t].expect_pass) begin
         current[t].fail_cause = model_clear_cause[t];
@@ -495,6 +580,9 @@ module tb_blsu_atomic;
           model_reserved[t] = 1'b1;
           model_line[t] = current[t].req.pa[PaW-1:LineOffW];
           model_clear_cause[t] = SeenScFail;
+          model_flush_kept[t] = 1'b0;
+          lrsc_from[t] = cycle + 1;
+          lrsc_to[t] = cycle + LrScHoldCycles;
           in_window[t] = 1'b0;
         end else if (current[t].req.op == OpSc) begin
           model_reserved[t] = 1'b0;
@@ -585,7 +673,10 @@ module tb_blsu_atomic;
         word = current[t].req.size == SizeWord;
         if (current[t].req.op == OpSc) begin
           expected_result = current[t].expect_pass ? 0 : 1;
-          if (current[t].expect_pass) seen[SeenScPass]++;
+          if (current[t].expect_pass) begin
+            seen[SeenScPass]++;
+            if (current[t].flush_kept) seen[SeenScPassFlush]++;
+          end
           else begin
             seen[SeenScFail]++;
             if (current[t].fail_cause >= 0) seen[current[t].fail_cause]++;
@@ -601,6 +692,7 @@ module tb_blsu_atomic;
           else seen[SeenAmoDouble]++;
           check(current[t].old_known, "result after a hit");
         end
+        if (current[t].req.op == OpSc) last_sc_data[t] = done_o.data;
         check(done_o.data == expected_result, $sformatf("thread %0d %0s result %h expected %h", t,
                                                         current[t].req.op.name(), done_o.data,
                                                         expected_result));
@@ -619,16 +711,27 @@ module tb_blsu_atomic;
 
     // RESERVATION EVENTS OF THE CYCLE
     for (int t = 0; t < NumThreads; t++) begin
-      if (flush_valid_i[t]) begin
-        if (model_reserved[t]) model_clear_cause[t] = SeenScFailFlush;
+      if (flush_clear_due[t] == cycle && model_reserved[t]) begin
+        model_clear_cause[t] = SeenScFailFlush;
         model_reserved[t] = 1'b0;
+      end
+      if (flush_valid_i[t]) begin
+        bit older_left;
         if (current[t].valid && !current[t].read_seen &&
             !rob_older(current[t].req.rob_id, flush_rob_id_i[t])) begin
           current[t].valid = 1'b0;
           ops_killed[t]++;
           if (u_dut.step_q != 0) seen[SeenKillArmed]++;
         end
+        // only a flush with no older op left, a trap or an interrupt, clears the reservation,
+        // in the next cycle
+        older_left = current[t].valid || plain_valid[t];
+        if (model_reserved[t] && older_left) model_flush_kept[t] = 1'b1;
+        if (!older_left) flush_clear_due[t] = cycle + 1;
       end
+
+      if (inval_valid_i && lr_read_cycle[t] == cycle - 2) seen[SeenNoticeAfterLr]++;
+      if (inval_valid_i && in_window[t]) seen[SeenNoticeBesideWindow]++;
       if (inval_valid_i && model_reserved[t] && model_line[t] == inval_line_i) begin
         model_reserved[t] = 1'b0;
         model_clear_cause[t] = SeenScFailInval;
@@ -640,7 +743,10 @@ module tb_blsu_atomic;
         end
       end
     end
-    if (inval_valid_i) writable[inval_line_i] = 1'b0;
+    if (inval_valid_i) begin
+      writable[inval_line_i] = 1'b0;
+      last_notice_cycle = cycle;
+    end
 
     // hang check
     for (int t = 0; t < NumThreads; t++) begin
@@ -650,6 +756,8 @@ module tb_blsu_atomic;
       end
     end
 
+    // the fill hold lasts through the retried read
+    if (cache_rd_valid_o) fill_hold[cache_rd_o.thread] = 1'b0;
     read_pending = cache_rd_valid_o;
     answer_pending = write_grant_i;
     answer_thread = write_o.thread;
@@ -663,6 +771,8 @@ module tb_blsu_atomic;
     p_inval = 0;
     p_external = 0;
     p_flush = 0;
+    p_plain = 0;
+    force_flush = -1;
     p_mshr_refuse = 0;
     p_unwritable = 0;
     force_line = -1;
@@ -675,6 +785,8 @@ module tb_blsu_atomic;
     p_inval = 4;
     p_external = 10;
     p_flush = 6;
+    p_plain = 20;
+    force_flush = -1;
     p_mshr_refuse = 20;
     p_unwritable = 4;
     force_line = -1;
@@ -727,17 +839,47 @@ module tb_blsu_atomic;
     threads_on[0] = 1'b0;
   endtask
 
-  // LR, then a clearing event, then SC, on thread 0 while thread 1 writes or notices arrive
+  // LR, then a clearing event or a flush, then SC, on thread 0 while thread 1 writes or notices
+  // arrive
   task automatic case_reservation();
+    xdata_t sc_expected[9] = '{0, 0, 1, 1, 0, 1, 0, 1, 0};
+    int notices_before;
     knobs_quiet();
     foreach (lines[l]) writable[lines[l]] = 1'b1;
     threads_on[0] = 1'b1;
-    for (int k = 0; k < 4; k++) begin
+    for (int k = 0; k < 9; k++) begin
+      notices_before = seen[SeenNoticeAfterLr];
+      if (k == 6) begin
+        // notices on another line in every ready cycle, so one lands right after the LR's window
+        force_line = 2;
+        p_inval = 100;
+      end
       script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeWord, 1, 0, 1'b0, 0));
+      if (k == 8) begin
+        // notices on the line from the LR's completion, and the SC right behind it
+        while (!current[0].valid || !current[0].done) step();
+        force_line = 1;
+        p_inval = 100;
+        script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
+        drain(200);
+        p_inval = 0;
+        force_line = -1;
+        check(last_sc_data[0] == 0, "SC within the hold succeeds under notices");
+      end
+      if (k == 5) begin
+        // interrupt in the LR's commit cycle
+        while (!current[0].valid || !current[0].done) step();
+        p_flush = 1000;
+        force_flush = 1;
+        while (current[0].valid) step();
+        p_flush = 0;
+        force_flush = -1;
+      end
       drain(200);
       case (k)
-        0: ;
+        0, 5, 8: ;
         1: begin
+          // a notice on the line waits for the SC
           force_line = 1;
           p_inval = 100;
           repeat (2) step();
@@ -751,15 +893,50 @@ module tb_blsu_atomic;
           p_external = 0;
           force_line = -1;
         end
-        default: begin
+        3: begin
+          // trap at the head with nothing older
           p_flush = 1000;
           step();
           p_flush = 0;
         end
+        4: begin
+          // replay of a younger op while an older one is left
+          plain_valid[0] = 1'b1;
+          plain_rob[0] = next_rob[0];
+          plain_until[0] = cycle + 4;
+          next_rob[0]++;
+          p_flush = 1000;
+          force_flush = 1;
+          step();
+          p_flush = 0;
+          force_flush = -1;
+        end
+        6: begin
+          p_inval = 0;
+          force_line = -1;
+          check(seen[SeenNoticeAfterLr] > notices_before,
+                "notice in the cycle after the LR's window");
+        end
+        default: begin
+          // no SC: the first notice gets in right after the hold
+          longint set_cycle;
+          set_cycle = lrsc_from[0] - 1;
+          force_line = 1;
+          p_inval = 100;
+          last_notice_cycle = -1;
+          while (last_notice_cycle < 0 && cycle < set_cycle + 100) step();
+          p_inval = 0;
+          force_line = -1;
+          check(last_notice_cycle == set_cycle + LrScHoldCycles + 1,
+                $sformatf("notice after the LR/SC hold in cycle %0d, the LR set in %0d",
+                          last_notice_cycle, set_cycle));
+        end
       endcase
       foreach (lines[l]) writable[lines[l]] = 1'b1;
-      script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
+      if (k != 8) script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'(k)));
       drain(200);
+      check(last_sc_data[0] == sc_expected[k], $sformatf("directed SC %0d result %0d expected %0d",
+                                                          k, last_sc_data[0], sc_expected[k]));
     end
     threads_on[0] = 1'b0;
   endtask
@@ -807,6 +984,11 @@ module tb_blsu_atomic;
       next_rob[t] = rob_id_t'($urandom);
       next_index[t] = sq_idx_t'(t * 24);
       current[t].valid = 1'b0;
+      plain_valid[t] = 1'b0;
+      lr_read_cycle[t] = -1;
+      lrsc_from[t] = -1;
+      lrsc_to[t] = -1;
+      flush_clear_due[t] = -1;
       threads_on[t] = 1'b0;
       gap_until[t] = 0;
     end
@@ -814,6 +996,8 @@ module tb_blsu_atomic;
     request_i = '0;
     flush_valid_i = '0;
     flush_rob_id_i = '0;
+    rob_head_valid_i = '0;
+    rob_head_i = '0;
     commit_valid_i = '0;
     commit_tag_i = '0;
     cache_rd_resp_i = '0;

@@ -94,10 +94,8 @@ its runs, so a listed run does not fail `make test`. In short:
 
 - No run of the lists fails today.
 - Review findings not yet fixed, each a row of `doc/design_review.rst`: the
-  LR window and reservation priority (B-2), the clearing of a reservation by
-  every flush (B-5), LR/SC progress between harts (B-7), strict-mode
-  couplings through atomics (B-3), head-load progress under notices (A-16),
-  and wording that differs between the interface and the design notes (B-11).
+  serialization of both threads' atomics in strict mode (B-3) and head-load
+  progress under notices (A-16).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - Timing is not met (see Timing). The placed and routed build is not yet in
   the tree.
