@@ -565,7 +565,9 @@ it on its line, and these clear it:
 * a flush that leaves no op of the thread older than the flushed ID
   uncommitted, which is the case for a trap or an interrupt at the ROB head,
   also one taken in the cycle of the head's commit, and for a flush of the LR
-  itself.
+  itself,
+* a mode switch, in the cycle the new mode takes effect, for both threads,
+  because the cache may drop lines at the switch without a notice.
 
 A flush that leaves an older op of the thread uncommitted, such as the replay
 of a load younger than the LR or a mispredict, keeps the reservation. The block

@@ -385,10 +385,16 @@ module blsu_atomic
   // replay or mispredict, which keeps the reservation. No SC or LR of the thread can answer in
   // that cycle, so the late clear is never seen. A flush of the LR itself needs no term, because
   // the LR is busy from its read to its commit.
+  // A mode switch clears both reservations, because the cache drops lines at the switch
+  // without a notice and a reserved line could leave unseen.
+  logic                  strict_q;
+  logic                  mode_switch;
   logic [NumThreads-1:0] head_flush;
   logic [NumThreads-1:0] reserve_set;
   logic [NumThreads-1:0] reserve_clear;
   line_addr_t [NumThreads-1:0] reserve_line;  // line a clear of the cycle is matched against
+
+  assign mode_switch = strict_q != config_i.strict;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
@@ -396,7 +402,7 @@ module blsu_atomic
           && !(rob_head_valid_i[t] && rob_older(rob_head_i[t], flush_seen_rob_id_q[t]));
       reserve_set[t] = answer_hit && (op_q.op == OpLr) && (thread_q == thread_t'(t));
       reserve_line[t] = reserve_set[t] ? op_line : reserved_line_q[t];
-      reserve_clear[t] = head_flush[t]
+      reserve_clear[t] = head_flush[t] || mode_switch
           || (((answer_hit && op_q.op == OpSc) || answer_sc_fail) && (thread_q == thread_t'(t)))
           || (inval_valid_i && (inval_line_i == reserve_line[t]));
       for (int u = 0; u < NumThreads; u++) begin
@@ -448,6 +454,7 @@ module blsu_atomic
       fill_hold_q   <= '0;
       busy_q        <= '0;
       reserved_q    <= '0;
+      strict_q      <= 1'b0;
       flush_seen_q  <= '0;
       lrsc_hold_q   <= '0;
       lrsc_count_q  <= '0;
@@ -466,6 +473,7 @@ module blsu_atomic
       fill_hold_q <= fill_hold_d;
       busy_q      <= busy_d;
       reserved_q  <= reserved_d;
+      strict_q    <= config_i.strict;
       flush_seen_q <= flush_valid_i;
       lrsc_hold_q  <= lrsc_hold_d;
       lrsc_count_q <= lrsc_count_d;

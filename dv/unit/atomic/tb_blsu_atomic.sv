@@ -1030,8 +1030,22 @@ module tb_blsu_atomic;
     drain(4000);
 
     // strict mode from an idle unit
+    // an LR reservation does not outlive the mode switch
+    knobs_quiet();
+    foreach (lines[l]) writable[lines[l]] = 1'b1;
+    threads_on[0] = 1'b1;
+    script[0].push_back(make_op(1'b0, OpLr, AmoAdd, SizeWord, 1, 0, 1'b0, 0));
+    drain(400);
     repeat (4) step();
+    check(model_reserved[0], "LR reserved before the mode switch");
     config_i.strict = 1'b1;
+    step();
+    for (int t = 0; t < NumThreads; t++) model_reserved[t] = 1'b0;
+    last_sc_data[0] = '1;
+    script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'h77));
+    drain(400);
+    threads_on[0] = 1'b0;
+    check(last_sc_data[0] == 1, "SC after a mode switch fails");
     case_serial();
     knobs_random();
     threads_on[0] = 1'b1;
