@@ -1097,13 +1097,13 @@ again when the window closes.
 A miss (need-writable on a line that is absent or not writable) sends the op to
 an ownership request on the unit's own miss-table port. The request is chosen
 like the CSB's, alternating in shared mode and in the owner's slot in strict
-mode. From the cycle of the fill done it waits on, a thread holds the
-invalidation port until its next read. The thread may start again in the fill
+mode. From the cycle of the fill done it waits on, a thread holds back notices
+of its line until its next read, and notices of other lines pass. The thread may start again in the fill
 cycle, so with the unit free its read comes 3 cycles after the fill in shared
 mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. When the
 other thread's atomic holds the unit, the start and so the hold wait until it
 has finished. Both threads can wait on one fill, and each keeps its hold until
-it has read, so the port stays low until both have tried once. A busy answer or
+it has read, so a notice of the line waits until both have tried once. A busy answer or
 a write answered not writable starts the op again from the pick, the latter
 through a new ownership request.
 

@@ -334,8 +334,8 @@ that waits on a fill, from the cycle of that fill done until the head has
 presented its retried write, for at most 4 cycles after the fill. Notices of
 other lines are accepted during the CSB's hold. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
-that waits on an ownership fill holds ready low from the cycle of that fill
-done until it has presented its retried read, and when both threads' atomics
+that waits on an ownership fill holds ready low for a notice of its line from
+the cycle of that fill done until it has presented its retried read, and when both threads' atomics
 wait on one fill, until both have. With no other atomic in the block the read
 comes 3 cycles after the fill in shared mode and 4 in strict mode. When the
 other thread's atomic holds the block, the read waits until that atomic has

@@ -346,9 +346,17 @@ module blsu_atomic
     end
   end
 
-  // the window holds only a notice on its own line
-  assign inval_hold_o = (window_o.valid && (inval_line_i == op_line)) || (|fill_hold_q)
-      || (|hold_start) || (|lrsc_notice_held);
+  // The window and the fill hold keep back only notices of their own lines
+  logic [NumThreads-1:0] fill_notice_held;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      fill_notice_held[t] = (fill_hold_q[t] || hold_start[t]) && (inval_line_i == own_line_q[t]);
+    end
+  end
+
+  assign inval_hold_o = (window_o.valid && (inval_line_i == op_line)) || (|fill_notice_held)
+      || (|lrsc_notice_held);
 
   // BUSY UNTIL COMMIT
   logic [NumThreads-1:0] commit_seen;

@@ -530,14 +530,19 @@ module tb_blsu_atomic;
           check(inval_hold_o, "invalidations of the line held in the window");
         end
       end
-      if (fill_hold[t]) check(inval_hold_o, "invalidations held after the fill");
+      if (fill_hold[t] && inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
+        check(inval_hold_o, "invalidations of the line held after the fill");
+      end
     end
 
     // no hold outside the window and the fill hold
     begin
       bit hold_expected;
-      hold_expected = fill_hold[0] || fill_hold[1];
+      hold_expected = 1'b0;
       for (int t = 0; t < NumThreads; t++) begin
+        if (fill_hold[t] && inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
+          hold_expected = 1'b1;
+        end
         if (in_window[t] && inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
           hold_expected = 1'b1;
         end
@@ -547,7 +552,7 @@ module tb_blsu_atomic;
         end
       end
       for (int t = 0; t < NumThreads; t++) begin
-        if (fill_valid_i && own_wait[t] &&
+        if (fill_valid_i && own_wait[t] && inval_line_i == current[t].req.pa[PaW-1:LineOffW] &&
             ((own_asked[t] && own_index[t] == fill_mshr_i) ||
              (mshr_resp_i.granted && mshr_req_o.thread == thread_t'(t) &&
               mshr_resp_i.index == fill_mshr_i))) begin
@@ -611,7 +616,9 @@ module tb_blsu_atomic;
           own_wait[t] = 1'b0;
           own_asked[t] = 1'b0;
           fill_hold[t] = 1'b1;
-          check(inval_hold_o, "invalidations held in the fill cycle");
+          if (inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
+            check(inval_hold_o, "invalidations of the line held in the fill cycle");
+          end
         end
       end
       writable[mshr_line[fill_mshr_i]] = 1'b1;
