@@ -473,7 +473,9 @@ op whenever no older op of another kind is uncommitted. Those older ops commit
 without the block, so the oldest memory op becomes the head and is exempt from
 then on. The exact rule needs the commit state of the SQ ops and an age search
 over both queues in the notice cycle, and the pipes could not apply it from
-their own ROB IDs.
+their own ROB IDs. Every stage that cancels (P2, the strict hold stage and P3)
+and the LQ's mark compare with ``rob_head_i`` of the notice cycle c, before the
+commits of c.
 
 Load pipes
 ~~~~~~~~~~
@@ -617,7 +619,9 @@ bytes of data and a 64-bit byte mask. A store merges into the thread's youngest
 entry when it is on the same line and that entry has not been granted the write
 port. Otherwise it takes a new entry. An entry that holds the first half of a
 split store is kept from the write port until the second half has been
-transferred (see Split accesses).
+transferred (see Split accesses). The keep ends with the register update of the
+second half's transfer, so the entry is not granted in the cycle the second
+half merges into it, and the store is written in one line write.
 
 Only a thread's oldest entry writes, and a thread issues its next write only
 after the answer to the previous one, so its stores reach the cache in order.
@@ -638,7 +642,7 @@ head has tried its write once, at most 4 cycles after the fill, so the line
 cannot be taken away between the fill and the retry. The hold covers the fill
 cycle itself because an invalidation accepted with the fill would remove the
 line before the retry. Notices of other lines pass, so in strict mode one
-thread's hold never delays a notice of the other thread's lines. The compare of
+thread's hold delays no notice of the other thread's ways. The compare of
 the notice's line with both heads' lines puts a path from ``inval_i`` to
 ``inval_ready_o`` in one cycle, which the cache must allow for.
 
@@ -844,7 +848,9 @@ fill ends (``mshr_freed``) from the owner of the filled entry.
 A request of the CSB or the atomics unit can join an entry that is filled in
 the same cycle, and the requester then starts its ownership hold at once. The
 miss table flags this per requester (``fill_join``) by comparing the request
-with the line and owner of the filled entry, rather than leaving the requester
+with the line of the filled entry, and in strict mode also with its owner
+(in shared mode a request joins an entry of either thread), and gates the
+compare with the entry's valid bit, rather than leaving the requester
 to compare the answer's index with the fill. The flag is the same as a grant of
 the filled entry, because an allocated entry is never the one being filled,
 and an assertion checks that. It keeps the same-cycle merge and the

@@ -16,7 +16,10 @@ snoop replay, with the findings A-9 to A-16. A third reading covered the fair
 share with its count of clean write-backs, the registered store-set prediction,
 the atomics unit and split accesses, with the findings B-1 to B-11. B-1 is
 fixed in the specification, B-2, B-5, B-7 and the atomics part of B-11 in the
-specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL.
+specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL. A fourth
+reading covered the fixes of those findings together with the strict-mode
+invalidation port and cache rules, the one-write split store and the
+re-timed release and fill paths, with the findings C-1 to C-14.
 
 .. list-table::
    :header-rows: 1
@@ -507,3 +510,82 @@ specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL.
      - Reading of both texts against the RTL (``blsu_lq_wake``, ``blsu_sq``,
        ``blsu_atomic``). The atomics unit testbench checks
        ``atomic_busy_o`` and the fill hold in every cycle.
+   * - C-1
+     - Strict mode. Thread 0's atomic window or fill hold keeps the
+       invalidation ready low for every line, so a notice of a line in thread
+       1's ways is accepted two slots later than without thread 0, and a load
+       of thread 1 hits where it would have missed.
+     - high
+     - Fixed. The window, the fill hold and the LR/SC hold each hold back only
+       notices of their own line. The serialization of both threads' atomics
+       in one sequencer remains (B-3).
+     - The atomics unit testbench checks ``inval_hold_o`` against its model in
+       every cycle, per line. ``strict_trace`` run 2.
+   * - C-2
+     - A thread's LR reserves line X and commits. A mode switch drops X from
+       the cache without a notice, another hart writes X, and the SC misses,
+       gets ownership and succeeds.
+     - high
+     - Fixed. A mode switch clears both threads' reservations in the cycle the
+       new mode takes effect.
+     - Atomics unit testbench, directed case before its strict phase (an SC
+       after the switch must fail). A copy without the clear fails it.
+   * - C-3
+     - The design notes say the fill-join flag compares the filled entry's
+       owner, so a CSB write miss of thread 1 that joins thread 0's entry in
+       its fill cycle in shared mode would wait for a fill that has come.
+     - high
+     - No change of the RTL, which compares the owner only in strict mode and
+       gates the compare with the entry's valid bit. The design notes now say
+       so.
+     - Assertion ``a_fill_join_answer`` in the miss table, which compares the
+       flag with a grant of the filled entry in every run.
+   * - C-4
+     - Shared mode. Thread 1's loads all fall on the bank of thread 0's
+       atomics. In a held cycle pipe 0 picks nothing and pipe 1 may not take
+       the bank, and an ownership-miss AMO stream holds 2 cycles in 17, which
+       leaves thread 1 about 0.88 of solo.
+     - high
+     - Not fixed. An atomic should arm only when its thread is owed a pick
+       while the other thread has a ready load on that bank.
+     - Known issue ``fair-share-atomics-bank``. Not measured by a run.
+   * - C-10
+     - The design notes do not say which cycle's ROB head exempts a load
+       cancelled in P2 or the strict hold stage. A compare made in P3 would
+       keep a load that the interface cancels.
+     - low
+     - Fixed in the design notes. Every cancelling stage and the LQ's mark use
+       ``rob_head_i`` of the notice cycle, as the RTL does. The interface's row
+       of ``rob_head_valid_i`` now matches that of ``rob_head_i``.
+     - ``snoop_head_cycle``, ``snoop_stages``.
+   * - C-11
+     - The design notes let an atomic's fill hold cover every line, the
+       interface only its line.
+     - low
+     - Fixed with C-1. Both texts give one line.
+     - As C-1.
+   * - C-12
+     - "A hold never delays the other thread's notices" is false when the
+       other thread's fill moves the held line into its own ways during the
+       hold.
+     - low
+     - Fixed in the wording. The interface states it only while the lines stay
+       in their threads' ways.
+     - Reading of the interface.
+   * - C-13
+     - ``inval_ready_o`` now depends on the line on ``inval_i``. A cache that
+       forms ``inval_valid_i`` or the line from ready of the same cycle makes a
+       loop.
+     - medium
+     - Fixed in the interface. The cache must present the notice without
+       looking at ready of the same cycle.
+     - ``make elab`` finds no loop in the block. The testbench's cache model
+       was not read for this rule.
+   * - C-14
+     - The texts do not say whether the CSB entry holding a first half can be
+       granted in the cycle the second half merges, which would take two
+       writes.
+     - low
+     - Fixed in the design notes. The keep ends with the register update of
+       the second half's transfer, so the entry is never granted in that cycle.
+     - ``split_store_one_write``. Assertion ``a_open_not_granted`` in the CSB.

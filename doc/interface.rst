@@ -196,7 +196,7 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 ``commit_valid_i``     in     [thread][lane] valid
 ``commit_tag_i``       in     [thread][lane] allocation tag of the committed op
-``rob_head_valid_i``   in     [thread] the ROB holds an uncommitted op
+``rob_head_valid_i``   in     [thread] ``rob_head_i`` names an op (one not committed before this cycle)
 ``rob_head_i``         in     [thread] ROB ID of the oldest op not committed before this cycle
 ``flush_valid_i``      in     [thread] valid
 ``flush_rob_id_i``     in     [thread] ROB ID of the oldest op to kill
@@ -368,9 +368,13 @@ In strict mode the cache presents a notice only in slots of the thread whose
 ways hold its line (see Partition modes). A notice that is not accepted by the
 end of its slot is withdrawn and presented again in that thread's next slot, so
 one thread's notices never wait behind the other thread's. A CSB head waits only
-on a line of its own thread's ways, so its hold never delays a notice of the
-other thread's lines. The atomic window is the one exception, because it holds
-ready for every line.
+on a line of its own thread's ways, and the atomics unit's window, fill and
+LR/SC holds each hold back only notices of their own line, so no hold delays a
+notice of the other thread's lines while the lines stay in their threads' ways.
+
+``inval_ready_o`` can depend on the line on ``inval_i`` within the cycle. The
+cache must therefore present ``inval_valid_i`` and ``inval_i`` without looking at
+``inval_ready_o`` of the same cycle, or the two form a loop.
 
 Registers
 ~~~~~~~~~
