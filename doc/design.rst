@@ -166,16 +166,27 @@ with six loads in flight under the default cap. The thread of a P3 op comes from
 a pick history, which is three cycles deep in shared mode and four in strict
 mode. A cycle in which the cap register changes counts as at the cap.
 
-Fair share in shared mode. A thread goes on misses by its miss rate. Each
-thread has a miss score from 0 to 256. A cycle with a miss outcome of the thread
-in P3 (a cache miss or no free MSHR, on either pipe) adds 128, and each of the
-thread's first-time loads written back in P3 takes 1 away. Replays and loads
-that wait for other reasons do not count. The thread is on misses while its
-score is above 128, so two miss cycles less than 128 clean first-time loads
-apart put it on misses, and a thread that misses once in 128 first-time loads or
-less never goes on misses. A thread on misses also stays on misses while it has
-a load waiting on a miss or has had a miss outcome in the last 16 cycles
-(``miss_waiting`` from the LQ). Without misses it leaves after 128 clean loads.
+Fair share in shared mode. A thread goes on misses by its rate of new misses.
+Each thread has a miss score from 0 to 256. Every P3 outcome of a first-time
+load of the thread takes 1 away, whatever the outcome. A P3 outcome that waits
+on an MSHR adds 128 if the thread has not yet counted that MSHR. The issue unit
+keeps one counted bit per thread and MSHR, set by the first wait and cleared by
+the MSHR's fill, so the loads that join a line's miss count only as loads. A
+load told that no MSHR is free counts its miss on the replay that gets one. Both
+the outcomes and the fill are registered before they reach the bits, so a load
+that joins in the fill cycle still finds its MSHR counted. The thread is on
+misses while its score is above 128. A thread with at most one new miss in
+every 128 first-time loads never goes on misses, and one in 127 goes on within
+a few lines, because its score gains 1 per line. A thread on misses also
+stays on misses while it has a load waiting on a fill or on a free MSHR, or has
+had a miss outcome in the last 16 cycles (``miss_waiting`` from the LQ).
+Without misses it leaves after 128 first-time loads.
+
+An earlier rule added 128 for every cycle with a miss outcome and took 1 away
+only for loads written back on their first pick. A sequential doubleword stream
+with one absent line in 16 then added 256 per line, because the loads that
+joined the line's miss a cycle later scored a second miss cycle and none of the
+line's 8 loads counted as clean. That partner stayed on misses for good.
 
 The rate test replaces a rule under which any miss put a thread on misses for
 128 cycles and until 64 clean loads in a row. With that rule a partner that

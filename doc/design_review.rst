@@ -487,3 +487,12 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
      - low
      - Not fixed. One text must state each rule.
      - Known issue ``atomic-spec-wording``.
+   * - C-5
+     - The miss score adds 128 for every cycle with a miss outcome, so the
+       loads that join a line's miss count again, and a sequential partner
+       with one absent line in 16 stays on misses for good.
+     - medium
+     - Fixed. A wait on an MSHR adds 128 once per thread and fill, and every
+       first-time outcome takes 1 away.
+     - ``fair_seq_partner`` runs 1 and 2, issue unit testbench (joined
+       misses at one new miss in 128 loads stay off misses).

@@ -719,13 +719,16 @@ queue is pooled, the MSHR quotas come from the register, and the pipes and the
 write port serve the oldest or the alternating thread.
 
 On the load pipes a thread on misses gives way in shared mode. Whether a thread
-is on misses follows its miss rate. Each thread has a score from 0 to 256. A
-cycle in which a load of the thread gets a miss outcome (a cache miss or no free
-MSHR) adds 128, and each first-time load of the thread written back (replays not
-counted) takes 1 away. The thread is on misses while its score is above 128, and
-a thread on misses stays on misses while one of its loads waits for a fill or
-went to a miss in the last 16 cycles. A thread with one miss in 128 first-time
-loads or fewer is therefore never on misses.
+is on misses follows its rate of new misses. Each thread has a score from 0 to
+256. Every P3 outcome of a first-time load of the thread takes 1 away (replays
+are not counted). A load that waits on an MSHR that no load of the thread has
+waited on since that MSHR's last fill adds 128, whether it is picked for the
+first time or replayed. Loads that join a miss already counted add nothing, and a
+load told that no MSHR is free adds nothing until its replay is granted one. The
+thread is on misses while its score is above 128. A thread on misses stays on
+misses while one of its loads waits for a fill or for a free MSHR, or went to a
+miss in the last 16 cycles. A thread with at most one new miss in every 128
+first-time loads is therefore never on misses.
 
 While exactly one thread is on misses, that thread's loads are picked only in
 slots the other thread's loads cannot take, except that after 15 cycles without

@@ -9,6 +9,7 @@ localparam int FairPickCycles = 16;  // one pick in this many cycles with an eli
 localparam longint unsigned FairMissVa = 64'h2000_0000;
 localparam int FairRareGap = 256;  // loads per miss of a thread missing rarely
 localparam int FairEdgeLoads = 8;  // loads the window's edges may move between runs
+localparam int FairSeqGap = 16;  // lines per absent line of a sequential partner
 
 typedef struct {
   real rate;  // ops of the measured thread per cycle
@@ -71,6 +72,28 @@ function automatic void fair_hit_loads(int thread, bit rare);
       va = env.normal_pages[thread][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8);
     end
     env.add(thread, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
+  end
+endfunction
+
+// Doubleword loads in address order over the warm pages, where one line in FairSeqGap is
+// replaced by a line never touched before, so every load of that line after the first
+// joins the first one's miss
+function automatic void fair_seq_loads(int thread);
+  int warm_line;
+  warm_line = 0;
+  for (int line = 0; line < (fair_window_cycles + fair_warmup_cycles) * 5 / 16; line++) begin
+    longint unsigned base;
+    if (line % FairSeqGap == FairSeqGap - 1) begin
+      base = fair_miss_next[thread];
+      fair_miss_next[thread] += LineBytes;
+    end else begin
+      base = env.normal_pages[thread][(warm_line / LinesPerPage) % 3]
+          + longint'((warm_line % LinesPerPage) * LineBytes);
+      warm_line++;
+    end
+    for (int word = 0; word < LineBytes / 8; word++) begin
+      env.add(thread, with_operands(env.load(base + longint'(word * 8), SizeDouble), OperandWithDispatch, 0));
+    end
   end
 endfunction
 
@@ -248,6 +271,32 @@ task automatic test_fair_rare_misses();
   pass();
 endtask
 
+// Thread 1 streams in address order with one new line miss in 128 loads, at the edge of
+// the rate that puts a thread on misses. The loads that join the line's miss must not put
+// it there, so thread 0's miss stream stays behind it.
+task automatic test_fair_seq_partner();
+  localparam int Loads = 8000;
+  fair_window_t solo;
+  fair_window_t shared;
+  fair_setup(Loads * 8 / PageBytes + 1);
+  fair_seq_loads(1);
+  fair_window(1, solo);
+  fair_seq_loads(1);
+  fair_miss_loads(0, Loads, 0);
+  fair_window(1, shared);
+  if (solo.measured_misses != 0 || shared.measured_misses != 0) begin
+    fail($sformatf("thread 1, missing one line in %0d, was on misses in %0d cycles alone and %0d beside thread 0",
+                   FairSeqGap, solo.measured_misses, shared.measured_misses));
+  end
+  if (shared.yield_cycles < fair_window_cycles / 2) begin
+    fail($sformatf("thread 0 yielded in only %0d cycles", shared.yield_cycles));
+  end
+  info_measure("fair_seq_partner_solo_rate", solo.rate);
+  fair_judge("fair_seq_partner", solo.rate, shared, 1);
+  finish_checks();
+  pass();
+endtask
+
 // Thread 0 on misses takes pool entries while thread 1 holds no LQ entry, and keeps to its
 // reserve once thread 1 streams loads
 task automatic test_fair_lq_share();
@@ -289,6 +338,7 @@ task automatic run_fair_test(string name, output bit found);
     "fair_split": test_fair_split();
     "fair_rare_misses": test_fair_rare_misses();
     "fair_lq_share": test_fair_lq_share();
+    "fair_seq_partner": test_fair_seq_partner();
     default: found = 0;
   endcase
 endtask
