@@ -219,7 +219,21 @@ count again instead of owing a pick. The next owed pick then comes 32 cycles
 after the crossing one, and the partner still loses one pick in 16 cycles. The
 atomics unit's held pick cycle (see Atomics) counts as a pick of the atomic's
 thread, so an atomic of the thread on misses stands for its owed pick. A held
-cycle of the other thread puts an owed pick off by one cycle.
+cycle of the other thread puts an owed pick off by one cycle. A plain pick
+while the debt bit is set restarts the count but keeps the bit, because clearing
+it there would let the partner lose two picks in about 19 cycles. The thread on
+misses can then go 31 cycles without a pick after a plain pick, which the
+interface states as its guarantee. Neither the count nor the bit is cleared
+when the thread goes on or off misses.
+
+The figures leave out busy read answers. A fill of the thread on misses that
+made every bank busy in its cycle would cost the partner one read per fill, so
+a partner on one bank beside a doubleword miss stream (one fill in 8 cycles)
+would keep only 0.875 of its solo rate. The interface therefore lets a fill
+answer busy only in its own cycle and on the banks it writes, and the fairness
+figures assume that no fill makes the other thread's read busy in shared mode.
+The testbench cache answers busy for a fill only with
+``+knob_bank_conflict=1``, which the fairness runs leave off.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed

@@ -496,3 +496,28 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        first-time outcome takes 1 away.
      - ``fair_seq_partner`` runs 1 and 2, issue unit testbench (joined
        misses at one new miss in 128 loads stay off misses).
+   * - C-7
+     - The fairness budget leaves out the reads that the fills of the
+       thread on misses make busy, and no text says which banks a fill may
+       make busy.
+     - medium
+     - Specified. A fill may make a read busy only in its own cycle and on
+       the banks it writes, and the figures assume no busy answer to the
+       other thread's reads. The RTL does not limit the fills.
+     - Known issue ``fill-busy-fairness``.
+   * - C-8
+     - The guarantee of the thread on misses disagrees with the count rule
+       when the other thread's held cycle falls on the owed cycle and when
+       a plain pick follows an owed crossing pick.
+     - low
+     - Specified. The interface gives the count, the debt bit and the
+       bounds of 16 and 32 cycles. The RTL already followed the rule.
+     - Issue unit testbench (owed picks, held cycles, crossing debt).
+   * - C-9
+     - The texts disagree on whether a wait for a free MSHR counts as
+       waiting on a miss.
+     - low
+     - Specified. It keeps a thread on misses, and adds to the score only
+       when the load's replay gets an MSHR. The RTL already matched.
+     - Issue unit testbench (random results that find no free MSHR add
+       nothing to the score). The LQ side has no directed run.

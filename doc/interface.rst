@@ -258,7 +258,10 @@ Port                   Dir    Content
 
 The cache answers every read in the next cycle, with no backpressure. The two
 reads of one cycle are always on different banks (PA[5:3]). Busy means a bank
-conflict with a fill inside the cache, and the block tries again. A read with
+conflict with a fill inside the cache, and the block tries again. A fill may
+make a read busy only in the cycle of the fill (``fill_valid_i``) and only on a
+bank that the fill writes. The fairness figures assume that a fill never makes
+the other thread's read busy in shared mode (see Partition modes). A read with
 need-writable set (atomics only) answers miss unless the line is writable.
 
 Cache write
@@ -731,10 +734,17 @@ miss in the last 16 cycles. A thread with at most one new miss in every 128
 first-time loads is therefore never on misses.
 
 While exactly one thread is on misses, that thread's loads are picked only in
-slots the other thread's loads cannot take, except that after 15 cycles without
-a load-pipe pick it takes pipe 0 ahead of the other thread once. A crossing load
-picked that way takes both pipes and counts as two picks, so the next owed pick
-comes no sooner than 32 cycles later. While the other thread holds at least
+slots the other thread's loads cannot take, except for owed picks. Each thread
+has a count of the cycles since its last fair pick, which is a load-pipe pick or
+its own atomic's held cycle. The count restarts after a fair pick and otherwise
+rises by 1 per cycle up to 15. At 15 the thread on misses is owed a pick and
+goes ahead of the other thread on pipe 0 in every cycle until it picks, so an
+owed pick that falls in the other thread's held cycle comes one cycle later. An
+owed pick of a crossing load takes both pipes and sets the thread's debt bit.
+While the debt bit is set, a count of 15 in a cycle without a pick clears the
+bit and restarts the count instead of owing a pick. Other fair picks restart the
+count and leave the bit set. The count and the bit run in every cycle and are
+not cleared when the thread goes on or off misses. While the other thread holds at least
 one LQ entry, the thread on misses borrows no LQ pool entry, and entries it
 already holds above its reserve are kept until freed. The rule follows the miss
 state of the cycle before, and the LQ cap applies to the credits from the cycle
@@ -749,15 +759,18 @@ pick of the atomic's thread. The guarantees are:
 ====================================  ==================================================
 Thread                                Guarantee
 ====================================  ==================================================
-On misses                             At least one load-pipe pick in every 16
-                                      consecutive cycles in which it has a load that
-                                      could be picked, a crossing load counting as two
+On misses                             An owed pick as the count gives it, so at most
+                                      15 cycles without a fair pick (16 when the
+                                      other thread's held cycle falls on the owed
+                                      cycle), and at most 31 (32 with that held
+                                      cycle) while the debt bit is set, in cycles
+                                      with a load that could be picked
 Not on misses                         Every load-pipe slot its loads can take, less at
                                       most one pick in every 16 cycles on average (two
                                       together for a crossing load) and the pipe 0 slot
-                                      of every held atomic cycle, and room for 48 LQ
-                                      entries once the thread on misses holds 16 or
-                                      fewer
+                                      of every held atomic cycle, less the reads that
+                                      a fill makes busy, and room for 48 LQ entries
+                                      once the thread on misses holds 16 or fewer
 ====================================  ==================================================
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.
