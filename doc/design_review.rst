@@ -496,6 +496,15 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        first-time outcome takes 1 away.
      - ``fair_seq_partner`` runs 1 and 2, issue unit testbench (joined
        misses at one new miss in 128 loads stay off misses).
+   * - C-6
+     - The LQ cap keys on the partner holding an entry, so the thread on
+       misses takes the whole pool in a 16-cycle gap of the partner and
+       keeps it for 32 fill latencies, and an almost idle partner squeezes
+       it to 16 entries.
+     - medium
+     - Not fixed. Let the thread on misses borrow only while more than 16
+       pool entries are free.
+     - Known issue ``lq-cap-headroom``.
    * - C-7
      - The fairness budget leaves out the reads that the fills of the
        thread on misses make busy, and no text says which banks a fill may
