@@ -579,6 +579,8 @@ fair_atomics           Fair-share measurement beside atomics, below
 fair_split             Fair-share measurement beside crossing loads, below
 fair_rare_misses       Fair-share measurement beside a thread that misses rarely, below
 fair_lq_share          LQ share of the thread on misses, below
+fair_seq_partner       Fair-share measurement beside a sequential partner that misses one
+                       line in 16, below
 strict_trace           Strict-mode isolation measurement, below
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
@@ -1089,10 +1091,14 @@ fair_rare_misses            The same with one of thread 1's loads in 256 on a   
                             streaming sequential misses
 fair_lq_share               The same beside thread 0 streaming sequential        at least 0.9
                             misses, after a phase with thread 0 on misses alone
-fair_*_miss_picks           Picks of thread 0 in the last three, a crossing      at least 1
+fair_seq_partner            The same with thread 1 loading doublewords in        at least 0.9
+                            address order, one line in 16 new and absent, so
+                            its other loads join the line's miss. Thread 1
+                            must never be on misses
+fair_*_miss_picks           Picks of thread 0 in the last four, a crossing       at least 1
                             load counted twice, divided by the whole periods of
                             16 cycles in which it has an eligible load
-fair_*_solo_rate            Thread 1's rate alone in each of the four            none
+fair_*_solo_rate            Thread 1's rate alone in each of the five            none
 fair_split_lost_per_16_*    Thread 1's loads lost beside crossing loads against  at most 1.040
                             its run alone, per 16 cycles of the window, with 8
                             loads allowed for the window's edges
@@ -1137,11 +1143,11 @@ reserve of 16 entries (``status_o``) in its measurement window. Whether the
 thread on misses has an eligible load is read inside the issue unit, because
 no port shows it.
 
-The four ``fair_`` tests measure thread 1's loads-only stream in the same way,
+The five ``fair_`` tests measure thread 1's loads-only stream in the same way,
 and a ratio or pick figure under its target fails them too. ``fair_atomics``
 also fails unless thread 0 completes at least 10 AMOs in the window with two
-held pick cycles each, ``fair_rare_misses`` fails if thread 1 counts as on
-misses in any cycle, ``fair_split`` fails if thread 1 loses more than one load
+held pick cycles each, ``fair_rare_misses`` and ``fair_seq_partner`` fail if
+thread 1 counts as on misses in any cycle, ``fair_split`` fails if thread 1 loses more than one load
 in 16 cycles (8 loads allowed for the window's edges), and ``fair_lq_share``
 fails unless thread 0 holds more than 32 LQ entries in a phase with thread 1
 idle and at most 16 beside it. Each
@@ -1169,6 +1175,17 @@ cycles) and passed its ratio, before its loss check was added, ``fair_rare_misse
 of both windows, ``fair_lq_share`` failed with thread 0 held at 32 LQ entries
 beside an idle thread 1, and ``fairness`` runs 6 and 7 failed with the thread on
 misses at 32 LQ entries.
+
+The miss score now counts a wait once per MSHR and every first-time outcome.
+On that RTL we ran ``make lint``, ``make elab`` and the issue unit testbench,
+which passes, including a directed stream with one new miss in 128 loads whose
+other loads join the miss (never on misses) and one in 126 (on misses within a
+few lines). The same testbench fails on the earlier RTL, which puts that
+stream on misses in its first line. The instrumented top-level build did not
+finish on the shared machine in the time given, so the ``fair_``, ``fairness``,
+``throughput``, ``latency``, ``random``, ``atomic_amo``, ``split_latency`` and
+``strict_trace`` runs have not been repeated on the new score, and the figures
+above are from the earlier rule.
 
 The issue unit testbench checks the same rules cycle by cycle against its
 model, with crossing loads and the atomic's held cycle driven at random, and
