@@ -90,18 +90,22 @@ free vector: thread 0 takes the lowest free indices and thread 1 the highest,
 which never collide because the granted counts never exceed the free count.
 
 While exactly one thread is on misses in shared mode (the issue unit's
-registered yield bit) and the other thread holds at least one LQ entry, the
-thread on misses takes no LQ pool entry. Its credit is the smaller of the number
-above and the entries left below its reserve of 16, so the other thread can
-reach 48. The held-back loads stay in the LQ, and a partner streaming two loads
-per cycle needs about twice its cycles from dispatch to commit in entries, which
-is more than 32 once the ROB takes about 9 cycles from writeback to commit. A
-half-pool cap left the partner 32 entries. While the other thread holds no LQ
-entry the thread on misses borrows as usual, so a thread running alone is never
-capped. The partner's count is taken from the registered held count, which keeps
-the test off the release path into the credits. The cap acts on the credits two
-cycles after the thread goes on misses, and entries already held above the
-reserve are kept until they are freed. The SQ pool is not capped.
+registered yield bit), the thread on misses borrows LQ pool entries only while
+more than 16 are free. Its credit is its unheld reserve plus its usual pool
+share, where the share is limited to the free pool entries above 16. The
+held-back loads stay in the LQ, and a partner streaming two loads per cycle
+needs about twice its cycles from dispatch to commit in entries, which is more
+than 32 once the ROB takes about 9 cycles from writeback to commit. The partner
+can reach 48 entries while the thread on misses holds its reserve. Beside an
+idle partner, whose reserve of 16 is kept, the thread on misses stops at 32.
+The cap acts on the credits two cycles after the thread goes on misses, and
+entries already held above the reserve are kept until they are freed. The SQ
+pool is not capped.
+
+The cap used to key on the partner holding at least one LQ entry. A partner
+with an idle gap of 16 cycles then let the thread on misses take the whole pool,
+which it freed one fill latency at a time, and a partner holding one or two
+entries held the thread on misses to its reserve for no gain.
 
 The SQ's release vector is registered twice. The SQ's own register feeds the
 LQ entries, the load pipes and the store-set predictor, about 250 loads in all,

@@ -502,9 +502,11 @@ fixed in the specification, and B-4, B-6, B-8 and B-10 in the RTL.
        keeps it for 32 fill latencies, and an almost idle partner squeezes
        it to 16 entries.
      - medium
-     - Not fixed. Let the thread on misses borrow only while more than 16
-       pool entries are free.
-     - Known issue ``lq-cap-headroom``.
+     - Fixed. The thread on misses borrows only while more than 16 pool
+       entries are free, which stops it at 32 beside an idle partner.
+     - ``fair_lq_gaps`` run 1 (fill latency 100, partner idle for 16 cycles
+       every 400 loads) and ``fair_lq_share`` runs 1 and 2, both not yet
+       run. The allocation queue's random run checks the headroom.
    * - C-7
      - The fairness budget leaves out the reads that the fills of the
        thread on misses make busy, and no text says which banks a fill may

@@ -81,7 +81,7 @@ A thread holding fewer entries than its reserve (16 LQ, 12 SQ) in shared mode
 always gets its credit for one more entry within two cycles of the free that
 took it below. Above the reserve a thread borrows from the pool (32 LQ, 24 SQ
 entries) while pool entries are free, except that a thread held back on misses
-borrows no LQ entry while the other thread holds LQ entries (see Partition
+borrows an LQ pool entry only while more than 16 are free (see Partition
 modes). In strict mode each thread
 has a fixed half (32 LQ, 24 SQ entries). A full queue lowers only its own thread's credits.
 While a mode change is pending every credit is low.
@@ -744,10 +744,12 @@ owed pick of a crossing load takes both pipes and sets the thread's debt bit.
 While the debt bit is set, a count of 15 in a cycle without a pick clears the
 bit and restarts the count instead of owing a pick. Other fair picks restart the
 count and leave the bit set. The count and the bit run in every cycle and are
-not cleared when the thread goes on or off misses. While the other thread holds at least
-one LQ entry, the thread on misses borrows no LQ pool entry, and entries it
-already holds above its reserve are kept until freed. The rule follows the miss
-state of the cycle before, and the LQ cap applies to the credits from the cycle
+not cleared when the thread goes on or off misses.
+
+The thread on misses borrows an LQ pool entry only while more than 16 pool
+entries are free, so it holds at most 32 LQ entries beside an idle partner.
+Entries it already holds above its reserve are kept until freed. The rule
+follows the miss state of the cycle before, and the LQ cap applies to the credits from the cycle
 after that. When both threads are on misses the pipes serve the oldest load and
 the pool is shared as usual.
 
@@ -769,8 +771,8 @@ Not on misses                         Every load-pipe slot its loads can take, l
                                       most one pick in every 16 cycles on average (two
                                       together for a crossing load) and the pipe 0 slot
                                       of every held atomic cycle, less the reads that
-                                      a fill makes busy, and room for 48 LQ entries
-                                      once the thread on misses holds 16 or fewer
+                                      a fill makes busy, and at least 16 free LQ pool
+                                      entries whenever the thread on misses borrows
 ====================================  ==================================================
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.

@@ -581,6 +581,8 @@ fair_rare_misses       Fair-share measurement beside a thread that misses rarely
 fair_lq_share          LQ share of the thread on misses, below
 fair_seq_partner       Fair-share measurement beside a sequential partner that misses one
                        line in 16, below
+fair_lq_gaps           Fair-share measurement of a partner with idle gaps beside slow
+                       misses, below
 strict_trace           Strict-mode isolation measurement, below
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
@@ -1095,10 +1097,14 @@ fair_seq_partner            The same with thread 1 loading doublewords in       
                             address order, one line in 16 new and absent, so
                             its other loads join the line's miss. Thread 1
                             must never be on misses
-fair_*_miss_picks           Picks of thread 0 in the last four, a crossing       at least 1
+fair_lq_gaps                The same with thread 1 idle with no LQ entry for     at least 0.9
+                            16 cycles every 400 loads, beside thread 0 loading
+                            one doubleword per line over absent lines at fill
+                            latency 100
+fair_*_miss_picks           Picks of thread 0 in the last five, a crossing       at least 1
                             load counted twice, divided by the whole periods of
                             16 cycles in which it has an eligible load
-fair_*_solo_rate            Thread 1's rate alone in each of the five            none
+fair_*_solo_rate            Thread 1's rate alone in each of the six             none
 fair_split_lost_per_16_*    Thread 1's loads lost beside crossing loads against  at most 1.040
                             its run alone, per 16 cycles of the window, with 8
                             loads allowed for the window's edges
@@ -1143,14 +1149,15 @@ reserve of 16 entries (``status_o``) in its measurement window. Whether the
 thread on misses has an eligible load is read inside the issue unit, because
 no port shows it.
 
-The five ``fair_`` tests measure thread 1's loads-only stream in the same way,
+The six ``fair_`` tests measure thread 1's loads-only stream in the same way,
 and a ratio or pick figure under its target fails them too. ``fair_atomics``
 also fails unless thread 0 completes at least 10 AMOs in the window with two
 held pick cycles each, ``fair_rare_misses`` and ``fair_seq_partner`` fail if
 thread 1 counts as on misses in any cycle, ``fair_split`` fails if thread 1 loses more than one load
-in 16 cycles (8 loads allowed for the window's edges), and ``fair_lq_share``
-fails unless thread 0 holds more than 32 LQ entries in a phase with thread 1
-idle and at most 16 beside it. Each
+in 16 cycles (8 loads allowed for the window's edges), ``fair_lq_share``
+fails unless thread 0 holds 17 to 32 LQ entries in a phase with thread 1 idle
+and at most 32 beside it, and ``fair_lq_gaps`` fails if thread 0 holds more
+than 32. Each
 has a run at fill latency 1 and a second at fill latency 80, or for
 ``fair_lq_share`` at a commit delay of 16.
 
@@ -1185,7 +1192,10 @@ stream on misses in its first line. The instrumented top-level build did not
 finish on the shared machine in the time given, so the ``fair_``, ``fairness``,
 ``throughput``, ``latency``, ``random``, ``atomic_amo``, ``split_latency`` and
 ``strict_trace`` runs have not been repeated on the new score, and the figures
-above are from the earlier rule.
+above are from the earlier rule. The LQ cap of the thread on misses now keeps 16
+pool entries free. For that change we ran ``make lint``, ``make elab`` and the
+allocation queue's random run, whose assertions check the headroom, and
+``fair_lq_gaps`` and the changed ``fair_lq_share`` checks have not been run.
 
 The issue unit testbench checks the same rules cycle by cycle against its
 model, with crossing loads and the atomic's held cycle driven at random, and

@@ -10,6 +10,8 @@ localparam longint unsigned FairMissVa = 64'h2000_0000;
 localparam int FairRareGap = 256;  // loads per miss of a thread missing rarely
 localparam int FairEdgeLoads = 8;  // loads the window's edges may move between runs
 localparam int FairSeqGap = 16;  // lines per absent line of a sequential partner
+localparam int FairIdleLoads = 400;  // loads between the idle gaps of a partner
+localparam int FairIdleCycles = 16;  // idle cycles with no LQ entry held
 
 typedef struct {
   real rate;  // ops of the measured thread per cycle
@@ -94,6 +96,27 @@ function automatic void fair_seq_loads(int thread);
     for (int word = 0; word < LineBytes / 8; word++) begin
       env.add(thread, with_operands(env.load(base + longint'(word * 8), SizeDouble), OperandWithDispatch, 0));
     end
+  end
+endfunction
+
+// Random hits as fair_hit_loads, where every FairIdleLoads-th load waits until the
+// thread holds nothing and then FairIdleCycles more cycles
+function automatic void fair_idle_gap_loads(int thread);
+  for (int index = 0; index < (fair_window_cycles + fair_warmup_cycles) * 5 / 2; index++) begin
+    tb_op_t op;
+    op = env.load(env.normal_pages[thread][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8),
+                  SizeDouble);
+    if (index % FairIdleLoads == FairIdleLoads - 1) op = with_hold(op, HoldOlderIdle, FairIdleCycles);
+    env.add(thread, with_operands(op, OperandWithDispatch, 0));
+  end
+endfunction
+
+// Doubleword loads one line apart, so that every load takes its own MSHR and the thread
+// frees its LQ entries only as fast as the MSHR quota lets its fills come back
+function automatic void fair_stride_loads(int thread, int count);
+  for (int index = 0; index < count; index++) begin
+    env.add(thread, with_operands(env.load(fair_miss_next[thread], SizeDouble), OperandWithDispatch, 0));
+    fair_miss_next[thread] += LineBytes;
   end
 endfunction
 
@@ -297,8 +320,34 @@ task automatic test_fair_seq_partner();
   pass();
 endtask
 
-// Thread 0 on misses takes pool entries while thread 1 holds no LQ entry, and keeps to its
-// reserve once thread 1 streams loads
+// Thread 1 goes idle with no LQ entry for 16 cycles every few hundred loads while thread 0's
+// slow miss stream waits on long fills. Thread 0 may take pool entries in the gaps only while
+// more than 16 stay free, so thread 1 finds its share when it starts again.
+task automatic test_fair_lq_gaps();
+  localparam int Loads = 2000;
+  fair_window_t solo;
+  fair_window_t shared;
+  fair_setup(Loads * LineBytes / PageBytes + 1);
+  fair_idle_gap_loads(1);
+  fair_window(1, solo);
+  fair_idle_gap_loads(1);
+  fair_stride_loads(0, Loads);
+  fair_window(1, shared);
+  if (shared.yield_cycles < fair_window_cycles / 2) begin
+    fail($sformatf("thread 0 yielded in only %0d cycles", shared.yield_cycles));
+  end
+  if (shared.held_most > LqReserve + (LqEntries - NumThreads * LqReserve) / 2) begin
+    fail($sformatf("thread 0 on misses held %0d LQ entries, at most %0d allowed", shared.held_most,
+                   LqReserve + (LqEntries - NumThreads * LqReserve) / 2));
+  end
+  info_measure("fair_lq_gaps_solo_rate", solo.rate);
+  fair_judge("fair_lq_gaps", solo.rate, shared, 1);
+  finish_checks();
+  pass();
+endtask
+
+// Thread 0 on misses borrows pool entries only while more than 16 are free, which holds it
+// to half the pool beside an idle thread 1
 task automatic test_fair_lq_share();
   localparam int Loads = 16000;
   localparam int OldCap = LqReserve + (LqEntries - NumThreads * LqReserve) / 2;
@@ -313,16 +362,16 @@ task automatic test_fair_lq_share();
   if (alone.yield_cycles < fair_window_cycles / 2) begin
     fail($sformatf("thread 0 alone yielded in only %0d cycles", alone.yield_cycles));
   end
-  if (alone.held_most <= OldCap) begin
-    fail($sformatf("thread 0 on misses beside an idle thread 1 held at most %0d LQ entries, more than %0d expected",
-                   alone.held_most, OldCap));
+  if (alone.held_most <= LqReserve || alone.held_most > OldCap) begin
+    fail($sformatf("thread 0 on misses beside an idle thread 1 held at most %0d LQ entries, %0d to %0d expected",
+                   alone.held_most, LqReserve + 1, OldCap));
   end
   fair_hit_loads(1, 0);
   fair_miss_loads(0, Loads, 0);
   fair_window(1, shared);
-  if (shared.held_most > LqReserve) begin
+  if (shared.held_most > OldCap) begin
     fail($sformatf("thread 0 on misses held %0d LQ entries beside thread 1, at most %0d allowed", shared.held_most,
-                   LqReserve));
+                   OldCap));
   end
   info_measure("fair_lq_share_solo_rate", solo.rate);
   info_measure("fair_lq_share_alone_held", real'(alone.held_most));
@@ -339,6 +388,7 @@ task automatic run_fair_test(string name, output bit found);
     "fair_rare_misses": test_fair_rare_misses();
     "fair_lq_share": test_fair_lq_share();
     "fair_seq_partner": test_fair_seq_partner();
+    "fair_lq_gaps": test_fair_lq_gaps();
     default: found = 0;
   endcase
 endtask
