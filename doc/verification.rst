@@ -1159,7 +1159,8 @@ fails unless thread 0 holds 17 to 32 LQ entries in a phase with thread 1 idle
 and at most 32 beside it, and ``fair_lq_gaps`` fails if thread 0 holds more
 than 32. Each
 has a run at fill latency 1 and a second at fill latency 80, or for
-``fair_lq_share`` at a commit delay of 16.
+``fair_lq_share`` at a commit delay of 16. ``fair_lq_gaps`` has one run, at
+fill latency 100.
 
 All seven fairness runs meet every ratio, pick figure and LQ check. Beside the
 thread on misses the 2:1 stream keeps 0.997 to 1.003 of its solo rate, the
