@@ -90,18 +90,22 @@ free vector: thread 0 takes the lowest free indices and thread 1 the highest,
 which never collide because the granted counts never exceed the free count.
 
 While exactly one thread is on misses in shared mode (the issue unit's
-registered yield bit) and the other thread holds at least one LQ entry, the
-thread on misses takes no LQ pool entry. Its credit is the smaller of the number
-above and the entries left below its reserve of 16, so the other thread can
-reach 48. The held-back loads stay in the LQ, and a partner streaming two loads
-per cycle needs about twice its cycles from dispatch to commit in entries, which
-is more than 32 once the ROB takes about 9 cycles from writeback to commit. A
-half-pool cap left the partner 32 entries. While the other thread holds no LQ
-entry the thread on misses borrows as usual, so a thread running alone is never
-capped. The partner's count is taken from the registered held count, which keeps
-the test off the release path into the credits. The cap acts on the credits two
-cycles after the thread goes on misses, and entries already held above the
-reserve are kept until they are freed. The SQ pool is not capped.
+registered yield bit), the thread on misses borrows LQ pool entries only while
+more than 16 are free. Its credit is its unheld reserve plus its usual pool
+share, where the share is limited to the free pool entries above 16. The
+held-back loads stay in the LQ, and a partner streaming two loads per cycle
+needs about twice its cycles from dispatch to commit in entries, which is more
+than 32 once the ROB takes about 9 cycles from writeback to commit. The partner
+can reach 48 entries while the thread on misses holds its reserve. Beside an
+idle partner, whose reserve of 16 is kept, the thread on misses stops at 32.
+The cap acts on the credits two cycles after the thread goes on misses, and
+entries already held above the reserve are kept until they are freed. The SQ
+pool is not capped.
+
+The cap used to key on the partner holding at least one LQ entry. A partner
+with an idle gap of 16 cycles then let the thread on misses take the whole pool,
+which it freed one fill latency at a time, and a partner holding one or two
+entries held the thread on misses to its reserve for no gain.
 
 The SQ's release vector is registered twice. The SQ's own register feeds the
 LQ entries, the load pipes and the store-set predictor, about 250 loads in all,
@@ -166,16 +170,27 @@ with six loads in flight under the default cap. The thread of a P3 op comes from
 a pick history, which is three cycles deep in shared mode and four in strict
 mode. A cycle in which the cap register changes counts as at the cap.
 
-Fair share in shared mode. A thread goes on misses by its miss rate. Each
-thread has a miss score from 0 to 256. A cycle with a miss outcome of the thread
-in P3 (a cache miss or no free MSHR, on either pipe) adds 128, and each of the
-thread's first-time loads written back in P3 takes 1 away. Replays and loads
-that wait for other reasons do not count. The thread is on misses while its
-score is above 128, so two miss cycles less than 128 clean first-time loads
-apart put it on misses, and a thread that misses once in 128 first-time loads or
-less never goes on misses. A thread on misses also stays on misses while it has
-a load waiting on a miss or has had a miss outcome in the last 16 cycles
-(``miss_waiting`` from the LQ). Without misses it leaves after 128 clean loads.
+Fair share in shared mode. A thread goes on misses by its rate of new misses.
+Each thread has a miss score from 0 to 256. Every P3 outcome of a first-time
+load of the thread takes 1 away, whatever the outcome. A P3 outcome that waits
+on an MSHR adds 128 if the thread has not yet counted that MSHR. The issue unit
+keeps one counted bit per thread and MSHR, set by the first wait and cleared by
+the MSHR's fill, so the loads that join a line's miss count only as loads. A
+load told that no MSHR is free counts its miss on the replay that gets one. Both
+the outcomes and the fill are registered before they reach the bits, so a load
+that joins in the fill cycle still finds its MSHR counted. The thread is on
+misses while its score is above 128. A thread with at most one new miss in
+every 128 first-time loads never goes on misses, and one in 127 goes on within
+a few lines, because its score gains 1 per line. A thread on misses also
+stays on misses while it has a load waiting on a fill or on a free MSHR, or has
+had a miss outcome in the last 16 cycles (``miss_waiting`` from the LQ).
+Without misses it leaves after 128 first-time loads.
+
+An earlier rule added 128 for every cycle with a miss outcome and took 1 away
+only for loads written back on their first pick. A sequential doubleword stream
+with one absent line in 16 then added 256 per line, because the loads that
+joined the line's miss a cycle later scored a second miss cycle and none of the
+line's 8 loads counted as clean. That partner stayed on misses for good.
 
 The rate test replaces a rule under which any miss put a thread on misses for
 128 cycles and until 64 clean loads in a row. With that rule a partner that
@@ -208,7 +223,21 @@ count again instead of owing a pick. The next owed pick then comes 32 cycles
 after the crossing one, and the partner still loses one pick in 16 cycles. The
 atomics unit's held pick cycle (see Atomics) counts as a pick of the atomic's
 thread, so an atomic of the thread on misses stands for its owed pick. A held
-cycle of the other thread puts an owed pick off by one cycle.
+cycle of the other thread puts an owed pick off by one cycle. A plain pick
+while the debt bit is set restarts the count but keeps the bit, because clearing
+it there would let the partner lose two picks in about 19 cycles. The thread on
+misses can then go 31 cycles without a pick after a plain pick, which the
+interface states as its guarantee. Neither the count nor the bit is cleared
+when the thread goes on or off misses.
+
+The figures leave out busy read answers. A fill of the thread on misses that
+made every bank busy in its cycle would cost the partner one read per fill, so
+a partner on one bank beside a doubleword miss stream (one fill in 8 cycles)
+would keep only 0.875 of its solo rate. The interface therefore lets a fill
+answer busy only in its own cycle and on the banks it writes, and the fairness
+figures assume that no fill makes the other thread's read busy in shared mode.
+The testbench cache answers busy for a fill only with
+``+knob_bank_conflict=1``, which the fairness runs leave off.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed

@@ -81,7 +81,7 @@ A thread holding fewer entries than its reserve (16 LQ, 12 SQ) in shared mode
 always gets its credit for one more entry within two cycles of the free that
 took it below. Above the reserve a thread borrows from the pool (32 LQ, 24 SQ
 entries) while pool entries are free, except that a thread held back on misses
-borrows no LQ entry while the other thread holds LQ entries (see Partition
+borrows an LQ pool entry only while more than 16 are free (see Partition
 modes). In strict mode each thread
 has a fixed half (32 LQ, 24 SQ entries). A full queue lowers only its own thread's credits.
 While a mode change is pending every credit is low.
@@ -260,7 +260,10 @@ Port                   Dir    Content
 
 The cache answers every read in the next cycle, with no backpressure. The two
 reads of one cycle are always on different banks (PA[5:3]). Busy means a bank
-conflict with a fill inside the cache, and the block tries again. A read with
+conflict with a fill inside the cache, and the block tries again. A fill may
+make a read busy only in the cycle of the fill (``fill_valid_i``) and only on a
+bank that the fill writes. The fairness figures assume that a fill never makes
+the other thread's read busy in shared mode (see Partition modes). A read with
 need-writable set (atomics only) answers miss unless the line is writable.
 
 Cache write
@@ -778,22 +781,34 @@ queue is pooled, the MSHR quotas come from the register, and the pipes and the
 write port serve the oldest or the alternating thread.
 
 On the load pipes a thread on misses gives way in shared mode. Whether a thread
-is on misses follows its miss rate. Each thread has a score from 0 to 256. A
-cycle in which a load of the thread gets a miss outcome (a cache miss or no free
-MSHR) adds 128, and each first-time load of the thread written back (replays not
-counted) takes 1 away. The thread is on misses while its score is above 128, and
-a thread on misses stays on misses while one of its loads waits for a fill or
-went to a miss in the last 16 cycles. A thread with one miss in 128 first-time
-loads or fewer is therefore never on misses.
+is on misses follows its rate of new misses. Each thread has a score from 0 to
+256. Every P3 outcome of a first-time load of the thread takes 1 away (replays
+are not counted). A load that waits on an MSHR that no load of the thread has
+waited on since that MSHR's last fill adds 128, whether it is picked for the
+first time or replayed. Loads that join a miss already counted add nothing, and a
+load told that no MSHR is free adds nothing until its replay is granted one. The
+thread is on misses while its score is above 128. A thread on misses stays on
+misses while one of its loads waits for a fill or for a free MSHR, or went to a
+miss in the last 16 cycles. A thread with at most one new miss in every 128
+first-time loads is therefore never on misses.
 
 While exactly one thread is on misses, that thread's loads are picked only in
-slots the other thread's loads cannot take, except that after 15 cycles without
-a load-pipe pick it takes pipe 0 ahead of the other thread once. A crossing load
-picked that way takes both pipes and counts as two picks, so the next owed pick
-comes no sooner than 32 cycles later. While the other thread holds at least
-one LQ entry, the thread on misses borrows no LQ pool entry, and entries it
-already holds above its reserve are kept until freed. The rule follows the miss
-state of the cycle before, and the LQ cap applies to the credits from the cycle
+slots the other thread's loads cannot take, except for owed picks. Each thread
+has a count of the cycles since its last fair pick, which is a load-pipe pick or
+its own atomic's held cycle. The count restarts after a fair pick and otherwise
+rises by 1 per cycle up to 15. At 15 the thread on misses is owed a pick and
+goes ahead of the other thread on pipe 0 in every cycle until it picks, so an
+owed pick that falls in the other thread's held cycle comes one cycle later. An
+owed pick of a crossing load takes both pipes and sets the thread's debt bit.
+While the debt bit is set, a count of 15 in a cycle without a pick clears the
+bit and restarts the count instead of owing a pick. Other fair picks restart the
+count and leave the bit set. The count and the bit run in every cycle and are
+not cleared when the thread goes on or off misses.
+
+The thread on misses borrows an LQ pool entry only while more than 16 pool
+entries are free, so it holds at most 32 LQ entries beside an idle partner.
+Entries it already holds above its reserve are kept until freed. The rule
+follows the miss state of the cycle before, and the LQ cap applies to the credits from the cycle
 after that. When both threads are on misses the pipes serve the oldest load and
 the pool is shared as usual.
 
@@ -805,15 +820,18 @@ pick of the atomic's thread. The guarantees are:
 ====================================  ==================================================
 Thread                                Guarantee
 ====================================  ==================================================
-On misses                             At least one load-pipe pick in every 16
-                                      consecutive cycles in which it has a load that
-                                      could be picked, a crossing load counting as two
+On misses                             An owed pick as the count gives it, so at most
+                                      15 cycles without a fair pick (16 when the
+                                      other thread's held cycle falls on the owed
+                                      cycle), and at most 31 (32 with that held
+                                      cycle) while the debt bit is set, in cycles
+                                      with a load that could be picked
 Not on misses                         Every load-pipe slot its loads can take, less at
                                       most one pick in every 16 cycles on average (two
                                       together for a crossing load) and the pipe 0 slot
-                                      of every held atomic cycle, and room for 48 LQ
-                                      entries once the thread on misses holds 16 or
-                                      fewer
+                                      of every held atomic cycle, less the reads that
+                                      a fill makes busy, and at least 16 free LQ pool
+                                      entries whenever the thread on misses borrows
 ====================================  ==================================================
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.
