@@ -136,13 +136,13 @@ both LSUs and within one, and seven of them again under a profile of frequent
 evictions and invalidations. The RVWMO checker judges every two-LSU run. Each
 run prints the allowed outcomes it saw and those it never saw.
 
-The mutant campaign (`make mutants`) applies 34 deliberate one-line faults of
+The mutant campaign (`make mutants`) applies 33 deliberate one-line faults of
 `dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
 its named test. One row of the first draw left the table because the
 fair-share rewrite removed its line, and later draws added one for the same
-unit and four for the atomics unit. In the last run 32 were killed. Rows 32 and
-35, both in the atomics unit, survive and are waived as equivalent, each with
-its reason in the table.
+unit and four for the atomics unit, one of which (row 33) left again when the
+reservation clears were rewritten. Rows 32 and 35, both in the atomics unit,
+survive and are waived as equivalent, each with its reason in the table.
 
 `make model` runs both Murphi models to completion with no error (protocol
 model 599,936 states, pipeline model 231,895 states). `make formal` proves
@@ -274,7 +274,7 @@ make lint elab test mutants formal coverage
 | `make test` | unit testbenches, then the top-level tests and program replays, closing with `N passed, N failed` |
 | `make elab` | Yosys elaboration with checks for latches, logic loops, undriven and multiply driven nets |
 | `make coverage` | merges the coverage data that the top-level runs of `make test` wrote and reports line and branch coverage per RTL file and in total, and the hits of every cover property. Fails under 90% unless `target coverage` is a known issue, and on a cover property never hit unless it is listed as `target cover.NAME` |
-| `make mutants` | the 34 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
+| `make mutants` | the 33 deliberate one-line RTL faults of `dv/mutants/mutants.tsv`, each run against its named test from one schemata build, failing on a survivor that is not waived |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make formal` | the SymbiYosys proofs of the allocation queue and the CSB, the bounded check of the miss table (depth 8), their cover runs and the random runs of the three harnesses (`doc/formal.rst`) |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
