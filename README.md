@@ -65,16 +65,20 @@ independent of the other's.
   page and access faults.
 - Split accesses. A load that crosses an 8-byte boundary takes both load pipes
   in one pick and writes back once, and a crossing store resolves its halves in
-  two store-address passes and drains as two aligned stores. A fault on the
-  second half reports the next word's address.
+  two store-address passes and drains through the CSB, in one line write when
+  both halves fall in one line. A fault on the second half reports the next
+  word's address, and a first half that misses in the TLB is translated before
+  a second half's fault is reported.
 - Store completion no earlier than the cycle after the store's S3, FENCE at the
   ROB head with the W-before-R drain rule, FENCE.TSO.
 - AMO, LR and SC in word and double size at the ROB head after the thread's
   stores have drained, one access at a time for both threads, with a
   need-writable read, an ALU stage of its own, the read-write window that holds
   invalidations and the other thread's writes to the line, ownership retry
-  with the hold after the fill, one reservation per thread and atomic-busy up
-  to the commit. Misaligned atomics raise address-misaligned without a cache
+  with the hold after the fill, one reservation per thread (kept across a
+  replay or mispredict, cleared by a trap, a notice, the other thread's write
+  and a mode switch), a bounded hold of notices on an LR's line for LR/SC
+  progress, and atomic-busy up to the commit. Misaligned atomics raise address-misaligned without a cache
   access.
 - The CSB with 8 line entries per thread, coalescing, in-order drain per
   thread, alternating write-port arbitration, write misses with ownership
@@ -83,7 +87,10 @@ independent of the other's.
   per-thread quotas, oldest-first miss requests and fill wake-ups.
 - Strict mode in which every TLB request, cache read, cache write and miss
   request of a cycle belongs to that cycle's owner, given on ``slot_o`` to the
-  cache.
+  cache. The CSB's and the atomics unit's holds of the invalidation port keep
+  back only notices of their own lines, and the cache's strict-mode rules (own
+  ways, lines dropped at the switch, notices in the owner's slots) are stated
+  in the interface and kept by the testbench's cache.
 - Registers, per-thread counters, mode switch with the pending stall, status.
 
 ## Known issues
@@ -92,13 +99,18 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- No run of the lists fails today.
+- Listed runs: the atomics unit testbench at seed 3 (a strict-mode
+  reservation case not yet diagnosed), and the new fair-share runs until they
+  have passed on the present rules.
 - Review findings not yet fixed, each a row of `doc/design_review.rst`: the
-  serialization of both threads' atomics in strict mode (B-3) and head-load
-  progress under notices (A-16).
+  serialization of both threads' atomics in strict mode (B-3), head-load
+  progress under notices (A-16), a partner on the bank of the other thread's
+  atomics (C-4) and fills that make the partner's reads busy (C-7).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
-- Timing is not met (see Timing). The placed and routed build is not yet in
-  the tree.
+- Timing is not met and the present RTL has not been timed (see Timing).
+- Place and route has not reached routing, the reduced build is past 40,000
+  cells, and the top-level test on the netlist has no result (see Place and
+  route).
 - Eight cover points of the test plan are never hit by the test list.
 
 ## Measured results
