@@ -554,21 +554,24 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        loads that join a line's miss count again, and a sequential partner
        with one absent line in 16 stays on misses for good.
      - medium
-     - Fixed. A wait on an MSHR adds 128 once per thread and fill, and every
-       first-time outcome takes 1 away.
-     - ``fair_seq_partner`` runs 1 and 2, issue unit testbench (joined
-       misses at one new miss in 128 loads stay off misses).
+     - Specified, not built. A wait on an MSHR adds 128 once per thread and
+       fill, and every first-time outcome takes 1 away. A version built in the
+       issue unit was withdrawn, because it cost the thread on misses part of
+       its guaranteed picks (``fair_split`` run 2, 0.995).
+     - ``fair_seq_partner`` runs 1 and 2, listed under the known issue
+       ``fair-share-miss-score``.
    * - C-6
      - The LQ cap keys on the partner holding an entry, so the thread on
        misses takes the whole pool in a 16-cycle gap of the partner and
        keeps it for 32 fill latencies, and an almost idle partner squeezes
        it to 16 entries.
      - medium
-     - Fixed. The thread on misses borrows only while more than 16 pool
-       entries are free, which stops it at 32 beside an idle partner.
+     - Specified, not built. The thread on misses borrows only while more
+       than 16 pool entries are free, which stops it at 32 beside an idle
+       partner.
      - ``fair_lq_gaps`` run 1 (fill latency 100, partner idle for 16 cycles
-       every 400 loads) and ``fair_lq_share`` runs 1 and 2, both not yet
-       run. The allocation queue's random run checks the headroom.
+       every 400 loads) and ``fair_lq_share`` runs 1 and 2, listed under the
+       known issue ``fair-share-lq-headroom``.
    * - C-7
      - The fairness budget leaves out the reads that the fills of the
        thread on misses make busy, and no text says which banks a fill may
@@ -585,15 +588,16 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - low
      - Specified. The interface gives the count, the debt bit and the
        bounds of 16 and 32 cycles. The RTL already followed the rule.
-     - Issue unit testbench (owed picks, held cycles, crossing debt).
+     - Reading of the interface against the issue unit. No directed test of
+       the debt bit.
    * - C-9
      - The texts disagree on whether a wait for a free MSHR counts as
        waiting on a miss.
      - low
-     - Specified. It keeps a thread on misses, and adds to the score only
-       when the load's replay gets an MSHR. The RTL already matched.
-     - Issue unit testbench (random results that find no free MSHR add
-       nothing to the score). The LQ side has no directed run.
+     - Specified with C-5. It keeps a thread on misses, and adds to the score
+       only when the load's replay gets an MSHR. Until C-5 is built the RTL
+       counts such a wait as a miss outcome.
+     - No directed run.
    * - C-10
      - The design notes do not say which cycle's ROB head exempts a load
        cancelled in P2 or the strict hold stage. A compare made in P3 would

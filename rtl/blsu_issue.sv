@@ -17,8 +17,6 @@ module blsu_issue
     input  lq_vec_t                                           lq_pending_i,
     input  lq_vec_t                                           lq_capped_i,
     input  logic         [NumThreads-1:0]                     miss_waiting_i,
-    input  logic                                              fill_valid_i,
-    input  mshr_idx_t                                         fill_mshr_i,
     input  logic                                              atomic_hold_i,  // pick cycle before the atomic's read
     input  thread_t                                           atomic_thread_i,
     input  logic         [     BankW-1:0]                     atomic_bank_i,
@@ -199,33 +197,22 @@ module blsu_issue
   localparam int unsigned FairWindow = 16;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
-  // A thread goes on misses by rate. Each first-time load's P3 outcome takes one from its
-  // score, and a wait on an MSHR the thread is not yet waiting on adds MissWeight, so the
-  // score passes MissWeight only at more than one new miss in MissWeight first-time loads.
-  // Loads that join a miss already counted, and replays, count no miss, so a line's miss
-  // counts once however many of its loads wait on the fill. A wait for a free MSHR counts
-  // when the load's replay gets one. The counted vector is cleared by the fill, one cycle
-  // late like the outcomes, so a load joining in the fill cycle is not counted twice.
-  // A thread on misses stays there while miss_waiting_i is set, to avoid releasing a
-  // held-back backlog into age order.
+  // A thread goes on misses by rate. A cycle with a miss outcome of the thread in P3 adds
+  // MissWeight to its score and each clean first-time write-back takes one away, so the
+  // score passes MissWeight only at more than one miss per MissWeight clean loads. Replays
+  // are left out. A load counts at its P3 outcome, so the first load of a new line shows
+  // its miss before the loads behind it can count. A thread on misses stays there while
+  // miss_waiting_i is set, to avoid releasing a held-back backlog into age order.
   localparam int unsigned MissWeight = 128;
   localparam int unsigned ScoreMax = 2 * MissWeight;
   localparam int unsigned ScoreW = $clog2(ScoreMax + 1);
-  localparam int unsigned NewMissW = $clog2(LoadPipes + 1);
 
   logic [NumThreads-1:0][ScoreW-1:0] miss_score_d, miss_score_q;
-  logic [NumThreads-1:0][ScoreW+NewMissW-1:0] score_sum;
-  logic [LoadPipes-1:0] miss_in_p3;  // waits on an MSHR
-  logic [NumThreads-1:0][PickCountW-1:0] first_in_p3;  // first-time outcomes
-  logic [LoadPipes-1:0] miss_result_q;
-  thread_t [LoadPipes-1:0] miss_thread_q;
-  mshr_idx_t [LoadPipes-1:0] miss_mshr_q;
-  logic [NumThreads-1:0][PickCountW-1:0] first_result_q;
-  logic fill_valid_q;
-  mshr_idx_t fill_mshr_q;
-  logic [NumThreads-1:0][MshrEntries-1:0] counted_d, counted_q;  // MSHRs already scored
-  logic [LoadPipes-1:0] new_miss;
-  logic [NumThreads-1:0][NewMissW-1:0] new_misses;
+  logic [NumThreads-1:0][ScoreW:0] score_sum;
+  logic [NumThreads-1:0] miss_in_p3;
+  logic [NumThreads-1:0][PickCountW-1:0] clean_in_p3;  // first-time picks written back
+  logic [NumThreads-1:0] miss_result_q;
+  logic [NumThreads-1:0][PickCountW-1:0] clean_result_q;
   logic [NumThreads-1:0] on_misses;
   logic [NumThreads-1:0] on_misses_q;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
@@ -469,12 +456,17 @@ module blsu_issue
   // P3 OUTCOMES
   // The results come late in the cycle, so they are registered before they reach the count
   always_comb begin
-    first_in_p3 = '0;
+    miss_in_p3  = '0;
+    clean_in_p3 = '0;
     for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
-      miss_in_p3[pipe] = p3_valid[pipe] && load_result_i[pipe].valid
-          && (load_result_i[pipe].outcome == LoadWait) && (load_result_i[pipe].reason == WaitMiss);
-      if (p3_valid[pipe] && load_result_i[pipe].valid && p3_first[pipe]) begin
-        first_in_p3[p3_thread[pipe]] = first_in_p3[p3_thread[pipe]] + 1'b1;
+      if (p3_valid[pipe] && load_result_i[pipe].valid) begin
+        if ((load_result_i[pipe].outcome == LoadWait)
+            && (load_result_i[pipe].reason inside {WaitMiss, WaitNoMshr})) begin
+          miss_in_p3[p3_thread[pipe]] = 1'b1;
+        end
+        if ((load_result_i[pipe].outcome == LoadDone) && p3_first[pipe]) begin
+          clean_in_p3[p3_thread[pipe]] = clean_in_p3[p3_thread[pipe]] + 1'b1;
+        end
       end
     end
   end
@@ -482,38 +474,10 @@ module blsu_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_result_q  <= '0;
-      miss_thread_q  <= '0;
-      miss_mshr_q    <= '0;
-      first_result_q <= '0;
-      fill_valid_q   <= 1'b0;
-      fill_mshr_q    <= '0;
+      clean_result_q <= '0;
     end else begin
-      miss_result_q <= miss_in_p3;
-      for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
-        miss_thread_q[pipe] <= thread_t'(p3_thread[pipe]);
-        miss_mshr_q[pipe]   <= load_result_i[pipe].wake_tag[MshrIdxW-1:0];
-      end
-      first_result_q <= first_in_p3;
-      fill_valid_q   <= fill_valid_i;
-      fill_mshr_q    <= fill_mshr_i;
-    end
-  end
-
-  // NEW MISSES
-  always_comb begin
-    new_misses = '0;
-    counted_d  = counted_q;
-    for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
-      new_miss[pipe] = miss_result_q[pipe] && !counted_d[miss_thread_q[pipe]][miss_mshr_q[pipe]];
-      if (new_miss[pipe]) begin
-        counted_d[miss_thread_q[pipe]][miss_mshr_q[pipe]] = 1'b1;
-        new_misses[miss_thread_q[pipe]] = new_misses[miss_thread_q[pipe]] + 1'b1;
-      end
-    end
-    if (fill_valid_q) begin
-      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-        counted_d[thread][fill_mshr_q] = 1'b0;
-      end
+      miss_result_q  <= miss_in_p3;
+      clean_result_q <= clean_in_p3;
     end
   end
 
@@ -522,15 +486,15 @@ module blsu_issue
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       on_misses[thread] = (miss_score_q[thread] > ScoreW'(MissWeight))
           || (on_misses_q[thread] && miss_waiting_i[thread]);
-      score_sum[thread] = (ScoreW + NewMissW)'(miss_score_q[thread])
-          + (ScoreW + NewMissW)'(new_misses[thread]) * (ScoreW + NewMissW)'(MissWeight);
-      if (score_sum[thread] <= (ScoreW + NewMissW)'(first_result_q[thread])) begin
+      score_sum[thread] = {1'b0, miss_score_q[thread]}
+          + (miss_result_q[thread] ? (ScoreW + 1)'(MissWeight) : '0);
+      if (score_sum[thread] <= (ScoreW + 1)'(clean_result_q[thread])) begin
         miss_score_d[thread] = '0;
-      end else if (score_sum[thread] - (ScoreW + NewMissW)'(first_result_q[thread])
-                   >= (ScoreW + NewMissW)'(ScoreMax)) begin
+      end else if (score_sum[thread] - (ScoreW + 1)'(clean_result_q[thread])
+                   >= (ScoreW + 1)'(ScoreMax)) begin
         miss_score_d[thread] = ScoreW'(ScoreMax);
       end else begin
-        miss_score_d[thread] = ScoreW'(score_sum[thread] - (ScoreW + NewMissW)'(first_result_q[thread]));
+        miss_score_d[thread] = ScoreW'(score_sum[thread] - (ScoreW + 1)'(clean_result_q[thread]));
       end
     end
 
@@ -558,14 +522,12 @@ module blsu_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_score_q <= '0;
-      counted_q    <= '0;
       on_misses_q  <= '0;
       yield_q      <= '0;
       idle_q       <= '0;
       split_debt_q <= '0;
     end else begin
       miss_score_q <= miss_score_d;
-      counted_q    <= counted_d;
       on_misses_q  <= on_misses;
       yield_q      <= yield_d;
       idle_q       <= idle_d;

@@ -252,8 +252,6 @@ module blsu_top
     .lq_pending_i   (lq_pending),
     .lq_capped_i    (lq_capped),
     .miss_waiting_i (miss_waiting),
-    .fill_valid_i,
-    .fill_mshr_i,
     .atomic_hold_i  (pick_block),
     .atomic_thread_i (atomic_rd.thread),
     .atomic_bank_i  (atomic_rd.pa[LineOffW-1:WordOffW]),

@@ -2307,10 +2307,12 @@ task automatic test_fairness();
                      measured, measured_idle, real'(held[0]) / real'(window), real'(held[1]) / real'(window),
                      missing, held_most));
 
-      // The thread on misses keeps to its reserve, so the measured thread can use the whole pool
-      if (phase > 0 && held_most > LqReserve) begin
+      // The thread on misses borrows only while more than LqReserve pool entries are free, so
+      // it holds at most its reserve and half the pool
+      if (phase > 0 && held_most > LqReserve + (LqEntries - NumThreads * LqReserve) / 2) begin
         fail($sformatf("stream %0d, %0s misses: thread %0d held %0d LQ entries beside a thread on hits, at most %0d allowed",
-                       stream, pattern_names[pattern], missing, held_most, LqReserve));
+                       stream, pattern_names[pattern], missing, held_most,
+                       LqReserve + (LqEntries - NumThreads * LqReserve) / 2));
       end
       drop_unissued(0);
       drop_unissued(1);

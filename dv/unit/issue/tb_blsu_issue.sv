@@ -33,8 +33,6 @@ module tb_blsu_issue;
   lq_vec_t lq_pending_i;
   lq_vec_t lq_capped_i;
   logic [NumThreads-1:0] miss_waiting_i;
-  logic fill_valid_i;
-  mshr_idx_t fill_mshr_i;
   logic atomic_hold_i;
   thread_t atomic_thread_i;
   logic [BankW-1:0] atomic_bank_i;
@@ -62,8 +60,6 @@ module tb_blsu_issue;
     .lq_pending_i,
     .lq_capped_i,
     .miss_waiting_i,
-    .fill_valid_i,
-    .fill_mshr_i,
     .atomic_hold_i,
     .atomic_thread_i,
     .atomic_bank_i,
@@ -90,18 +86,11 @@ module tb_blsu_issue;
   logic [LqEntries-1:0][BankW-1:0] lq_entry_bank;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
-  int unsigned miss_score[NumThreads];  // new misses weighed against first-time results
+  int unsigned miss_score[NumThreads];  // miss cycles weighed against clean first-time results
   logic [NumThreads-1:0] on_misses_before;  // on misses in the cycle before
   logic [NumThreads-1:0] split_debt;  // last owed pick crossed its word
-  logic [LoadPipes-1:0] miss_result_before;  // P3 waits on an MSHR in the cycle before
-  int unsigned miss_thread_before[LoadPipes];
-  int unsigned miss_mshr_before[LoadPipes];
-  int unsigned first_result_before[NumThreads];
-  logic fill_before;
-  int unsigned fill_mshr_before;
-  logic [NumThreads-1:0][MshrEntries-1:0] mshr_counted;  // MSHRs already in the score
-  int unsigned next_mshr;  // fresh MSHR of the directed misses
-  longint unsigned next_mshr_cycle;
+  logic [NumThreads-1:0] miss_result_before;  // P3 results of the cycle before
+  int unsigned clean_result_before[NumThreads];
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
@@ -246,10 +235,9 @@ module tb_blsu_issue;
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
   // A thread is on misses while its score is above MissWeight, or while it was on misses
-  // in the cycle before and has miss_waiting_i set. A wait on an MSHR that the thread has
-  // not yet counted adds MissWeight to the score and each first-time result takes one
-  // away, within 0 and ScoreMax, from the second cycle after P3. A fill clears the MSHR's
-  // counted bit one cycle late. In shared mode a thread that
+  // in the cycle before and has miss_waiting_i set. A cycle with a miss result of the thread
+  // adds MissWeight to the score and each written-back first-time pick takes one away,
+  // within 0 and ScoreMax, from the second cycle after P3. In shared mode a thread that
   // was on misses in the cycle before, beside a thread that was not, goes behind every load
   // of the other thread. Once it has gone FairWindow - 1 cycles without a pick it goes ahead
   // on pipe 0, and stays behind on pipe 1. An owed pick of a crossing load skips the next
@@ -547,9 +535,8 @@ module tb_blsu_issue;
     load_result_t [LoadPipes-1:0] results;
     int leaves_of[NumThreads];
     logic [NumThreads-1:0] on_misses;
-    logic [LoadPipes-1:0] miss_of;
-    int first_of[NumThreads];
-    int new_of[NumThreads];
+    logic [NumThreads-1:0] miss_of;
+    int clean_of[NumThreads];
     logic [LoadPipes-1:0] pick_first;
     #1;
     compare_age();
@@ -558,21 +545,18 @@ module tb_blsu_issue;
     results = load_result_i;
     for (int thread = 0; thread < NumThreads; thread++) begin
       leaves_of[thread] = 0;
-      first_of[thread]  = 0;
-      new_of[thread]    = 0;
+      clean_of[thread]  = 0;
     end
     miss_of = '0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       pick_first[pipe] = picks[pipe].valid && !lq_replay_i[picks[pipe].index];
       if (results[pipe].valid && results[pipe].outcome == LoadDone) begin
         leaves_of[lq_thread_i[results[pipe].index]]++;
-      end
-      if (results[pipe].valid && history_first[p3_depth()][pipe]) begin
-        first_of[lq_thread_i[results[pipe].index]]++;
+        if (history_first[p3_depth()][pipe]) clean_of[lq_thread_i[results[pipe].index]]++;
       end
       if (results[pipe].valid && results[pipe].outcome == LoadWait
-          && results[pipe].reason == WaitMiss) begin
-        miss_of[pipe] = 1'b1;
+          && results[pipe].reason inside {WaitMiss, WaitNoMshr}) begin
+        miss_of[lq_thread_i[results[pipe].index]] = 1'b1;
       end
     end
     @(posedge clk_i);
@@ -630,22 +614,6 @@ module tb_blsu_issue;
       end
     end
     if (inserts == NumThreads * LanesPerThread) seen_four_inserts++;
-    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
-      if (miss_result_before[pipe] && !mshr_counted[miss_thread_before[pipe]][miss_mshr_before[pipe]]) begin
-        mshr_counted[miss_thread_before[pipe]][miss_mshr_before[pipe]] = 1'b1;
-        new_of[miss_thread_before[pipe]]++;
-      end
-    end
-    if (fill_before) begin
-      for (int thread = 0; thread < NumThreads; thread++) mshr_counted[thread][fill_mshr_before] = 1'b0;
-    end
-    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
-      miss_result_before[pipe] = miss_of[pipe];
-      miss_thread_before[pipe] = lq_thread_i[results[pipe].index];
-      miss_mshr_before[pipe] = int'(results[pipe].wake_tag[MshrIdxW-1:0]);
-    end
-    fill_before = fill_valid_i;
-    fill_mshr_before = int'(fill_mshr_i);
     for (int thread = 0; thread < NumThreads; thread++) begin
       logic picked;
       int score;
@@ -666,15 +634,16 @@ module tb_blsu_issue;
       on_misses[thread] = miss_score[thread] > MissWeight
           || (on_misses_before[thread] && miss_waiting_i[thread]);
       if (on_misses[thread] && miss_score[thread] <= MissWeight) seen_miss_clear++;
-      score = int'(miss_score[thread]) - int'(first_result_before[thread])
-          + new_of[thread] * int'(MissWeight);
+      score = int'(miss_score[thread]) - int'(clean_result_before[thread]);
+      if (miss_result_before[thread]) score += MissWeight;
       if (score < 0) score = 0;
       if (score > ScoreMax) score = ScoreMax;
-      if (new_of[thread] != 0 && miss_score[thread] == 0 && score <= MissWeight) begin
+      if (miss_result_before[thread] && miss_score[thread] == 0 && score <= MissWeight) begin
         seen_rare_miss++;
       end
       miss_score[thread] = score;
-      first_result_before[thread] = first_of[thread];
+      miss_result_before[thread]  = miss_of[thread];
+      clean_result_before[thread] = clean_of[thread];
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       yield_state[thread] = !config_i.strict && on_misses[thread] && !on_misses[1-thread];
@@ -704,7 +673,6 @@ module tb_blsu_issue;
     end
     @(negedge clk_i);
     lane_alloc_i = '0;
-    fill_valid_i = 1'b0;
   endtask
 
   task automatic apply_reset();
@@ -725,19 +693,12 @@ module tb_blsu_issue;
     sq_live = '0;
     yield_state = '0;
     miss_result_before = '0;
-    fill_before = 1'b0;
-    fill_mshr_before = 0;
-    mshr_counted = '0;
-    next_mshr = 0;
-    next_mshr_cycle = '1;
-    fill_valid_i = 1'b0;
-    fill_mshr_i = '0;
     on_misses_before = '0;
     split_debt = '0;
     ahead_split = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       miss_score[thread] = 0;
-      first_result_before[thread] = 0;
+      clean_result_before[thread] = 0;
       idle_cycles[thread] = 0;
       starve_run[thread] = 0;
       ahead_cycle[thread] = cycle_count - longint'(FairWindow);
@@ -809,27 +770,14 @@ module tb_blsu_issue;
     end
   endfunction
 
-  // A miss result on a new MSHR, shared by the pipes of one cycle like a line's leader and
-  // follower. The fill of an MSHR half the table away keeps fresh ones free.
-  function automatic void new_miss_result(int pipe);
-    if (next_mshr_cycle != cycle_count) begin
-      next_mshr = (next_mshr + 1) % MshrEntries;
-      next_mshr_cycle = cycle_count;
-      fill_valid_i = 1'b1;
-      fill_mshr_i = mshr_idx_t'((next_mshr + MshrEntries / 2) % MshrEntries);
-    end
-    load_result_i[pipe].outcome = LoadWait;
-    load_result_i[pipe].reason = WaitMiss;
-    load_result_i[pipe].wake_seen = 1'b1;
-    load_result_i[pipe].wake_tag = QueueIdxW'(next_mshr);
-  endfunction
-
   // Miss results in P3 for the picks in the history
   function automatic void miss_results();
     done_results();
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       if (!load_result_i[pipe].valid) continue;
-      new_miss_result(pipe);
+      load_result_i[pipe].outcome = LoadWait;
+      load_result_i[pipe].reason = WaitMiss;
+      load_result_i[pipe].wake_seen = 1'b1;
     end
   endfunction
 
@@ -1233,7 +1181,11 @@ module tb_blsu_issue;
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned cycle = 0; cycle <= MissWeight / LoadPipes; cycle++) begin
         done_results();
-        if (cycle == 0 && round != 0) new_miss_result(0);
+        if (cycle == 0 && round != 0) begin
+          load_result_i[0].outcome = LoadWait;
+          load_result_i[0].reason = WaitMiss;
+          load_result_i[0].wake_seen = 1'b1;
+        end
         directed_step(1'b1, 0, 1'b1, 1, "rare misses: age order");
         check(fair_yield_o == 2'b00, "one miss in 128 clean results: not on misses");
       end
@@ -1262,58 +1214,6 @@ module tb_blsu_issue;
     #1;
     check(fair_yield_o == 2'b01, "about 110 clean results: still on misses");
     step_until_yield(2'b00, 1'b0, 16, "about 128 clean results");
-  endtask
-
-  // A line's miss counts once however many loads join it, so a stream with one new miss in
-  // 128 first-time loads stays off misses. One in 126 goes on within a few lines.
-  task automatic directed_miss_joiners();
-    logic went_on;
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b0);
-    ready_load(1, 1, 1'b0);
-    ready_load(32, 2, 1'b0);
-    ready_load(33, 3, 1'b0);
-    for (int unsigned cycle = 0; cycle < 4; cycle++) begin
-      done_results();
-      directed_step(1'b1, 0, 1'b1, 1, "hits: age order");
-    end
-    for (int unsigned line = 0; line < 24; line++) begin
-      for (int unsigned cycle = 0; cycle < MissWeight / LoadPipes; cycle++) begin
-        done_results();
-        if (cycle == 0) begin
-          new_miss_result(0);
-          new_miss_result(1);
-        end else if (cycle < 4) begin
-          for (int pipe = 0; pipe < LoadPipes; pipe++) begin
-            load_result_i[pipe].outcome = LoadWait;
-            load_result_i[pipe].reason = WaitMiss;
-            load_result_i[pipe].wake_seen = 1'b1;
-            load_result_i[pipe].wake_tag = QueueIdxW'(next_mshr);
-          end
-        end
-        directed_step(1'b1, 0, 1'b1, 1, "joined misses: age order");
-        check(fair_yield_o == 2'b00, $sformatf("line %0d, one new miss in 128 loads: not on misses", line));
-      end
-    end
-    went_on = 1'b0;
-    for (int unsigned line = 0; line < 8 && !went_on; line++) begin
-      for (int unsigned cycle = 0; cycle < MissWeight / LoadPipes - 1; cycle++) begin
-        done_results();
-        if (cycle == 0) new_miss_result(0);
-        step();
-        if (fair_yield_o == 2'b01) went_on = 1'b1;
-      end
-    end
-    check(went_on, "one new miss in 126 loads: on misses");
-    load_result_i = '0;
   endtask
 
   task automatic directed_strict();
@@ -1389,8 +1289,6 @@ module tb_blsu_issue;
     depth = p3_depth();
     load_result_i = '0;
     kill_in_p3 = '0;
-    fill_valid_i = $urandom_range(3) == 0;
-    fill_mshr_i = mshr_idx_t'($urandom_range(MshrEntries - 1));
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       int entry;
       if (!history_valid[depth][pipe]) continue;
@@ -1415,7 +1313,6 @@ module tb_blsu_issue;
           default: load_result_i[pipe].reason = WaitMiss;
         endcase
         load_result_i[pipe].wake_seen = $urandom_range(3) == 0;
-        load_result_i[pipe].wake_tag = QueueIdxW'($urandom_range(MshrEntries - 1));
         if (load_result_i[pipe].wake_seen) seen_wait_woken++;
         else seen_wait_result++;
       end else begin
@@ -1616,7 +1513,11 @@ module tb_blsu_issue;
         int unsigned thread;
         if (!load_result_i[pipe].valid) continue;
         thread = lq_thread_i[load_result_i[pipe].index];
-        if (thread == on_misses || both) new_miss_result(pipe);
+        if (thread == on_misses || both) begin
+          load_result_i[pipe].outcome = LoadWait;
+          load_result_i[pipe].reason = WaitMiss;
+          load_result_i[pipe].wake_seen = 1'b1;
+        end
       end
       for (int entry = 0; entry < lq_size; entry++) begin
         if (lq_live[entry] && lq_picked[entry] && !lq_flight[entry]) lq_live[entry] = 1'b0;
@@ -1730,7 +1631,6 @@ module tb_blsu_issue;
     directed_split_owed();
     directed_atomic_hold();
     directed_miss_score();
-    directed_miss_joiners();
     directed_strict();
     stream_phase();
     fair_stream_phase(0, 1'b0, 1'b0, 1'b0);
