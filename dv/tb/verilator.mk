@@ -22,7 +22,9 @@ TB_COVERAGE ?= --coverage-line --coverage-user dv/tb/coverage.vlt
 TB_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 $(TB_COVERAGE) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
   -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(TB_BUILD)/obj -o tb_sim
-TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1
+# The slow (run-once) code is compiled at -O0. With coverage its largest group took gcc
+# over ten minutes at -O1.
+TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Verilator inlines every test task into one initial block, a C++ function of several
 # megabytes that gcc needs well over ten minutes for at -O1. Generated files that large are
