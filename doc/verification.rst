@@ -1672,6 +1672,17 @@ invalidation of its line, to ``dv/tests/tests.txt`` and named it in row 15. It
 passes on the design and fails on the mutant in its first ownership fill. No
 row is waived and no equivalence proof was needed.
 
+Once the testbench's cache presented strict-mode notices only in the slots of
+the thread whose ways hold the line, that run no longer killed the mutant: the
+notice after the fill is withdrawn in the other thread's slot and comes back in
+the cycle of the retry. A second run, ``r5_ownership_busy`` (thread 1's hitting
+stores share the write port in shared mode), did not kill it either, because
+the alternating port always grants the waiting head first. Row 15 now names
+``random 18``, the strict run with the knob ``notice_any_slot``, with which the
+cache keeps a notice presented outside its slot, as a cache breaking the slot
+rule would. The block's data must stay right with such a cache, and the hold
+after the fill is what keeps the retry's line.
+
 The campaign was measured with ``time make BUILD=/tmp/mutants-build JOBS=3
 TB_JOBS=3 mutants`` from an empty build folder, on a shared 8-core machine at a
 load average of 20 to 36. It took 26 min 4 s of wall time and killed all 30

@@ -332,8 +332,10 @@ class tb_l1;
 
     // STRICT-MODE NOTICE SLOTS
     // A notice not taken by the end of its slot is withdrawn, so that it never holds
-    // the port in the other thread's slots.
-    if (inval_valid && !notice_in_slot(inval.line)) begin
+    // the port in the other thread's slots. The notice_any_slot knob keeps it presented,
+    // as a cache that breaks this rule would, so that the ownership hold past the fill
+    // cycle is exercised.
+    if (inval_valid && !knobs.notice_any_slot && !notice_in_slot(inval.line)) begin
       int thread;
       thread = ways_of(inval.line);
       parked[thread] = '{cycle, longint'(inval.line), inval.kind, inval_write, inval_pa, inval_value};

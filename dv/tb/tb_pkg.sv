@@ -166,6 +166,7 @@ package tb_pkg;
     int evict_rate = 6;
     int l2_inval_rate = 4;
     int inval_after_own = 0;  // L2 invalidation of a line in the cycle of its ownership fill
+    int notice_any_slot = 0;  // 1: strict-mode notices are not withdrawn at the end of their slot
     int bank_conflict = 0;  // 1: a read meets the write or fill of its cycle on its bank and answers busy
     int line_absent = 300;
     int line_readable = 300;
@@ -198,6 +199,7 @@ package tb_pkg;
       void'($value$plusargs("knob_evict_rate=%d", evict_rate));
       void'($value$plusargs("knob_l2_inval_rate=%d", l2_inval_rate));
       void'($value$plusargs("knob_inval_after_own=%d", inval_after_own));
+      void'($value$plusargs("knob_notice_any_slot=%d", notice_any_slot));
       void'($value$plusargs("knob_bank_conflict=%d", bank_conflict));
       void'($value$plusargs("knob_line_absent=%d", line_absent));
       void'($value$plusargs("knob_line_readable=%d", line_readable));

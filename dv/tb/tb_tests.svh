@@ -1785,6 +1785,16 @@ endtask
 // its ownership fill, held until taken. Each retried write succeeds and the
 // invalidation is taken only after it.
 task automatic test_r5_ownership_hold();
+  r5_ownership_hold(0);
+endtask
+
+// Thread 1's hitting stores share the write port, so a retry after an ownership fill can
+// wait for a grant and the hold must last past the fill cycle
+task automatic test_r5_ownership_busy();
+  r5_ownership_hold(1);
+endtask
+
+task automatic r5_ownership_hold(bit busy_port);
   longint unsigned lines[$];
   int checked;
   knobs.quiet_core();
@@ -1796,6 +1806,13 @@ task automatic test_r5_ownership_hold();
   env.warm_everything();
   for (int thread = 0; thread < NumThreads; thread++) begin
     longint unsigned vas[3];
+    if (busy_port && thread == 1) begin
+      for (int index = 0; index < 3000; index++) begin
+        env.add(thread, env.store(env.normal_pages[thread][0] + longint'(rng.range(0, 511) * 8), SizeDouble,
+                                  rng.next()));
+      end
+      continue;
+    end
     for (int line = 0; line < 3; line++) begin
       vas[line] = env.normal_pages[thread][1] + longint'(line * 5) * LineBytes;
       env.l1.set_line(line_pa(thread, vas[line]), LineAbsent);
@@ -1812,10 +1829,10 @@ task automatic test_r5_ownership_hold();
   end
 
   // one thread at a time, because the port holds one notice
-  env.core.threads[1].dispatch_enable = 0;
+  if (!busy_port) env.core.threads[1].dispatch_enable = 0;
   start();
   wait_thread_idle(0, 20000, "store stream");
-  wait_quiet(1000);
+  if (!busy_port) wait_quiet(1000);
   env.core.threads[1].dispatch_enable = 1;
   run_programs();
   finish_checks();
@@ -2526,6 +2543,7 @@ task automatic run_test();
     "dr8_interrupt_sweep": test_dr8_interrupt_sweep();
     "r4_generation_reuse": test_r4_generation_reuse();
     "r5_ownership_hold": test_r5_ownership_hold();
+    "r5_ownership_busy": test_r5_ownership_busy();
     "r6_quota_full": test_r6_quota_full();
     "mode_switch": test_mode_switch();
     "fairness": test_fairness();

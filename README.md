@@ -180,6 +180,13 @@ Timing is not met.
 | RTL before loads passed stores | 69,870 um2 | -431 ps | -148,164 ps |
 | RTL with loads passing stores and the store-set predictor | 86,972 um2 | -947 ps | -343,828 ps |
 | The same with snoop replay, the strict-mode hold stage and the registered store-set prediction | 95,092 um2 | -409 ps | -29,849 ps |
+| The same with atomics, split accesses, the allocation unit's copy of the release vector and the miss table's fill flag (fifth run) | 108,038 um2 | -270 ps | -59,507 ps |
+
+The fifth run is of the RTL before the last strict-mode, atomics, split-store
+and fair-share changes, which have not been timed. Its worst paths run from load
+pipe 0's P3 physical address through the SQ's forwarding search (address
+compare and youngest-older select) into the LQ entries' ready flops (-270 to
+-238 ps). The credit paths of the fourth run no longer fail.
 
 The worst path of the second run, from the SQ's address-resolved vector
 through the LQ's older-store check and both load picks into the LQ's in-flight
@@ -227,15 +234,8 @@ latency:
   answer's index with the fill, which takes the same-cycle merge and the
   allocation order off the path into the invalidation port's ready.
 
-The present RTL, with these changes and with the atomics unit, split accesses
-and the last fair-share changes, has not been timed. A `make synth` of the
-full block takes about three hours on the shared build machine, and no run of
-the present RTL has finished. From the fourth run's path delays we expect the
-credit paths to pass with about 600 ps to spare and the ready, state, port and
-replay-cap paths with about 300 ps or more, but these are estimates and not
-results. The paths through the issue unit's strict-mode input (-152 and -47 ps), the
-replay port (-112 ps) and the release net into the CSR (-1 ps) are not
-changed.
+The fifth run above includes these two changes. A `make synth` of the full
+block takes about three hours on the shared build machine.
 
 ## Place and route
 
