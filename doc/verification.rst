@@ -1469,17 +1469,19 @@ Results
 We measured the present RTL with every top-level run of ``dv/tests/tests.txt``
 and the program replays, 112 runs, all passing with the proof checks bound in.
 The runs were made in three batches on one build (the long measurement and
-sweep runs last), because the machine was shared. ``make coverage`` then gave:
+sweep runs last), because the machine was shared. A later ``make test`` of the
+full list from a clean clone (137 runs with coverage data, after the atomics,
+split-access, strict-mode and fair-share fixes) followed by ``make coverage``
+gave:
 
 =======================  ================  ================
 File                     Lines             Branches
 =======================  ================  ================
 ``blsu_alloc_queue.sv``  98.0% (49/50)     100.0% (40/40)
-``blsu_atomic.sv``       98.0% (49/50)     100.0% (76/76)
+``blsu_atomic.sv``       98.2% (54/55)     100.0% (80/80)
 ``blsu_csr.sv``          100.0% (28/28)    92.9% (26/28)
-``blsu_miss.sv``         100.0% (28/28)    96.9% (31/32)
 ``blsu_sq_entry.sv``     88.2% (15/17)     100.0% (36/36)
-total                    99.3% (580/584)   99.5% (603/606)
+total                    99.3% (592/596)   99.7% (612/614)
 =======================  ================  ================
 
 Every other RTL file is at 100% in both. The points not reached are:
@@ -1487,18 +1489,13 @@ Every other RTL file is at 100% in both. The points not reached are:
 * the capped-pool credit of the SQ allocation queue (the LQ queue reaches it)
 * an atomic killed while armed for its first cache read
 * a zero written to an MSHR quota or a replay cap, which reads back as 1
-* an ownership request that turns a read entry of the miss table into an
-  ownership miss
 * the empty ``default`` arms of two ``case`` statements of the SQ entry, which
   cannot be reached and are not excluded
 
-Eight cover points are never hit by the list: ``blsu_atomic.c_fill_in_grant_cycle``,
-``blsu_atomic.c_kill_armed``, ``blsu_csr.c_counter_clear_with_event``,
-``blsu_load_pipe.c_snoop_head_kept``, ``blsu_lq.c_snoop_beats_violation``,
-``blsu_lq.c_violation_beats_snoop``, ``blsu_miss.c_three_alloc`` and
-``blsu_miss.c_upgrade``. Each has a ``target cover`` line in the known issues,
-and no test has yet been written for them. The other 65 are hit, the least of
-them twice (``blsu_storeset.c_interval_clear``). With those lines,
+Four cover points are never hit by the list: ``blsu_atomic.c_kill_armed``,
+``blsu_csr.c_counter_clear_with_event``, ``blsu_lq.c_violation_beats_snoop``
+and ``blsu_miss.c_three_alloc``. Each has a ``target cover`` line in the known
+issues, and no test has yet been written for them. With those lines,
 ``make coverage`` passes.
 
 The instrumented build needs more CPU time per run. ``random.1`` took 17.1 s

@@ -111,7 +111,7 @@ its runs, so a listed run does not fail `make test`. In short:
 - Place and route has not reached routing, the reduced build is past 40,000
   cells, and the top-level test on the netlist has no result (see Place and
   route).
-- Eight cover points of the test plan are never hit by the test list.
+- Four cover points of the test plan are never hit by the test list.
 
 ## Measured results
 
@@ -131,7 +131,7 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
-| RTL line and branch coverage (Verilator points), top-level runs of `make test` | `make coverage` | 99.3% lines, 99.5% branches | at least 90% each |
+| RTL line and branch coverage (Verilator points), top-level runs of `make test` | `make coverage` | 99.3% lines, 99.7% branches | at least 90% each |
 | Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds (five with atomics in run 2), with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 
 The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
