@@ -1639,7 +1639,7 @@ Id    Unit               Kind       Operator          Test                Caught
 12    csb                control    constant_swap_1   csb_order 1         CSB assertion a_stores_conserved
 13    sq_entry           control    drop_term         unit sq             SQ assertion a_pick_ready
 14    lq                 control    drop_term         unit lq             late base check
-15    csb                control    constant_swap_1   random 13 strict    invalidation taken before retry
+15    csb                control    constant_swap_1   random 18 strict    invalidation taken before retry
 16    issue              datapath   bit_and_to_or     unit issue          assertion PickReady
 17    alloc_queue        datapath   off_by_one        pool_borrow 1       allocation of a held LQ entry
 18    lq                 datapath   sub_to_add        unit lq             VA check, negative immediate
