@@ -96,7 +96,9 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Count-based accounting returns frees to the pool above the reserve.
        Per-thread, per-queue "can take one" and "can take two" credits.
      - ``dr6_pool_return``, ``pool_borrow``, ``reserve``, alloc assertions
-       on exclusivity and the reserve.
+       on exclusivity and the reserve. Allocation queue proof properties
+       ``p_take_free``, ``p_take_distinct`` and ``p_reserve_one`` (8 entries),
+       also checked in every allocation queue of every top-level run.
    * - DR-7
      - Thread 0's AMO reads line X, thread 1's CSB write to X is granted next,
        then the AMO writes and thread 1's store is lost. An SC whose line is
@@ -362,7 +364,9 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        rule is stated in the snoop-replay notes.
      - ``snoop_commit_before`` (a load committed in c-1 with a younger load
        of its line written back behind a head that waits, and the notice in
-       c, and the request in c+1 must name the younger load).
+       c, and the request in c+1 must name the younger load),
+       ``a14_commit_notice`` (A alone commits in c-1 and the notice is taken
+       in c with M at the head, and the request of c+1 must name B).
    * - A-15
      - An ALU op is the ROB head in c and commits in c, a load right behind it
        reads a noticed line in c. The interface exempts only the head of c,
@@ -396,8 +400,10 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - high
      - Fixed in the specification. An ownership request always leaves the
        line writable. A read request for a present line leaves it as it is.
-     - Not yet written. The testbench's cache already makes the line writable
-       on an ownership request.
+     - ``b1_atomic_readable`` (every AMO, and every SC after an LR, finds its
+       line present but not writable and must make one ownership request, no
+       read request, and complete within the fill latency plus a fixed
+       bound).
    * - B-2
      - An LR has no read-write window end, and a set and a clear of the
        reservation in one cycle have no stated priority. An invalidation
@@ -410,6 +416,9 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Atomics unit testbench: window and invalidation hold checked exactly
        in every cycle, a directed notice in the cycle after an LR's window,
        and random notices there checked against the reservation model.
+       ``b2_lr_window`` (a notice one to three cycles after the LR's read, and
+       thread 1's line write moved across the read, with the SC's result
+       checked).
    * - B-3
      - Strict mode. The two threads' atomics are serialized and the window
        holds the invalidation ready for every line, so thread 0's atomics move
@@ -444,6 +453,10 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Atomics unit testbench: directed trap, replay with an older op left
        and interrupt in the LR's commit cycle, and random flushes of both
        kinds checked against the reservation model.
+       ``b5_flush_keeps_reservation`` (a violation replay and a flush of the
+       SC between a committed LR and its SC, which must succeed),
+       ``b5_flush_clears_reservation`` (flushes that kill the LR and an
+       interrupt at the head, after which the SC must fail).
    * - B-6
      - A split load whose first half misses in the TLB (and would fault) and
        whose second half faults is written back at once with the second
@@ -485,7 +498,8 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - medium
      - Not fixed. Pick such loads as usual and turn a P3 outcome into a
        store-set wait when the named store's address is still unresolved.
-     - Known issue ``ssit-load-to-use``.
+     - Known issue ``ssit-load-to-use``. No run measures the load-to-use of
+       such a load (known issue ``untested-b9``).
    * - B-10
      - An owed pick of a crossing load takes both pipes, so the thread not on
        misses loses two picks in 16 cycles, more than the guarantee.
@@ -539,7 +553,8 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        gates the compare with the entry's valid bit. The design notes now say
        so.
      - Assertion ``a_fill_join_answer`` in the miss table, which compares the
-       flag with a grant of the filled entry in every run.
+       flag with a grant of the filled entry in every run. No run is known
+       to reach the case (known issue ``untested-c3``).
    * - C-4
      - Shared mode. Thread 1's loads all fall on the bank of thread 0's
        atomics. In a held cycle pipe 0 picks nothing and pipe 1 may not take
@@ -548,7 +563,8 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - high
      - Not fixed. An atomic should arm only when its thread is owed a pick
        while the other thread has a ready load on that bank.
-     - Known issue ``fair-share-atomics-bank``. Not measured by a run.
+     - Known issue ``fair-share-atomics-bank``. Not measured by a run
+       (known issue ``untested-c4``).
    * - C-5
      - The miss score adds 128 for every cycle with a miss outcome, so the
        loads that join a line's miss count again, and a sequential partner
@@ -580,7 +596,8 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Specified. A fill may make a read busy only in its own cycle and on
        the banks it writes, and the figures assume no busy answer to the
        other thread's reads. The RTL does not limit the fills.
-     - Known issue ``fill-busy-fairness``.
+     - Known issue ``fill-busy-fairness``. No run makes the other thread's
+       reads busy in a fill cycle (known issue ``untested-c7``).
    * - C-8
      - The guarantee of the thread on misses disagrees with the count rule
        when the other thread's held cycle falls on the owed cycle and when
@@ -588,8 +605,10 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - low
      - Specified. The interface gives the count, the debt bit and the
        bounds of 16 and 32 cycles. The RTL already followed the rule.
-     - Reading of the interface against the issue unit. No directed test of
-       the debt bit.
+     - Reading of the interface against the issue unit. Issue unit
+       testbench: its model keeps the debt bit and the held cycle and checks
+       every pick, and the run must see an owed crossing pick and a held
+       cycle on an owed cycle.
    * - C-9
      - The texts disagree on whether a wait for a free MSHR counts as
        waiting on a miss.
@@ -597,7 +616,9 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Specified with C-5. It keeps a thread on misses, and adds to the score
        only when the load's replay gets an MSHR. Until C-5 is built the RTL
        counts such a wait as a miss outcome.
-     - No directed run.
+     - LQ unit testbench: a wait for a free MSHR raises ``miss_waiting_o``
+       as a miss wait does, which keeps the thread on misses. The score rule
+       waits for C-5 (known issue ``fair-share-miss-score``).
    * - C-10
      - The design notes do not say which cycle's ROB head exempts a load
        cancelled in P2 or the strict hold stage. A compare made in P3 would
@@ -612,7 +633,9 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        interface only its line.
      - low
      - Fixed with C-1. Both texts give one line.
-     - As C-1.
+     - The atomics unit testbench checks ``inval_hold_o`` against its model
+       in every cycle, so the fill hold covers only a notice of the atomic's
+       line.
    * - C-12
      - "A hold never delays the other thread's notices" is false when the
        other thread's fill moves the held line into its own ways during the
@@ -620,7 +643,10 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - low
      - Fixed in the wording. The interface states it only while the lines stay
        in their threads' ways.
-     - Reading of the interface.
+     - Reading of the interface. ``strict_invalidation`` checks the rule with
+       every line in its thread's ways (thread 1's taken notices beside
+       thread 0's ownership holds and evictions must fall in the same cycles
+       as in its run alone).
    * - C-13
      - ``inval_ready_o`` now depends on the line on ``inval_i``. A cache that
        forms ``inval_valid_i`` or the line from ready of the same cycle makes a
