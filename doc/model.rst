@@ -135,8 +135,10 @@ a notice all occur. Rumur treats a cover point that is never hit as an error.
 Results
 -------
 
-Both models pass. Times are wall-clock on 8 hardware threads shared with other jobs, and they
-include the liveness check.
+Both models pass with Rumur 2025.02.02, the version of the Debian package ``rumur``. Times are
+wall-clock on 8 hardware threads shared with other jobs, at a load average of 3 to 11, and they
+include the liveness check. The whole of ``make model``, with the generation and compilation of
+both verifiers, took 111 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -148,11 +150,11 @@ include the liveness check.
    * - Protocol
      - 599,936
      - 1,790,056
-     - 34
+     - 23
    * - Pipeline
      - 231,895
      - 1,382,291
-     - 76
+     - 62
 
 Every property was also run against a copy of the model with one rule broken, to show that it
 can fail. The directed tests below list these runs with the counterexample Rumur reported. The
