@@ -37,7 +37,7 @@ $(PROOFS): %: %.sby
 	done
 
 # RANDOM RUNS
-# The harnesses with their properties and the bound temporal forms, under Verilator
+# The harnesses with both forms of their properties, under Verilator
 SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -I../rtl ../rtl/lint/waivers.vlt
 
 ALLOC_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_find_first.sv ../rtl/blsu_popcount.sv \

@@ -72,8 +72,9 @@ SIM_HARNESS = {
 
 def run(build: pathlib.Path, name, proof, rtl_file, old, new, prop):
     work = build / name
-    harness = (HERE / proof).glob("*_formal.sv")
-    if not any(re.search(rf"\b{prop} :", h.read_text()) for h in harness):
+    # the harness or the property module it instantiates
+    sources = list((HERE / proof).glob("*_formal.sv")) + list((HERE / proof).glob("*_sva.sv"))
+    if not any(re.search(rf"\b{prop} :", h.read_text()) for h in sources):
         return f"{name}: no property {prop} in the {proof} harness", False
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(RTL, work / "rtl")

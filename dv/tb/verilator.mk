@@ -8,7 +8,7 @@ TB_PYTHON ?= python3
 TB_RTL_ARGS := -f rtl/blsu.f
 TB_RTL_FILES := rtl/blsu.f $(wildcard rtl/*.sv rtl/*.svh)
 # Reference models and properties of the formal proofs, bound into their units
-TB_CHECKS := formal/alloc/blsu_alloc_queue_check.sv formal/csb/blsu_csb_check.sv
+TB_CHECKS := formal/alloc/blsu_alloc_queue_sva.sv formal/csb/blsu_csb_sva.sv dv/tb/tb_bind.sv
 TB_SOURCES := dv/tb/tb.f dv/tb/coverage.vlt $(TB_CHECKS) $(wildcard dv/tb/*.sv dv/tb/*.svh) dv/model/blsu_ref.c dv/model/blsu_ref.h dv/model/blsu_iss_trace.c \
   dv/model/blsu_rvwmo.c dv/model/blsu_rvwmo.h
 TB_BIN := $(TB_BUILD)/tb_sim

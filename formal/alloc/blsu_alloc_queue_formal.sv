@@ -70,46 +70,45 @@ module blsu_alloc_queue_formal
       .credit_two_o  (credit_two)
   );
 
-  // REFERENCE MODEL
+  // PROPERTIES
+  // The reference model and the properties shared with the top-level testbench
+  blsu_alloc_queue_sva #(
+      .Entries(Entries),
+      .Reserve(Reserve)
+  ) u_sva (
+      .clk_i,
+      .rst_ni,
+      .strict_i      (strict_q),
+      .mode_pending_i(pending),
+      .lane_take_i,
+      .release_i,
+      .lane_index_i  (lane_index),
+      .credit_one_i  (credit_one),
+      .free_i        (u_queue.free_q),
+      .owner_i       (u_queue.owner_q),
+      .held_i        (u_queue.held_q)
+  );
+
   logic [Entries-1:0] held_q;
-  logic [Entries-1:0] held_d;
   logic [Entries-1:0] owner_q;  // thread 1 when set
-  logic [Entries-1:0] owner_d;
   logic [NumThreads-1:0][CountW-1:0] held_count;
+  logic [NumThreads-1:0] below_reserve;
   logic [NumThreads-1:0][1:0] take_count;
 
+  assign held_q        = u_sva.model_held_q;
+  assign owner_q       = u_sva.model_owner_q;
+  assign held_count    = u_sva.model_count;
+  assign below_reserve = u_sva.below_reserve;
+  assign quiet         = held_q == '0;
+
   always_comb begin
-    held_d  = held_q & ~release_i;
-    owner_d = owner_q;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       take_count[thread] = '0;
       for (int unsigned lane = 0; lane < LanesPerThread; lane++) begin
         if (lane_take_i[thread][lane]) begin
-          held_d[lane_index[thread][lane]] = 1'b1;
-          owner_d[lane_index[thread][lane]] = thread[0];
           take_count[thread] = take_count[thread] + 2'd1;
         end
       end
-    end
-
-    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      held_count[thread] = '0;
-      for (int unsigned entry = 0; entry < Entries; entry++) begin
-        if (held_q[entry] && (owner_q[entry] == thread[0])) begin
-          held_count[thread] = held_count[thread] + CountW'(1);
-        end
-      end
-    end
-    quiet = held_q == '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_q  <= '0;
-      owner_q <= '0;
-    end else begin
-      held_q  <= held_d;
-      owner_q <= owner_d;
     end
   end
 
@@ -151,59 +150,6 @@ module blsu_alloc_queue_formal
   a_release_held :
   assume property (@(posedge clk_i) (release_i & ~held_q) == '0);
 
-  // EXCLUSIVE ALLOCATION
-  for (genvar lane = 0; lane < NumThreads * LanesPerThread; lane++) begin : g_lane
-    localparam int unsigned Thread = lane / LanesPerThread;
-    localparam int unsigned Lane = lane % LanesPerThread;
-
-    p_take_free :
-    assert property (@(posedge clk_i)
-        !rst_ni || !lane_take_i[Thread][Lane] || !held_q[lane_index[Thread][Lane]]);
-
-    for (genvar other = lane + 1; other < NumThreads * LanesPerThread; other++) begin : g_other
-      localparam int unsigned OtherThread = other / LanesPerThread;
-      localparam int unsigned OtherLane = other % LanesPerThread;
-
-      p_take_distinct :
-      assert property (@(posedge clk_i)
-          !rst_ni || !lane_take_i[Thread][Lane] || !lane_take_i[OtherThread][OtherLane]
-          || (lane_index[Thread][Lane] != lane_index[OtherThread][OtherLane]));
-    end
-  end
-
-  // RESERVE GUARANTEE
-  // A thread below its reserve in shared mode may miss "can take one" for one cycle
-  // at most, the first cycle after a pending mode change has ended.
-  logic [NumThreads-1:0] below_reserve;
-  logic [NumThreads-1:0] reserve_waited_q;
-
-  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_reserve
-    assign below_reserve[thread] = !strict_q && !pending && (held_count[thread] < CountW'(Reserve));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        reserve_waited_q[thread] <= 1'b0;
-      end else begin
-        reserve_waited_q[thread] <= below_reserve[thread] && !credit_one[thread];
-      end
-    end
-
-    p_reserve_one :
-    assert property (@(posedge clk_i)
-        !rst_ni || !(reserve_waited_q[thread] && below_reserve[thread] && !credit_one[thread]));
-  end
-
-  // COUNTS
-  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_count
-    p_held_count :
-    assert property (@(posedge clk_i) !rst_ni || (u_queue.held_q[thread] == held_count[thread]));
-  end
-
-  p_free_vector :
-  assert property (@(posedge clk_i) !rst_ni || (u_queue.free_q == ~held_q));
-  p_owner_vector :
-  assert property (@(posedge clk_i) !rst_ni || ((u_queue.owner_q & held_q) == (owner_q & held_q)));
-
   // SUPPORTING INVARIANTS
   // Induction needs the pool bound and, in strict mode, that each thread holds only
   // its own half. Both follow from the mode change waiting for an empty queue.
@@ -233,5 +179,14 @@ module blsu_alloc_queue_formal
   cover property (@(posedge clk_i) rst_ni && (held_q == '1));
   c_strict_take :
   cover property (@(posedge clk_i) rst_ni && strict_q && (take_count[1] != 2'd0));
+
+  // Temporal cover, for the random run only
+`ifndef FORMAL
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_cover
+    c_reserve_late :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        below_reserve[thread] && !credit_one[thread] ##1 credit_one[thread]);
+  end
+`endif
 
 endmodule

@@ -74,65 +74,60 @@ module blsu_csb_formal
 
   // PORT EVENTS
   logic [NumThreads-1:0] grant;
-  logic [NumThreads-1:0] answer_q;  // write answer due this cycle
-  logic [NumThreads-1:0] done;
-  csb_idx_t [NumThreads-1:0] granted_index_q;
-  logic [NumThreads-1:0] allocate;
   logic [NumThreads-1:0] merged;
   csb_idx_t [NumThreads-1:0] head;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      grant[t]    = cache_wr_valid && (cache_wr.thread == thread_t'(t));
-      done[t]     = answer_q[t] && (cache_wr_resp_i == WriteDone);
-      allocate[t] = u_csb.accept[t] && !u_csb.merge[t];
-      merged[t]   = u_csb.merge[t];
-      head[t]     = u_csb.head_q[t];
+      grant[t]  = cache_wr_valid && (cache_wr.thread == thread_t'(t));
+      merged[t] = u_csb.merge[t];
+      head[t]   = u_csb.head_q[t];
     end
   end
 
-  // REFERENCE MODEL
-  // Each new entry gets the next transfer number of its thread. Written marks an
-  // entry whose stores reached the cache, and granted one that has had the port.
+  // PROPERTIES
+  // The reference model and the properties shared with the top-level testbench. With the
+  // atomic ports tied off, every grant of the port is a grant of a ring.
+  blsu_csb_sva #(
+      .SeqW(SeqW)
+  ) u_sva (
+      .clk_i,
+      .rst_ni,
+      .strict_i       (config_i.strict),
+      .cache_wr_resp_i,
+      .write_req_i    (u_csb.write_req),
+      .grant_i        (grant),
+      .atomic_done_i  ('0),
+      .write_done_i   (write_done),
+      .accept_i       (u_csb.accept),
+      .merge_i        (u_csb.merge),
+      .target_i       (u_csb.target),
+      .head_i         (u_csb.head_q),
+      .valid_i        (u_csb.valid_q)
+  );
+
+  // Reference model state for the supporting invariants and covers
+  logic [NumThreads-1:0] answer_q;
+  logic [NumThreads-1:0] done;
+  csb_idx_t [NumThreads-1:0] granted_index_q;
   logic [NumThreads-1:0][CsbEntries-1:0][SeqW-1:0] seq_q;
   seq_t [NumThreads-1:0] alloc_seq_q;
   seq_t [NumThreads-1:0] done_seq_q;
   csb_vec_t [NumThreads-1:0] live_q;
   csb_vec_t [NumThreads-1:0] written_q;
   csb_vec_t [NumThreads-1:0] granted_q;
+  logic [NumThreads-1:0] write_waiting;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_q        <= '0;
-      granted_index_q <= '0;
-      seq_q           <= '0;
-      alloc_seq_q     <= '0;
-      done_seq_q      <= '0;
-      live_q          <= '0;
-      written_q       <= '0;
-      granted_q       <= '0;
-    end else begin
-      for (int t = 0; t < NumThreads; t++) begin
-        answer_q[t] <= grant[t];
-        if (grant[t]) begin
-          granted_index_q[t]    <= head[t];
-          granted_q[t][head[t]] <= 1'b1;
-        end
-        if (done[t]) begin
-          live_q[t][granted_index_q[t]]    <= 1'b0;
-          written_q[t][granted_index_q[t]] <= 1'b1;
-          done_seq_q[t]                    <= done_seq_q[t] + seq_t'(1);
-        end
-        if (allocate[t]) begin
-          live_q[t][u_csb.target[t]]    <= 1'b1;
-          written_q[t][u_csb.target[t]] <= 1'b0;
-          granted_q[t][u_csb.target[t]] <= 1'b0;
-          seq_q[t][u_csb.target[t]]     <= alloc_seq_q[t];
-          alloc_seq_q[t]                <= alloc_seq_q[t] + seq_t'(1);
-        end
-      end
-    end
-  end
+  assign answer_q        = u_sva.answer_q;
+  assign done            = u_sva.done;
+  assign granted_index_q = u_sva.granted_index_q;
+  assign seq_q           = u_sva.seq_q;
+  assign alloc_seq_q     = u_sva.alloc_seq_q;
+  assign done_seq_q      = u_sva.done_seq_q;
+  assign live_q          = u_sva.live_q;
+  assign written_q       = u_sva.written_q;
+  assign granted_q       = u_sva.granted_q;
+  assign write_waiting   = u_sva.write_waiting;
 
   // ENVIRONMENT
   // Transfers follow the port rules: the word lies in the named line and at least
@@ -162,53 +157,6 @@ module blsu_csb_formal
         !xfer_i[t].valid || (xfer_i[t].word[WordAddrW-1:BankW] == xfer_i[t].line));
     a_xfer_mask :
     assume property (@(posedge clk_i) !xfer_i[t].valid || (xfer_i[t].mask != '0));
-  end
-
-  // DRAIN ORDER
-  // Only the oldest unwritten entry of a thread is sent to the cache.
-  for (genvar t = 0; t < NumThreads; t++) begin : g_order
-    p_drain_oldest :
-    assert property (@(posedge clk_i)
-        !rst_ni || !grant[t] || (live_q[t][head[t]] && (seq_q[t][head[t]] == done_seq_q[t])));
-    p_done_reported :
-    assert property (@(posedge clk_i) !rst_ni || (write_done[t] == done[t]));
-  end
-
-  // BOUNDED WAIT
-  // The atomic ports are tied off, so no atomic write or window delays the ring, and a
-  // shared-mode request never waits two cycles in a row.
-  logic [NumThreads-1:0] write_waiting;
-  logic [NumThreads-1:0] write_waited_q;
-
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      write_waiting[t] = !config_i.strict && u_csb.write_req[t] && !grant[t];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_waited_q <= '0;
-    end else begin
-      write_waited_q <= write_waiting;
-    end
-  end
-
-  for (genvar t = 0; t < NumThreads; t++) begin : g_wait
-    p_write_wait :
-    assert property (@(posedge clk_i) !rst_ni || !(write_waited_q[t] && write_waiting[t]));
-  end
-
-  // SINGLE WRITE
-  // A written entry is not sent again, and no store joins an entry once it has had
-  // the port, so every set of stores is written exactly once.
-  for (genvar t = 0; t < NumThreads; t++) begin : g_once
-    p_no_rewrite :
-    assert property (@(posedge clk_i) !rst_ni || !grant[t] || !written_q[t][head[t]]);
-    p_no_late_merge :
-    assert property (@(posedge clk_i) !rst_ni || !merged[t] || !granted_q[t][u_csb.target[t]]);
-    p_valid_matches :
-    assert property (@(posedge clk_i) !rst_ni || (u_csb.valid_q[t] == live_q[t]));
   end
 
   // SUPPORTING INVARIANTS
@@ -283,5 +231,21 @@ module blsu_csb_formal
   cover property (@(posedge clk_i) rst_ni && merged[0] && (done_seq_q[0] != '0));
   c_both_wait :
   cover property (@(posedge clk_i) rst_ni && write_waiting[0] && grant[1]);
+
+  // TEMPORAL FORM
+  // Harness rules outside the shared module, for the random run only
+`ifndef FORMAL
+  s_ready_other_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !inval_ready |-> ((inval_line_i == head_line[0]) || (inval_line_i == head_line[1])));
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_thread_seq
+    s_done_next :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        done[t] |=> (done_seq_q[t] == $past(done_seq_q[t]) + SeqW'(1)));
+    c_wait_then_grant :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) write_waiting[t] ##1 grant[t]);
+  end
+`endif
 
 endmodule
