@@ -93,17 +93,17 @@ module blsu_csb_formal
   ) u_sva (
       .clk_i,
       .rst_ni,
-      .strict_i       (config_i.strict),
+      .strict_i     (config_i.strict),
       .cache_wr_resp_i,
-      .write_req_i    (u_csb.write_req),
-      .grant_i        (grant),
-      .atomic_done_i  ('0),
-      .write_done_i   (write_done),
-      .accept_i       (u_csb.accept),
-      .merge_i        (u_csb.merge),
-      .target_i       (u_csb.target),
-      .head_i         (u_csb.head_q),
-      .valid_i        (u_csb.valid_q)
+      .write_req_i  (u_csb.write_req),
+      .grant_i      (grant),
+      .atomic_done_i('0),
+      .write_done_i (write_done),
+      .accept_i     (u_csb.accept),
+      .merge_i      (u_csb.merge),
+      .target_i     (u_csb.target),
+      .head_i       (u_csb.head_q),
+      .valid_i      (u_csb.valid_q)
   );
 
   // Reference model state for the supporting invariants and covers
@@ -241,8 +241,9 @@ module blsu_csb_formal
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_seq
     s_done_next :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        done[t] |=> (done_seq_q[t] == $past(done_seq_q[t]) + SeqW'(1)));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) done[t] |=> (done_seq_q[t] == $past(
+        done_seq_q[t]
+    ) + SeqW'(1)));
     c_wait_then_grant :
     cover property (@(posedge clk_i) disable iff (!rst_ni) write_waiting[t] ##1 grant[t]);
   end
