@@ -13,11 +13,17 @@ model beside the unit. The properties compare the unit with that model.
 CI runs the proofs with ``make formal``, after the tests and mutants. They are
 read through ``read_slang``, which accepts clocked assertions of one expression
 only, so every property is written as a single expression over the reference
-model and registered flags. The same properties are also written in temporal
-form (``|->``, ``|=>``) in a bind file, and both forms run in a random
-simulation of each harness under Verilator. A third copy of the allocation
-queue and CSB models and their properties is bound into the units of the
-top-level testbench (see Properties in the top-level testbench).
+model and registered flags (``p_`` names). Each is written again in temporal
+form (``|->``, ``|=>``, ``s_`` names) for Verilator, and both forms run in a
+random simulation of each harness.
+
+For the allocation queue and the CSB, the reference model and both forms of the
+properties live in one property module per unit, ``blsu_alloc_queue_sva`` and
+``blsu_csb_sva``. The harness instantiates it beside the unit and adds the input
+constraints, the supporting invariants of the induction and the cover
+statements. The top-level testbench binds the same module into the units (see
+Properties in the top-level testbench). The ``.sby`` scripts define
+``FORMAL``, which leaves the temporal form out of the proof.
 
 Allocation queue
 ----------------
@@ -164,26 +170,28 @@ Results
 The allocation queue and CSB proofs close by k-induction with the smtbmc engine
 and Yices. The abc pdr engine did not close the allocation proof within 10
 minutes, so it is not used there.
-Run times are wall-clock times of the prove or bmc task, on a quiet machine and
-on the shared machine with a load average of about 20 on 8 cores. The miss table
-figure in the first column was taken at a load average of about 7.
+Run times are wall-clock times of the prove or bmc task. The quiet column was
+measured before the properties moved into one module per unit, with the same
+assertions and assumptions, and its miss table figure at a load average of
+about 7. The loaded column is of the present files, on the shared machine at a
+load average of about 23 on 8 cores.
 
 ==================  ========================  =========  ===============  ============  ==============
 Proof               Size                      Engine     Result           Quiet         Loaded
 ==================  ========================  =========  ===============  ============  ==============
-allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s          88 s
-CSB                 full size                 smtbmc     proved, k = 6    10 s          39 s
-miss table          full size, 4 lines        abc bmc3   depth 8 passed   34 s          117 s
+allocation queue    8 entries, reserve 2      smtbmc     proved, k = 4    33 s          126 s
+CSB                 full size                 smtbmc     proved, k = 6    10 s          21 s
+miss table          full size, 4 lines        abc bmc3   depth 8 passed   34 s          70 s
 ==================  ========================  =========  ===============  ============  ==============
 
-Before the miss table was added, the whole of ``make formal``, with the cover
-runs and both random runs, took about 80 seconds on a quiet machine and 5.5
-minutes (2.2 minutes of CPU) on the loaded machine, most of it in the two
-Verilator builds. With the miss table and the three harness simulations
-already built, it took 1.9 minutes at a load average of about 7. Each new
-Verilator build of a harness took 3 to 6 minutes on the loaded machine. Each SymbiYosys task is stopped after 600 s
-(``PROOF_TIMEOUT``), and a task stopped this way fails ``make formal``, so a
-heavily loaded CI machine can fail the proofs without a fault in the RTL.
+At the same load the whole of ``make formal`` took 500 seconds from an empty
+build folder. The six SymbiYosys tasks took 237 seconds of it (the cover runs 1
+to 12 seconds each), and the Verilator builds of the three harness simulations
+most of the rest. With the simulations already built, it took 1.9 minutes at a
+load average of about 7.
+Each SymbiYosys task is stopped after 600 s (``PROOF_TIMEOUT``), and a task
+stopped this way fails ``make formal``, so a heavily loaded CI machine can fail
+the proofs without a fault in the RTL.
 
 Every cover statement of the allocation and CSB harnesses is reached within
 10 cycles (both threads taking two entries, a full queue, a take in strict
@@ -200,41 +208,68 @@ Properties in the top-level testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The harnesses check the units against free inputs at small sizes. To check the
-same rules with the real neighbours and at the chip sizes, the reference model
-of each harness and its properties in temporal form are copied into a bind
-module: ``blsu_alloc_queue_check`` in every allocation queue (LQ 64 entries
-with reserve 16, SQ 48 with reserve 12) and ``blsu_csb_check`` in the CSB. The
-top-level testbench build compiles both, so every top-level run checks them
-with assertions on. The mutant builds compile them as well.
+same rules with the real neighbours and at the chip sizes, the testbench binds
+the property modules of the proofs into the units: ``blsu_alloc_queue_sva`` into
+every allocation queue (LQ 64 entries with reserve 16, SQ 48 with reserve 12)
+and ``blsu_csb_sva`` into the CSB. The bind statements are in the testbench, and
+the top-level build compiles them with the property modules, so every top-level
+run checks both forms of every property with assertions on. The mutant builds
+compile them as well.
 
-Two rules of the CSB change at the top level, because the atomics unit shares
-the write port:
+The CSB module takes the grant of the ring and the done of an atomic write as
+inputs, because the atomics unit shares the write port at the top level:
 
-* The reference model counts only grants of the rings (``write_grant``), and
-  ``s_done_reported`` allows the done of an atomic write beside the ring's.
-* ``s_write_wait`` is kept as proved, with atomic writes present. A thread
+* The testbench connects the unit's ring grant (``write_grant``) and its
+  atomic done. The reference model then counts only grants of the rings, and
+  ``p_done_reported`` allows the done of an atomic write beside the ring's.
+* The harness connects the grant of the write port and ties the atomic done
+  low. With the atomic ports tied off the two connections carry the same
+  values.
+* ``p_write_wait`` is kept as proved, with atomic writes present. A thread
   whose request loses to an atomic write must win in the next cycle, which is
   the rule that the unit's own ``a_write_wait_bound`` states.
 
-=====================  =======================  ==================================
-Proof property         Top-level assertion      Also stated by the unit
-=====================  =======================  ==================================
-``p_take_free``        ``s_take_free``          ``ExclusiveAllocation``
-``p_take_distinct``    ``s_take_distinct``      ``DistinctAllocation``
-``p_reserve_one``      ``s_reserve_one``        ``ReserveOne``
-``p_held_count``       ``s_held_count``         ``HeldCountMatches``
-``p_free_vector``      ``s_free_vector``
-``p_owner_vector``     ``s_owner_vector``
-``p_drain_oldest``     ``s_drain_oldest``       ``a_drain_order``
-``p_done_reported``    ``s_done_reported``
-``p_write_wait``       ``s_write_wait``         ``a_write_wait_bound``
-``p_no_rewrite``       ``s_no_rewrite``         ``a_stores_conserved``
-``p_no_late_merge``    ``s_no_late_merge``
-``p_valid_matches``    ``s_valid_matches``      ``a_ring_count``
-=====================  =======================  ==================================
+====================  ==================================
+Property              Also stated by the unit
+====================  ==================================
+``p_take_free``       ``ExclusiveAllocation``
+``p_take_distinct``   ``DistinctAllocation``
+``p_reserve_one``     ``ReserveOne``
+``p_held_count``      ``HeldCountMatches``
+``p_free_vector``
+``p_owner_vector``
+``p_drain_oldest``    ``a_drain_order``
+``p_done_reported``
+``p_write_wait``      ``a_write_wait_bound``
+``p_no_rewrite``      ``a_stores_conserved``
+``p_no_late_merge``
+``p_valid_matches``   ``a_ring_count``
+====================  ==================================
 
-The supporting invariants of the induction (ring shape, numbering, pool bound,
-strict halves) are not copied, because they serve the induction only.
+Each property runs in the testbench in both forms, ``s_take_free`` beside
+``p_take_free`` and so on. The supporting invariants of the induction (ring
+shape, numbering, pool bound, strict halves) serve the induction only and stay
+in the harnesses. So does ``p_ready_other_line``, which the top-level testbench
+does not check.
+
+To show that the bound checks fire at the top level, a scratch copy of the RTL
+outside the repository was given one fault per unit and built into the
+top-level testbench. Each fault was run with the stimulus of one run of the
+list:
+
+==========================================  =================  ================================================
+Fault in the copy                           Stimulus           Result
+==========================================  =================  ================================================
+releases not subtracted from the held       ``random`` 2       ``p_held_count`` and ``s_held_count`` fail in the
+count                                                          LQ's queue at cycle 45, together with the unit's
+                                                               ``HeldCountMatches``
+granted entry not sealed against merging    ``csb_order`` 1    ``p_no_late_merge`` and ``s_no_late_merge`` fail
+                                                               at cycle 19, one cycle before the unit's
+                                                               ``a_stores_conserved`` and before the test's own
+                                                               check of the line write
+==========================================  =================  ================================================
+
+The same runs pass on the repository's RTL.
 
 Broken lines
 ~~~~~~~~~~~~
@@ -242,15 +277,16 @@ Broken lines
 To show that each property can fail, ``make -C formal mutants`` copies the RTL
 into the build directory, changes one line in the copy, and runs a bounded check
 (depth 16) with only the property under test. Every change below is caught by
-its property. The random run of the same copy fires both forms of the property
-in every case except the one marked.
+its property, and the random run of the same copy fires both forms of the
+property in every case. The ten changes took 11 minutes on the shared
+machine.
 
 ==============================================  ======================  ==========
 Change in the copy                              Property that fails     Step
 ==============================================  ======================  ==========
 taken entries stay in the free vector           ``p_take_free``         3
 pool of one entry offered to both threads       ``p_take_distinct``     4
-"can take one" needs two entries available      ``p_reserve_one``       7 (random run misses it)
+"can take one" needs two entries available      ``p_reserve_one``       5
 reserve owed computed one short                 ``p_reserve_one``       7
 releases not subtracted from the held count     ``p_held_count``        4
 entry freed on a refused write                  ``p_drain_oldest``      6
@@ -281,4 +317,5 @@ What is not proved
 
 The harnesses read internal signals of the units (held count, free and owner
 vectors, ring pointers, valid and sealed bits, head state, write request, merge
-and target), so a rename in either unit needs the same rename in its harness.
+and target), and so do the testbench's bind statements, so a rename in either
+unit needs the same rename in its harness and its bind statement.

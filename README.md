@@ -156,16 +156,17 @@ unit and four for the atomics unit, one of which (row 33) left again when the
 reservation clears were rewritten. Rows 32 and 35, both in the atomics unit,
 survive and are waived as equivalent, each with its reason in the table.
 
-`make model` runs both Murphi models to completion with no error (protocol
-model 599,936 states, pipeline model 231,895 states). `make formal` proves
+`make model` runs both Murphi models with Rumur to completion with no error:
+the protocol model explores 599,936 states in 23 s and the pipeline model
+231,895 states in 62 s, and the whole target takes 111 s with the builds of
+both verifiers, on the shared machine. `make formal` proves
 allocation exclusivity and the reserve guarantee (allocation queue at 8
 entries) and per-thread drain order and the write-port wait (CSB at full size)
 by k-induction, with the atomics unit's ports of the CSB tied off, and checks
 the miss table's single entry per line and single miss request per entry to a
-depth of 8 cycles. The same properties of the allocation queue and the CSB are
-bound into the top-level testbench. `make formal` is part of CI, `make model`
-is not. `make formal` passes on the present RTL, and `make model` was not rerun
-on it.
+depth of 8 cycles. The property modules of the allocation queue and CSB
+proofs are bound into the top-level testbench as well. `make formal` is part of
+CI, `make model` is not. Both pass on the present sources.
 
 ## Timing
 
