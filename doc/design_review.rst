@@ -40,8 +40,7 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Model run ``make model`` (protocol model). RTL: ``dr1_atomic_forward``
        (loads behind AMOs, failed and successful SCs of the same bytes wait for
        the completion and read memory, checked at every commit of every test),
-       ``atomic_amo``. Both stop at an LQ assertion in this build (known
-       issue).
+       ``atomic_amo``, which both pass.
    * - DR-2
      - A store completes at S2 and the ROB commits it together with a younger
        stale load one cycle before the S3 violation request arrives. For snoops,
