@@ -114,7 +114,7 @@ module blsu_alloc_queue_sva
       !rst_ni || ((owner_i & model_held_q) == (model_owner_q & model_held_q)));
 
   // TEMPORAL FORM
-  // Read by Verilator only, because read_slang takes clocked assertions of one expression.
+  // Left out under FORMAL, because read_slang takes only clocked assertions of one expression.
 `ifndef FORMAL
   for (genvar lane = 0; lane < NumThreads * LanesPerThread; lane++) begin : g_lane_seq
     localparam int unsigned Thread = lane / LanesPerThread;

@@ -116,7 +116,7 @@ module blsu_csb_sva
   end
 
   // TEMPORAL FORM
-  // Read by Verilator only, because read_slang takes clocked assertions of one expression.
+  // Left out under FORMAL, because read_slang takes only clocked assertions of one expression.
 `ifndef FORMAL
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_seq
     s_drain_oldest :
