@@ -506,6 +506,39 @@ their own ROB IDs. Every stage that cancels (P2, the strict hold stage and P3)
 and the LQ's mark compare with ``rob_head_i`` of the notice cycle c, before the
 commits of c.
 
+Head-load hold
+~~~~~~~~~~~~~~
+
+The exemption keeps a value that the head has read, but a head load that
+misses has none yet. A notice that lands between its fill and its retry
+removes the line again, and the retry misses. The LQ therefore holds notices of
+the head load's line over that gap.
+
+* In every cycle the LQ registers, per thread, the MSHR, lines and LQ index of
+  the head load when it waits on a fill, or when its P3 result of the cycle is
+  a wait on one. The head is the entry whose ROB ID equals ``rob_head_i``.
+* A fill done of the registered MSHR starts the hold in its own cycle. A P3
+  miss answered together with its fill done starts it from the registered
+  copy, one cycle later.
+* The hold keeps ``inval_ready_o`` low for a notice of the registered lines
+  (the second line only for a load that crosses a line). The compare uses the
+  registered lines and ``inval_i``, as the CSB's hold does.
+* The P3 result of the held entry is registered, and the hold ends in the cycle
+  after it, unless the answer was busy. A busy answer restarts the count. A
+  kill of the entry ends the hold, and so does the count at 32 cycles.
+
+The registered record keeps the rob-head compare and the 64-entry select off
+the path from ``fill_valid_i`` and ``inval_i`` to ``inval_ready_o``. It costs
+the case in which the fill done comes with the load's own miss answer one cycle
+of hold, which needs another requester's MSHR on the line filled in exactly
+that cycle.
+
+In strict mode the fill done comes in the thread's own slot f, the load is
+picked in f+1, reads in f+4 and reaches P3 in f+5, so the hold lasts 6 cycles
+and the assertion ``a_head_retry_in_time`` checks that count. In shared mode
+the pick can wait behind older loads of the other thread and the fair share,
+so only the 32-cycle limit applies.
+
 Load pipes
 ~~~~~~~~~~
 

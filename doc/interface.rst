@@ -345,6 +345,15 @@ other thread's atomic holds the block, the read waits until that atomic has
 finished, so this hold is not bound to 4 cycles. ``atomic_busy_o`` of the
 waiting thread is high over the hold.
 
+A head load that waits on a fill holds ready low for a notice of its line, and
+of both its lines when it crosses a line. The head load is the load that
+``rob_head_i`` names in the cycle before the fill done. The hold runs from the
+cycle of that fill done until the cycle after the load's retry has reached P3
+with an answer other than busy, for at most 32 cycles. A busy answer starts the
+32 cycles again. A flush of the load ends the hold. When the fill done falls in
+the cycle of the load's own miss answer, the hold starts one cycle later.
+Notices of other lines are accepted during this hold.
+
 A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
 acts on the loads of its line in both threads. The two kinds act alike. A CSB
 write of one thread acts in the same way on the other thread's loads of the
@@ -370,10 +379,13 @@ notice.
 In strict mode the cache presents a notice only in slots of the thread whose
 ways hold its line (see Partition modes). A notice that is not accepted by the
 end of its slot is withdrawn and presented again in that thread's next slot, so
-one thread's notices never wait behind the other thread's. A CSB head waits only
-on a line of its own thread's ways, and the atomics unit's window, fill and
-LR/SC holds each hold back only notices of their own line, so no hold delays a
-notice of the other thread's lines while the lines stay in their threads' ways.
+one thread's notices never wait behind the other thread's. A CSB head and a
+head load wait only on lines of their own thread's ways, and the CSB's hold, the
+head-load hold and the atomics unit's window, fill and LR/SC holds each hold
+back only notices of their own lines, so no hold delays a notice of the other
+thread's lines while the lines stay in their threads' ways. The head-load hold
+starts with a fill done of its own thread and ends with its own load's retry,
+so its length depends only on that thread's traffic.
 
 ``inval_ready_o`` can depend on the line on ``inval_i`` within the cycle. The
 cache must therefore present ``inval_valid_i`` and ``inval_i`` without looking at
@@ -538,6 +550,20 @@ without the block, so that op becomes the head and from then on keeps its
 value against any stream of notices. The exact oldest memory op would need the
 commit state of every SQ op and an age search over both queues in the notice
 cycle, and the pipes could not tell it from their own ROB IDs.
+
+A head load that misses keeps no value to protect, but the head-load hold (see
+Invalidation) keeps its line in the cache from the fill done to its retry, so
+no stream of notices can make the retry miss. The retry of a head load reads
+the cache 3 cycles after the fill done in shared mode when it is picked at once,
+and 4 cycles after it in strict mode. A retry that hits writes back in the next
+cycle, so the head load writes back 4 (shared) or 5 (strict) cycles after the
+fill done. A retry answered busy writes back 6 cycles after the busy answer
+in strict mode. A head load that misses therefore reaches its value at its
+first retry that is not answered busy and does not miss in the TLB, provided
+that the retry reads within the hold. In strict mode it always does, whatever
+the other thread does. In shared mode older loads of the other thread and the
+fair share (see Partition modes) can delay the retry's pick, and a retry that
+reads after the 32 cycles of the hold can be made to miss again.
 
 For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
 names in c, at every stage of the load (P2, P3, the strict-mode hold stage and
