@@ -4,7 +4,7 @@ module blsu_lq
 (
     input  logic                                                  clk_i,
     input  logic                                                  rst_ni,
-    /* verilator lint_off UNUSEDSIGNAL */  // strict mode changes nothing in the queue itself
+    /* verilator lint_off UNUSEDSIGNAL */  // strict mode is read only by an assertion
     input  config_t                                               config_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [  NumThreads-1:0][LanesPerThread-1:0] dispatch_valid_i,
@@ -53,6 +53,7 @@ module blsu_lq
     input  inval_t                                                inval_i,
     input  logic           [  NumThreads-1:0]                     rob_head_valid_i,
     input  rob_id_t        [  NumThreads-1:0]                     rob_head_i,
+    output logic                                                  head_hold_o,  // notice on inval_i held
     output logic           [  NumThreads-1:0]                     replay_valid_o,
     output replay_req_t    [  NumThreads-1:0]                     replay_o,
     output ss_train_t                                             train_o,
@@ -117,6 +118,8 @@ module blsu_lq
   lq_vec_t                              entry_waiting;
   lq_vec_t                              entry_done;
   lq_vec_t                              entry_miss_wait;
+  lq_vec_t                              entry_fill_wait;
+  mshr_idx_t [ LqEntries-1:0]           entry_mshr;
   lq_vec_t                              entry_storeset_wait;
   lq_vec_t                              entry_violation;
   lq_vec_t                              entry_commit;
@@ -451,6 +454,8 @@ module blsu_lq
         .waiting_o         (entry_waiting[i]),
         .done_o            (entry_done[i]),
         .miss_wait_o       (entry_miss_wait[i]),
+        .fill_wait_o       (entry_fill_wait[i]),
+        .mshr_o            (entry_mshr[i]),
         .storeset_wait_o   (entry_storeset_wait[i]),
         .violation_o       (entry_violation[i]),
         .release_o         (entry_release[i])
@@ -604,6 +609,155 @@ module blsu_lq
       snoop_q <= '0;
     end else begin
       snoop_q <= snoop_mark;
+    end
+  end
+
+  // HEAD-LOAD HOLD
+  // A notice between a head load's fill and its retry would make the retry miss again, so
+  // notices of its lines are held over that gap. The head's MSHR and lines are registered
+  // first, which keeps the head compare and the entry select off the path to inval_ready_o.
+  localparam int unsigned HeadAgeW = $clog2(HeadHoldCycles + 1);
+  localparam int unsigned StrictRetryCycles = 6;  // fill to the cycle after P3 in strict mode
+
+  logic       [NumThreads-1:0]                record_valid_d, record_valid_q;
+  logic       [NumThreads-1:0]                record_late_d, record_late_q;  // filled with its miss answer
+  mshr_idx_t  [NumThreads-1:0]                record_mshr_d, record_mshr_q;
+  lq_idx_t    [NumThreads-1:0]                record_index_d, record_index_q;
+  line_addr_t [NumThreads-1:0]                record_line_d, record_line_q;
+  logic       [NumThreads-1:0]                record_split_d, record_split_q;
+  line_addr_t [NumThreads-1:0]                record_high_d, record_high_q;
+  logic       [NumThreads-1:0]                head_start;
+  logic       [NumThreads-1:0]                head_hold_d, head_hold_q;
+  logic       [NumThreads-1:0][HeadAgeW-1:0]  head_age_d, head_age_q;
+  lq_idx_t    [NumThreads-1:0]                head_index_q;
+  line_addr_t [NumThreads-1:0]                head_line_q;
+  logic       [NumThreads-1:0]                head_split_q;
+  line_addr_t [NumThreads-1:0]                head_high_q;
+  logic       [NumThreads-1:0]                head_result_d, head_result_q;
+  logic       [NumThreads-1:0]                head_busy_d, head_busy_q;
+  logic       [NumThreads-1:0]                head_gone;
+  logic       [NumThreads-1:0]                head_line_match;
+
+  // Head record, from the waiting entry or from the P3 result of the cycle
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      record_valid_d[t] = 1'b0;
+      record_late_d[t]  = 1'b0;
+      record_mshr_d[t]  = '0;
+      record_index_d[t] = '0;
+      record_line_d[t]  = '0;
+      record_split_d[t] = 1'b0;
+      record_high_d[t]  = '0;
+      for (int unsigned i = 0; i < LqEntries; i++) begin
+        if (snoop_exempt[i] && of_thread[t][i] && entry_fill_wait[i] && !entry_kill[i]
+            && !(fill_valid_i && fill_mshr_i == entry_mshr[i])) begin
+          record_valid_d[t] = 1'b1;
+          record_mshr_d[t]  = entry_mshr[i];
+          record_index_d[t] = lq_idx_t'(i);
+          record_line_d[t]  = entry_line[i];
+          record_split_d[t] = entry_split[i];
+          record_high_d[t]  = entry_line_high[i];
+        end
+      end
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (result_i[p].valid && result_i[p].outcome == LoadWait && result_i[p].reason == WaitMiss
+            && snoop_exempt[result_i[p].index] && of_thread[t][result_i[p].index]
+            && !entry_kill[result_i[p].index]) begin
+          record_late_d[t]  = fill_valid_i && fill_mshr_i == mshr_idx_t'(result_i[p].wake_tag);
+          record_valid_d[t] = !record_late_d[t];
+          record_mshr_d[t]  = mshr_idx_t'(result_i[p].wake_tag);
+          record_index_d[t] = result_i[p].index;
+          record_line_d[t]  = result_i[p].pa[PaW-1:LineOffW];
+          record_split_d[t] = result_high_i[p].split;
+          record_high_d[t]  = result_high_i[p].word[WordAddrW-1:BankW];
+        end
+      end
+    end
+  end
+
+  // The start is kept apart from the result terms below, which depend on the notice taken
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      head_start[t] = record_late_q[t]
+          || (record_valid_q[t] && fill_valid_i && fill_mshr_i == record_mshr_q[t]);
+    end
+  end
+
+  // Hold per thread, ended in the cycle after a P3 result that is not busy
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      head_gone[t] = !entry_live[head_index_q[t]] || entry_kill[head_index_q[t]];
+
+      head_result_d[t] = 1'b0;
+      head_busy_d[t]   = 1'b0;
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (head_hold_q[t] && result_i[p].valid && result_i[p].index == head_index_q[t]) begin
+          head_result_d[t] = 1'b1;
+          head_busy_d[t]   = result_i[p].outcome == LoadWait && result_i[p].reason == WaitBusy;
+        end
+      end
+
+      head_hold_d[t] = head_hold_q[t];
+      head_age_d[t]  = head_age_q[t];
+      if (head_start[t]) begin
+        head_hold_d[t] = 1'b1;
+        head_age_d[t]  = HeadAgeW'(1);
+      end else if (head_hold_q[t]) begin
+        if (head_gone[t] || (head_result_q[t] && !head_busy_q[t])
+            || head_age_q[t] == HeadAgeW'(HeadHoldCycles)) begin
+          head_hold_d[t] = 1'b0;
+        end else if (head_result_q[t]) begin
+          head_age_d[t] = HeadAgeW'(1);
+        end else begin
+          head_age_d[t] = head_age_q[t] + HeadAgeW'(1);
+        end
+      end
+    end
+  end
+
+  // The fill cycle is held as well, since a notice taken with the fill removes the line
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      head_line_match[t] = (head_start[t] && (record_line_q[t] == inval_i.line
+          || record_split_q[t] && record_high_q[t] == inval_i.line))
+          || (head_hold_q[t] && (head_line_q[t] == inval_i.line
+          || head_split_q[t] && head_high_q[t] == inval_i.line));
+    end
+  end
+
+  assign head_hold_o = |head_line_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_valid_q <= '0;
+      record_late_q  <= '0;
+      head_hold_q    <= '0;
+      head_age_q     <= '0;
+      head_result_q  <= '0;
+      head_busy_q    <= '0;
+    end else begin
+      record_valid_q <= record_valid_d;
+      record_late_q  <= record_late_d;
+      head_hold_q    <= head_hold_d;
+      head_age_q     <= head_age_d;
+      head_result_q  <= head_result_d;
+      head_busy_q    <= head_busy_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    record_mshr_q  <= record_mshr_d;
+    record_index_q <= record_index_d;
+    record_line_q  <= record_line_d;
+    record_split_q <= record_split_d;
+    record_high_q  <= record_high_d;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (head_start[t]) begin
+        head_index_q[t] <= record_index_q[t];
+        head_line_q[t]  <= record_line_q[t];
+        head_split_q[t] <= record_split_q[t];
+        head_high_q[t]  <= record_high_q[t];
+      end
     end
   end
 
@@ -810,6 +964,17 @@ module blsu_lq
     `BLSU_COVER(c_snoop_beats_violation, snoop_first[t] && violation_request[t])
     `BLSU_COVER(c_violation_beats_snoop, snoop_request[t] && !snoop_first[t])
     `BLSU_COVER(c_snoop_commit_skipped, |(snoop_q & of_thread[t] & entry_commit) && snoop_found[t])
+  end
+
+  // In strict mode the retry of a held head load is picked in the cycle after the fill, since
+  // no load of the other thread competes in that pick
+  for (genvar t = 0; t < NumThreads; t++) begin : g_head_assert
+    `BLSU_ASSERT(a_head_hold_bound, head_hold_q[t] |-> head_age_q[t] <= HeadAgeW'(HeadHoldCycles))
+    `BLSU_ASSERT(a_head_retry_in_time,
+                 (config_i.strict && head_hold_q[t] && head_age_q[t] == HeadAgeW'(StrictRetryCycles))
+                 |-> head_result_q[t] || head_gone[t])
+    `BLSU_ASSERT(a_head_record_one, !(record_valid_q[t] && record_late_q[t]))
+    `BLSU_COVER(c_head_hold_started, head_start[t])
   end
 
   `BLSU_ASSERT(a_snoop_mark_exempt, (snoop_mark & snoop_exempt) == '0)

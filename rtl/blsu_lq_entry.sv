@@ -92,6 +92,8 @@ module blsu_lq_entry
     output logic waiting_o,
     output logic done_o,
     output logic miss_wait_o,
+    output logic fill_wait_o,  // waits on the MSHR below
+    output mshr_idx_t mshr_o,
     output logic storeset_wait_o,
     output logic violation_o,
     output logic release_o
@@ -371,6 +373,8 @@ module blsu_lq_entry
   assign waiting_o = live && state_q == StateWait;
   assign done_o = live && state_q == StateDone;
   assign miss_wait_o = waiting_o && reason_q inside {WaitMiss, WaitNoMshr};
+  assign fill_wait_o = waiting_o && reason_q == WaitMiss;
+  assign mshr_o = mshr_idx_t'(tag_q);
   assign storeset_wait_o = wait_start_q;
 
   // ASSERTIONS

@@ -188,9 +188,10 @@ module blsu_top
 
   // SNOOP SOURCES
   logic                                                 csb_inval_ready;
+  logic                                                 head_inval_hold;
   logic                                                 inval_take;
 
-  assign inval_ready_o = csb_inval_ready && !atomic_inval_hold;
+  assign inval_ready_o = csb_inval_ready && !atomic_inval_hold && !head_inval_hold;
   assign inval_take = inval_valid_i && inval_ready_o;
 
   // REGISTERS
@@ -313,6 +314,7 @@ module blsu_top
     .inval_i,
     .rob_head_valid_i,
     .rob_head_i,
+    .head_hold_o      (head_inval_hold),
     .replay_valid_o,
     .replay_o,
     .train_o          (ss_train),
@@ -574,6 +576,7 @@ module blsu_top
                || pipe_rd[1].pa[LineOffW-1:WordOffW] != atomic_rd.pa[LineOffW-1:WordOffW]))
   `BLSU_ASSERT(a_atomic_window_no_inval,
                (atomic_window.valid && (inval_i.line == atomic_window.line)) |-> !inval_ready_o)
+  `BLSU_COVER(c_inval_head_held, inval_valid_i && head_inval_hold)
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -87,6 +87,7 @@ class tb_l1;
   longint unsigned inval_value;
   longint last_own_fill = -100;
   longint last_fill = -100;  // any kind, since a CSB write miss can wait on a read fill
+  longint last_busy = -100;  // last read answered busy
   longint atomic_read_cycle[NumThreads] = '{default: -100};  // last need-writable read
   line_addr_t atomic_read_line[NumThreads];
   bit strict_mode;
@@ -239,8 +240,10 @@ class tb_l1;
         reads++;
         if (rng.chance(knobs.read_busy)) begin
           rd_resp[pipe].status = CacheBusy;
+          last_busy = cycle;
         end else if (knobs.bank_conflict != 0 && bank_taken(read_req[pipe].pa)) begin
           rd_resp[pipe].status = CacheBusy;
+          last_busy = cycle;
           bank_clashes++;
         end else if (current == LineAbsent ||
                      (read_req[pipe].need_writable && current != LineWritable)) begin
@@ -590,8 +593,10 @@ class tb_l1;
         lrsc_held = 1;
       end
     end
-    if (!in_reset && !inval_ready && cycle - last_fill > OwnershipHoldCycles && atomic_busy == 0 &&
-        !lrsc_held) begin
+    // A head load's hold runs from its fill, or its last busy answer, for up to HeadHoldCycles
+    // cycles, and the CSB's shorter hold falls inside that span.
+    if (!in_reset && !inval_ready && cycle - last_fill > HeadHoldCycles + 1 &&
+        cycle - last_busy > HeadHoldCycles + 2 && atomic_busy == 0 && !lrsc_held) begin
       fail(last_fill < 0 ? "inval_ready_o low with no fill before it and no atomic busy" :
            $sformatf("inval_ready_o low %0d cycles after the last fill, no atomic busy",
                      cycle - last_fill));
