@@ -563,7 +563,10 @@ first retry that is not answered busy and does not miss in the TLB, provided
 that the retry reads within the hold. In strict mode it always does, whatever
 the other thread does. In shared mode older loads of the other thread and the
 fair share (see Partition modes) can delay the retry's pick, and a retry that
-reads after the 32 cycles of the hold can be made to miss again.
+reads after the 32 cycles of the hold can be made to miss again. A head load
+that crosses a line and misses on both lines waits on one fill at a time, and
+its other line is not held while it waits, so a notice in that wait can make
+its retry miss again. The bound is not given for such a load.
 
 For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
 names in c, at every stage of the load (P2, P3, the strict-mode hold stage and
