@@ -380,13 +380,21 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - The head load misses, and a stream of notices for its line lands
        between each fill done and its read again, so it never reads.
      - low
-     - Not fixed. The hold after a fill that the CSB head waits on would also
-       have to cover the head load, or the L2 must not repeat the pattern.
-     - Known issue ``snoop-head-progress``. ``snoop_storm`` shows progress
-       within 150 cycles per commit under a notice after every writeback,
-       but it sends no notice between a fill done and the head's retry. The
-       stop of ``snoop_stages`` in round 5 was not this case but a held base
-       in the test (verification notes, snoop monitor).
+     - Fixed in the specification and the RTL. A head load that waits on a
+       fill holds notices of its line from the fill done until the cycle
+       after its retry reaches P3 without a busy answer, at most 32 cycles.
+       The retry writes back 4 cycles after the fill in shared mode when
+       picked at once and 5 in strict mode. In shared mode a retry picked
+       more than 29 cycles after the fill is not covered (older loads of the
+       other thread and the fair share can delay it). A head load that
+       crosses a line and misses on both lines is held only from the fill of
+       the MSHR it waits on, so notices during its wait for the other fill
+       can still make it miss again.
+     - ``snoop_head_fill`` (a notice 1 to 7 cycles after every fill of the
+       head load's line, both modes and threads, writeback exactly 4 or 5
+       cycles after the fill). Assertion ``a_head_retry_in_time`` in the LQ
+       (strict mode). ``snoop_storm`` shows progress within 150 cycles per
+       commit under a notice after every writeback.
    * - B-1
      - An atomic reads a line that is present but not writable and sends an
        ownership request. The interface says an ownership fill leaves the line

@@ -629,6 +629,11 @@ snoop_commit_before    A load commits in c-1, a load of another line waiting for
                        the head, and a younger load of the first load's line is written back.
                        Another hart's write is taken in c, and the request in c+1 must name
                        the younger load. Eight rounds
+snoop_head_fill        A head load misses, and after every fill of its line a notice for the
+                       line is presented 1 to 7 cycles later, in shared and then strict mode,
+                       on both threads. The load must miss once and write back 4 (shared) or
+                       5 (strict) cycles after the fill, and the notice is taken only after
+                       the retry's read
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load, AMO,
@@ -1445,7 +1450,7 @@ Unit                 Cover points
                      ``c_violation_beats_snoop`` ``c_snoop_commit_skipped``
                      ``c_snoop_head_kept`` ``c_snoop_l2`` ``c_snoop_eviction``
                      ``c_snoop_write`` ``c_violation`` ``c_violation_dropped``
-                     ``c_violation_several`` ``c_operand_drop``
+                     ``c_violation_several`` ``c_operand_drop`` ``c_head_hold_started``
 ``blsu_lq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_wait`` ``c_store_wait_end``
                      ``c_kill_marked``
 ``blsu_sq``          ``c_xfer_second_half``
@@ -1461,6 +1466,7 @@ Unit                 Cover points
 ``blsu_atomic``      ``c_sc_fail`` ``c_miss_retry`` ``c_fill_in_grant_cycle``
                      ``c_both_wait_fill`` ``c_both_eligible`` ``c_kill_armed``
 ``blsu_csr``         ``c_mode_switch`` ``c_pending_blocked`` ``c_counter_clear_with_event``
+``blsu_top``         ``c_inval_head_held``
 ===================  ======================================================================
 
 Results

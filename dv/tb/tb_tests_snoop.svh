@@ -1035,6 +1035,120 @@ task automatic test_snoop_commit_before();
   snoop_finish(1);
 endtask
 
+// A head load misses, and after every fill of its line a notice for the line is
+// presented from a cycle swept over the gap to the retry and past it. The hold
+// keeps the line until the retry, so the load must miss exactly once and write
+// back 4 cycles after the fill in shared mode and 5 in strict mode. The cache
+// cannot present a notice for a line it does not hold yet, so the sweep starts
+// in the cycle after the fill.
+localparam int HeadNoticeLast = 7;  // latest notice offset from the fill
+
+task automatic test_snoop_head_fill();
+  int held;
+  snoop_setup();
+  snoop_start();
+  held = 0;
+  for (int strict = 0; strict < 2; strict++) begin
+    if (strict == 1) set_mode(1);
+    for (int round = 0; round < 2 * HeadNoticeLast; round++) begin
+      int thread;
+      int offset;
+      int first;
+      int bound;
+      int misses;
+      int fills_seen;
+      int notices_seen;
+      int waited;
+      longint unsigned va;
+      longint unsigned pa;
+      longint unsigned line;
+      longint first_fill;
+      longint fill;
+      longint read;
+      longint presented;
+      longint taken;
+      tb_thread th;
+      tb_flight load;
+      thread = round % 2;
+      offset = 1 + round / 2;
+      bound = strict == 1 ? 5 : 4;
+      th = env.core.threads[thread];
+      va = env.normal_pages[thread][1] + longint'(strict * 2 * HeadNoticeLast + round) * LineBytes
+          + longint'(rng.range(0, 7) * 8);
+      pa = env.translate(thread, va);
+      line = pa >> LineOffW;
+      env.l1.set_line(line, LineAbsent);
+      first = program_size(thread);
+      env.add(thread, env.load(va, SizeDouble));
+      while (!th.incarnation.exists(first)) @(cycle_done);
+      load = flight_of(thread, first);
+
+      // a notice after every fill of the line, until the load is written back
+      misses = 0;
+      fills_seen = 0;
+      notices_seen = env.l1.inval_log.size();
+      first_fill = -1;
+      fill = -1;
+      waited = 0;
+      while (load.done_cycle < 0) begin
+        @(cycle_done);
+        misses = 0;
+        foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].line == line) misses++;
+        for (int index = 0; index < env.l1.fill_log.size(); index++) begin
+          if (env.l1.fill_log[index].line == line && env.l1.fill_log[index].cycle > fill) begin
+            tb_notice_t notice;
+            fill = env.l1.fill_log[index].cycle;
+            if (first_fill < 0) first_fill = fill;
+            fills_seen++;
+            notice.due = fill + offset;
+            notice.line = line;
+            notice.kind = round % 4 < 2 ? InvalL2 : InvalEvict;
+            notice.write = notice.kind == InvalL2;
+            notice.pa = pa;
+            notice.value = notice.write ? fresh_value(pa) : 0;
+            env.l1.directed.push_back(notice);
+          end
+        end
+        if (first_fill >= 0 && cycle > first_fill + bound) begin
+          fail($sformatf("%0s mode round %0d: %0s not written back %0d cycles after its fill in cycle %0d (%0d misses, %0d fills, notice %0d cycles after each fill)",
+                         strict ? "strict" : "shared", round, load.text(), bound, first_fill, misses, fills_seen, offset));
+        end
+        if (++waited > 200) fail($sformatf("round %0d: %0s never filled", round, load.text()));
+      end
+
+      // the notice of the fill is taken only after the retry has read
+      read = first_read(pa, first_fill + 1);
+      presented = first_fill + offset;
+      taken = -1;
+      waited = 0;
+      while (taken < 0) begin
+        for (int index = notices_seen; index < env.l1.inval_log.size(); index++) begin
+          if (env.l1.inval_log[index].line == line && taken < 0) taken = env.l1.inval_log[index].cycle;
+        end
+        if (taken < 0) begin
+          @(cycle_done);
+          if (++waited > HeadHoldCycles + 8) fail($sformatf("round %0d: notice for %0s never taken", round,
+                                                             snoop_line_text(line)));
+        end
+      end
+      note($sformatf("%0s mode round %0d: thread %0d fill %0d, retry read %0d, writeback %0d, notice due %0d taken %0d",
+                     strict ? "strict" : "shared", round, thread, first_fill, read, load.done_cycle, presented, taken));
+      if (misses != 1 || fills_seen != 1) fail($sformatf("round %0d: %0d misses and %0d fills for %0s", round, misses,
+                                                        fills_seen, load.text()));
+      if (load.done_cycle != first_fill + bound) fail($sformatf("round %0d: %0s written back in cycle %0d, fill in %0d",
+                                                              round, load.text(), load.done_cycle, first_fill));
+      if (read < 0 || taken <= read) begin
+        fail($sformatf("round %0d: notice taken in cycle %0d, retry read in cycle %0d", round, taken, read));
+      end
+      if (presented <= read && taken > presented) held++;
+      wait_thread_idle(thread, 300, $sformatf("round %0d", round));
+    end
+  end
+  note($sformatf("%0d notices held past their due cycle", held));
+  if (held == 0) fail("no notice was held");
+  snoop_finish(1);
+endtask
+
 task automatic run_snoop_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1048,6 +1162,7 @@ task automatic run_snoop_test(string name, output bit found);
     "snoop_random": test_snoop_random();
     "snoop_head_cycle": test_snoop_head_cycle();
     "snoop_commit_before": test_snoop_commit_before();
+    "snoop_head_fill": test_snoop_head_fill();
     default: found = 0;
   endcase
 endtask
