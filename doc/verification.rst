@@ -486,6 +486,18 @@ fence                  Stores, some to lines needing ownership, then FENCE RW,RW
 csr                    Reset values, unmapped addresses, clamping, read-only bits, a read in the
                        cycle after a write, a mode change there and back, a counter cleared by
                        a write while the other thread's stays
+csr_clear_event        Thread 0's load counter cleared in a cycle that brings it writebacks,
+                       during a stream of 400 hits. The counter must then hold exactly the
+                       loads written back from the write cycle on
+miss_all_alloc         Both threads at a quota of one MSHR, each held by a load miss, with the
+                       CSB's ownership request and an AMO's refused. A quota write lets both
+                       through, and two loads to absent lines on two banks reach P3 0 to 7
+                       cycles later, so in one round all four requesters allocate in one
+                       cycle with four MSHRs. One request per line, of the right kind
+atomic_kill_armed      An AMO at the head flushed in the cycle after its first armed cycle,
+                       while ``atomic_busy_o`` is low, in shared and strict mode on both
+                       threads. No read of its line up to the flush, one write after its
+                       second run
 dr3_cap_oldest         Thread 0 with ten loads waiting for forwarded store data and thread 1
                        with twelve loads waiting on misses, both at their replay cap, when
                        the base of thread 0's oldest load arrives last. That load must be
@@ -634,6 +646,12 @@ snoop_head_fill        A head load misses, and after every fill of its line a no
                        on both threads. The load must miss once and write back 4 (shared) or
                        5 (strict) cycles after the fill, and the notice is taken only after
                        the retry's read
+violation_with_snoop   A store resolves late under a younger load of its word, and a notice
+                       with another hart's write lands on the line of a still younger load 1 to
+                       8 cycles after the store's base, on both threads. A notice before the
+                       violation request names the younger load. When both requests fall in
+                       one cycle, only the violation request is sent and its flush kills the
+                       younger load. Each placement must occur
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load, AMO,
@@ -1498,11 +1516,26 @@ Every other RTL file is at 100% in both. The points not reached are:
 * the empty ``default`` arms of two ``case`` statements of the SQ entry, which
   cannot be reached and are not excluded
 
-Four cover points are never hit by the list: ``blsu_atomic.c_kill_armed``,
-``blsu_csr.c_counter_clear_with_event``, ``blsu_lq.c_violation_beats_snoop``
-and ``blsu_miss.c_three_alloc``. Each has a ``target cover`` line in the known
-issues, and no test has yet been written for them. With those lines,
-``make coverage`` passes.
+Four cover points were never hit by that list. Each now has a directed run:
+
+* ``blsu_atomic.c_kill_armed`` by ``atomic_kill_armed``. The core model never
+  flushes an atomic at the head by interrupt or mispredict before it has
+  completed, so only a directed flush in an armed cycle reaches the point.
+* ``blsu_csr.c_counter_clear_with_event`` by ``csr_clear_event``. The ``csr``
+  test clears its counter only once the block is quiet.
+* ``blsu_lq.c_violation_beats_snoop`` by ``violation_with_snoop``.
+* ``blsu_miss.c_three_alloc`` by ``miss_all_alloc``. The point needs every
+  requester of the miss table in one cycle, which has been four (both load
+  pipes, the CSB and the atomics unit) since the atomics unit got its own
+  port, so the name counts one less than it checks.
+
+We ran the five new runs (these four and ``snoop_head_fill``) on one build and
+merged their data alone with ``make coverage``. The four points were hit 8,
+1, 2 and 1 times, and the new ``c_head_hold_started`` and
+``c_inval_head_held`` 60 and 54 times. Their ``target cover`` lines have left
+the known issues. The file figures above are from the full list before these
+runs, and the full list has not been run again with them, so the line point of
+the atomic killed while armed still stands as not reached there.
 
 The instrumented build needs more CPU time per run. ``random.1`` took 17.1 s
 of CPU against 7.6 s for a build without coverage and without the proof checks,

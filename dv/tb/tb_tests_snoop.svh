@@ -23,6 +23,7 @@ typedef struct {
 
 snoop_mark snoop_marks[$];
 snoop_request_t snoop_log[$];
+snoop_request_t violation_log[$];
 int snoop_requests[NumThreads];
 int snoop_inval_seen;
 int snoop_write_seen;
@@ -117,6 +118,7 @@ function automatic void snoop_request_check(int thread);
     end
   end
 
+  if (valid && request.reason == ReplayViolation) violation_log.push_back('{cycle, thread, request.rob_id});
   if (valid && request.reason == ReplaySnoop) begin
     snoop_requests[thread]++;
     snoop_log.push_back('{cycle, thread, request.rob_id});
@@ -1149,6 +1151,92 @@ task automatic test_snoop_head_fill();
   snoop_finish(1);
 endtask
 
+// A store resolves late under a younger load of its word, and a notice lands on
+// the line of a still younger load, swept over the cycles around the store's S3.
+// When both replay requests of the thread fall in one cycle, the violation
+// request names the older load and is sent, the snoop request is dropped, and
+// the flush of the violation kills the younger load as well.
+task automatic test_violation_with_snoop();
+  int both;
+  int early;
+  int late;
+  snoop_setup();
+  start_with_predictor(0);
+  fork
+    snoop_monitor();
+  join_none
+  both = 0;
+  early = 0;
+  late = 0;
+  for (int round = 0; round < 16; round++) begin
+    int thread;
+    int offset;
+    int first;
+    longint unsigned store_va;
+    longint unsigned other_va;
+    longint unsigned other_pa;
+    longint unsigned new_value;
+    longint base;
+    longint taken;
+    longint violation;
+    tb_thread th;
+    tb_flight older;
+    tb_flight younger;
+    thread = round % 2;
+    offset = 1 + round / 2;
+    th = env.core.threads[thread];
+    store_va = env.normal_pages[thread][0] + longint'(round * 4 + 2) * LineBytes + longint'(rng.range(0, 7) * 8);
+    other_va = env.normal_pages[thread][0] + longint'(round * 4 + 3) * LineBytes + longint'(rng.range(0, 7) * 8);
+    other_pa = env.translate(thread, other_va);
+    first = program_size(thread);
+    env.add(thread, with_operands(env.store(store_va, SizeDouble, rng.next()), 1000, OperandWithDispatch));
+    env.add(thread, env.load(store_va, SizeDouble));
+    env.add(thread, env.load(other_va, SizeDouble));
+    wait_done(thread, first + 1, first + 2, 100, $sformatf("round %0d loads", round));
+    older = flight_of(thread, first + 1);
+    younger = flight_of(thread, first + 2);
+    wait_cycles(2);
+
+    // store base in cycle base, notice from base + offset
+    release_operands(thread, first, first);
+    base = cycle + 1;
+    th.ops[first].base_delay = OperandWithDispatch;
+    take_notice(other_pa >> LineOffW, InvalL2, 1, other_pa, base + offset, taken, new_value);
+    wait_thread_idle(thread, 300, $sformatf("round %0d", round));
+
+    violation = -1;
+    foreach (violation_log[index]) begin
+      if (violation_log[index].thread == thread && violation_log[index].rob_id == older.rob_id &&
+          violation_log[index].cycle > base) begin
+        violation = violation_log[index].cycle;
+      end
+    end
+    note($sformatf("round %0d: thread %0d store base %0d, notice taken %0d, violation request %0d", round, thread,
+                   base, taken, violation));
+    if (violation < 0) fail($sformatf("round %0d: no violation request for %0s", round, older.text()));
+    if (taken + 1 == violation) begin
+      both++;
+      if (requests_in(thread, violation) != 0) fail($sformatf("round %0d: snoop request sent beside the older violation",
+                                                             round));
+      if (!younger.killed || younger.commit_cycle >= 0) fail($sformatf("round %0d: %0s not killed by the violation's flush",
+                                                                      round, younger.text()));
+    end else if (taken + 1 < violation) begin
+      early++;
+      expect_named(younger, taken + 1);
+    end else begin
+      late++;
+    end
+    if (taken < violation && flight_of(thread, first + 2).value != new_value) begin
+      fail($sformatf("round %0d: %0s returned %h, another hart wrote %h in cycle %0d", round,
+                     flight_of(thread, first + 2).text(), flight_of(thread, first + 2).value, new_value, taken));
+    end
+  end
+  note($sformatf("notice before the violation request in %0d rounds, with it in %0d, after it in %0d", early, both,
+                 late));
+  if (both == 0 || early == 0 || late == 0) fail("the sweep did not place the notice before, with and after the violation");
+  snoop_finish(1);
+endtask
+
 task automatic run_snoop_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1163,6 +1251,7 @@ task automatic run_snoop_test(string name, output bit found);
     "snoop_head_cycle": test_snoop_head_cycle();
     "snoop_commit_before": test_snoop_commit_before();
     "snoop_head_fill": test_snoop_head_fill();
+    "violation_with_snoop": test_violation_with_snoop();
     default: found = 0;
   endcase
 endtask

@@ -112,7 +112,6 @@ its runs, so a listed run does not fail `make test`. In short:
 - Place and route has not reached routing, the reduced build is past 40,000
   cells, and the top-level test on the netlist has no result (see Place and
   route).
-- Four cover points of the test plan are never hit by the test list.
 
 ## Measured results
 
