@@ -523,21 +523,25 @@ the head load's line over that gap.
 * The hold keeps ``inval_ready_o`` low for a notice of the registered lines
   (the second line only for a load that crosses a line). The compare uses the
   registered lines and ``inval_i``, as the CSB's hold does.
-* The P3 result of the held entry is registered, and the hold ends in the cycle
-  after it, unless the answer was busy. A busy answer restarts the count. A
-  kill of the entry ends the hold, and so does the count at 32 cycles.
+* A pick of the held entry after the start sets a picked bit. The P3 result of
+  that pass is registered, and the hold ends in the cycle after it, unless the
+  answer was busy. A busy answer clears the bit and restarts the count. A result
+  of a pass picked before the start never ends the hold, and a start wins over
+  an end in one cycle. A kill of the entry ends the hold in the next cycle, and
+  so does the count at 32.
+* The miss table gives the line of the entry filled in the cycle, and the top
+  level holds a notice of that line in the fill cycle. This covers the one
+  cycle that the registered start misses.
 
 The registered record keeps the rob-head compare and the 64-entry select off
-the path from ``fill_valid_i`` and ``inval_i`` to ``inval_ready_o``. It costs
-the case in which the fill done comes with the load's own miss answer one cycle
-of hold, which needs another requester's MSHR on the line filled in exactly
-that cycle.
+the path from ``fill_valid_i`` and ``inval_i`` to ``inval_ready_o``.
 
 In strict mode the fill done comes in the thread's own slot f, the load is
-picked in f+1, reads in f+4 and reaches P3 in f+5, so the hold lasts 6 cycles
-and the assertion ``a_head_retry_in_time`` checks that count. In shared mode
-the pick can wait behind older loads of the other thread and the fair share,
-so only the 32-cycle limit applies.
+picked in f+1, reads in f+4 and reaches P3 in f+5, so the hold covers f to f+6.
+The count is 6 in f+6, and the assertion ``a_head_retry_in_time`` checks that
+the retry's result is seen then. In shared mode the pick can wait behind older
+loads of the other thread and the fair share, so only the 32-cycle limit
+applies, and the hold then covers f to f+32.
 
 Load pipes
 ~~~~~~~~~~

@@ -347,12 +347,16 @@ waiting thread is high over the hold.
 
 A head load that waits on a fill holds ready low for a notice of its line, and
 of both its lines when it crosses a line. The head load is the load that
-``rob_head_i`` names in the cycle before the fill done. The hold runs from the
-cycle of that fill done until the cycle after the load's retry has reached P3
-with an answer other than busy, for at most 32 cycles. A busy answer starts the
-32 cycles again. A flush of the load ends the hold. When the fill done falls in
+``rob_head_i`` names in the cycle before the fill done f. Its retry is its first
+pick after f. Ready is low for the line from f through the cycle after the
+retry's P3 cycle, and through f+32 at the latest. When the retry is answered
+busy, the load's next pick is the retry, and the hold and its limit start again
+from the cycle after the busy answer. A start of the hold wins over an end in the same cycle. A
+flush of the load ends the hold in the next cycle. When the fill done falls in
 the cycle of the load's own miss answer, the hold starts one cycle later.
 Notices of other lines are accepted during this hold.
+
+In the cycle of a fill done, ready is also low for a notice of the filled line.
 
 A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
 acts on the loads of its line in both threads. The two kinds act alike. A CSB
@@ -387,9 +391,10 @@ thread's lines while the lines stay in their threads' ways. The head-load hold
 starts with a fill done of its own thread and ends with its own load's retry,
 so its length depends only on that thread's traffic.
 
-``inval_ready_o`` can depend on the line on ``inval_i`` within the cycle. The
-cache must therefore present ``inval_valid_i`` and ``inval_i`` without looking at
-``inval_ready_o`` of the same cycle, or the two form a loop.
+``inval_ready_o`` can depend on the line on ``inval_i``, on ``fill_valid_i`` and
+on ``fill_mshr_i`` within the cycle. The cache must therefore present
+``inval_valid_i``, ``inval_i``, ``fill_valid_i`` and ``fill_mshr_i`` without
+looking at ``inval_ready_o`` of the same cycle, or they form a loop.
 
 Registers
 ~~~~~~~~~
@@ -561,12 +566,16 @@ fill done. A retry answered busy writes back 6 cycles after the busy answer
 in strict mode. A head load that misses therefore reaches its value at its
 first retry that is not answered busy and does not miss in the TLB, provided
 that the retry reads within the hold. In strict mode it always does, whatever
-the other thread does. In shared mode older loads of the other thread and the
-fair share (see Partition modes) can delay the retry's pick, and a retry that
-reads after the 32 cycles of the hold can be made to miss again. A head load
-that crosses a line and misses on both lines waits on one fill at a time, and
-its other line is not held while it waits, so a notice in that wait can make
-its retry miss again. The bound is not given for such a load.
+the other thread does, as long as the other thread does not fill the same
+line. Such a fill moves the line to the other thread's ways without a notice
+(see Partition modes), and the retry misses. The cache may answer any number of
+retries busy, so the bound holds only for a cache that does not. In shared mode
+older loads of the other thread and the fair share (see Partition modes) can
+delay the retry's pick, and a retry that reads after the hold has ended can be
+made to miss again, so no bound is given in shared mode. A head load that
+crosses a line and misses on both lines waits on one fill at a time, and its
+other line is not held while it waits, so a notice in that wait can make its
+retry miss again. The bound is not given for such a load.
 
 For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
 names in c, at every stage of the load (P2, P3, the strict-mode hold stage and
