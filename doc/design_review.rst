@@ -19,7 +19,8 @@ fixed in the specification, B-2, B-5, B-7 and the atomics part of B-11 in the
 specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL. A fourth
 reading covered the fixes of those findings together with the strict-mode
 invalidation port and cache rules, the one-write split store and the
-re-timed release and fill paths, with the findings C-1 to C-14.
+re-timed release and fill paths, with the findings C-1 to C-14. A fifth
+reading covered the head-load hold, with the findings D-1 to D-9.
 
 .. list-table::
    :header-rows: 1
@@ -646,3 +647,90 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Fixed in the design notes. The keep ends with the register update of
        the second half's transfer, so the entry is never granted in that cycle.
      - ``split_store_one_write``. Assertion ``a_open_not_granted`` in the CSB.
+   * - D-1
+     - A head load crosses from line A to line B, both absent. Its retry after
+       the fill of A hits on A and waits on B, the hold ends, and a notice of A
+       lands before the fill of B. The next retry misses on A, and the L2 can
+       repeat the pattern with the lines swapped.
+     - high
+     - Not fixed. Keeping the word of the half that hit in a register per
+       thread for the next pass would fix it, but it changes the load pipes'
+       P3 merge. A longer hold cannot, because the second fill has no bound.
+       The specification gives no bound for such a load.
+     - Known issue ``head-progress-crossing``. No test.
+   * - D-2
+     - The P3 answer that puts the head into its wait is a result of the held
+       entry. With the fill in the next cycle, an end rule that counts it
+       would start and end the hold in one cycle.
+     - high
+     - Fixed in the specification. The retry is the first pick after the
+       fill, and a start wins over an end in one cycle. The RTL already let a
+       start win. It now also ends the hold only on the result of a pass
+       picked after the start (the picked bit).
+     - ``snoop_head_join`` (the head joins a younger load's MSHR with its miss
+       answer swept up to the fill cycle, a notice in the cycle after the
+       fill). It was not run on the RTL before the picked bit.
+   * - D-3
+     - In shared mode the head's retry can be picked after the 32 cycles of
+       the hold (an owed pick delayed by the debt bit, or older loads of the
+       other thread when both threads are on misses), and the L2 can repeat
+       the notice each time.
+     - high
+     - Not fixed. The specification gives no bound in shared mode. A fix lets
+       the held head go ahead of the other thread on pipe 0, which is a change
+       of the issue unit's pick and of the fairness figures.
+     - Known issue ``head-progress-shared``. No test.
+   * - D-4
+     - Strict mode. The other thread fills the head's line one cycle after the
+       head's fill. The line moves to the other thread's ways without a
+       notice, and the head's retry misses in its own ways.
+     - medium
+     - Fixed in the specification by narrowing. The strict-mode bound holds
+       only when the other thread does not fill the same line, which is the
+       coupling through shared lines that the partition rules already allow.
+       The CSB's ownership hold has the same limit.
+     - Known issue ``head-progress-strict-shared-line``. No test.
+   * - D-5
+     - A fill in the read cycle of every retry makes it busy, so the head
+       never reads and the hold restarts with each busy answer.
+     - medium
+     - Fixed in the specification by narrowing. The bound holds only for a
+       cache that answers a bounded number of retries busy. No cache rule
+       bounds busy answers yet.
+     - Known issue ``head-progress-busy``. No test.
+   * - D-6
+     - The head's miss answer falls in the cycle of the fill done of the MSHR
+       it joins, so the hold starts one cycle later, and a notice of the line
+       in the fill cycle is not held.
+     - low
+     - Fixed in the specification and the RTL. A notice of the line of a
+       fill done is held in the fill cycle, from the miss table's filled line.
+     - ``snoop_head_join`` reaches the head's answer in the fill cycle. The
+       testbench's cache never presents a notice of a line in its fill cycle,
+       so the held notice itself is not exercised.
+   * - D-7
+     - The interface and the design gave the length of the hold one cycle
+       apart.
+     - low
+     - Fixed in the specification. Ready is low from f through the cycle after
+       the retry's P3, and through f+32 at the latest. In strict mode that is
+       f to f+6.
+     - ``snoop_head_fill`` (a notice due in f+6 of strict mode is taken in f+8,
+       the next slot after the hold). Assertion ``a_head_retry_in_time``.
+   * - D-8
+     - A flush kills the head in the cycle before its fill done or in that
+       cycle, and a hold starts for the killed load.
+     - low
+     - Fixed in the specification. The record and the start from a P3 result
+       already leave out a load killed in their cycle. A flush in the fill
+       cycle ends the hold in the next cycle, since the entry is no longer
+       live. A mode change needs an empty block, so no hold is open then.
+     - No directed test. The ``flush`` and ``strict`` random runs pass.
+   * - D-9
+     - ``inval_ready_o`` depends on ``fill_valid_i`` and ``fill_mshr_i`` in the
+       same cycle, and the cache's rules did not forbid deriving the fill from
+       ready.
+     - low
+     - Fixed in the specification. The cache must not derive ``fill_valid_i``
+       or ``fill_mshr_i`` from ``inval_ready_o`` of the same cycle.
+     - The testbench's cache decides its fill before it samples ready.

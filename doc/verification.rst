@@ -646,6 +646,12 @@ snoop_head_fill        A head load misses, and after every fill of its line a no
                        on both threads. The load must miss once and write back 4 (shared) or
                        5 (strict) cycles after the fill, and the notice is taken only after
                        the retry's read
+snoop_head_join        The head load joins an MSHR that a younger load of its thread took for
+                       its line, with its base swept so that its miss answer falls up to the
+                       fill cycle, on both threads. A notice of the line is due in the cycle
+                       after the fill. The head must not request the line again, must write
+                       back within 4 cycles of the fill, and its miss answer must fall in the
+                       cycle before the fill and in the fill cycle in some rounds
 violation_with_snoop   A store resolves late under a younger load of its word, and a notice
                        with another hart's write lands on the line of a still younger load 1 to
                        8 cycles after the store's base, on both threads. A notice before the

@@ -633,6 +633,7 @@ module blsu_lq
   line_addr_t [NumThreads-1:0]                head_line_q;
   logic       [NumThreads-1:0]                head_split_q;
   line_addr_t [NumThreads-1:0]                head_high_q;
+  logic       [NumThreads-1:0]                head_picked_d, head_picked_q;  // retry picked in the hold
   logic       [NumThreads-1:0]                head_result_d, head_result_q;
   logic       [NumThreads-1:0]                head_busy_d, head_busy_q;
   logic       [NumThreads-1:0]                head_gone;
@@ -688,10 +689,21 @@ module blsu_lq
     for (int unsigned t = 0; t < NumThreads; t++) begin
       head_gone[t] = !entry_live[head_index_q[t]] || entry_kill[head_index_q[t]];
 
+      // Only a pass picked after the start or the last busy answer is the retry. A start
+      // wins over an end in the same cycle.
+      head_picked_d[t] = head_picked_q[t] && !head_start[t] && !head_result_q[t];
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (pick_i[p].valid
+            && pick_i[p].index == (head_start[t] ? record_index_q[t] : head_index_q[t])) begin
+          head_picked_d[t] = 1'b1;
+        end
+      end
+
       head_result_d[t] = 1'b0;
       head_busy_d[t]   = 1'b0;
       for (int unsigned p = 0; p < LoadPipes; p++) begin
-        if (head_hold_q[t] && result_i[p].valid && result_i[p].index == head_index_q[t]) begin
+        if (head_hold_q[t] && head_picked_q[t] && result_i[p].valid
+            && result_i[p].index == head_index_q[t]) begin
           head_result_d[t] = 1'b1;
           head_busy_d[t]   = result_i[p].outcome == LoadWait && result_i[p].reason == WaitBusy;
         end
@@ -733,6 +745,7 @@ module blsu_lq
       record_late_q  <= '0;
       head_hold_q    <= '0;
       head_age_q     <= '0;
+      head_picked_q  <= '0;
       head_result_q  <= '0;
       head_busy_q    <= '0;
     end else begin
@@ -740,6 +753,7 @@ module blsu_lq
       record_late_q  <= record_late_d;
       head_hold_q    <= head_hold_d;
       head_age_q     <= head_age_d;
+      head_picked_q  <= head_picked_d;
       head_result_q  <= head_result_d;
       head_busy_q    <= head_busy_d;
     end

@@ -11,6 +11,8 @@ module blsu_miss
     input  mshr_req_t  [Requesters-1:0]                 req_i,
     output mshr_resp_t [Requesters-1:0]                 resp_o,
     output logic       [Requesters-1:0]                 fill_join_o,  // granted entry filled now
+    output logic                                        filled_o,  // a held entry is filled now
+    output line_addr_t                                  filled_line_o,
     output logic                                        miss_valid_o,
     output miss_req_t                                   miss_o,
     input  logic                                        miss_ready_i,
@@ -185,6 +187,9 @@ module blsu_miss
           && (!config_i.strict || (fill_owner == req_i[r].thread));
     end
   end
+
+  assign filled_o      = fill_held;
+  assign filled_line_o = fill_line;
 
   // ALLOCATION AND ANSWERS
   // Leaders that miss the table allocate in requester order, each within its thread's quota.

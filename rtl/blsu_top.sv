@@ -189,9 +189,16 @@ module blsu_top
   // SNOOP SOURCES
   logic                                                 csb_inval_ready;
   logic                                                 head_inval_hold;
+  logic                                                 mshr_filled;
+  line_addr_t                                           mshr_filled_line;
+  logic                                                 fill_inval_hold;
   logic                                                 inval_take;
 
-  assign inval_ready_o = csb_inval_ready && !atomic_inval_hold && !head_inval_hold;
+  // A notice of a line in the cycle of its fill done is held, so that a load that learns of
+  // the fill in that cycle still finds the line at its retry.
+  assign fill_inval_hold = mshr_filled && (inval_i.line == mshr_filled_line);
+  assign inval_ready_o = csb_inval_ready && !atomic_inval_hold && !head_inval_hold
+      && !fill_inval_hold;
   assign inval_take = inval_valid_i && inval_ready_o;
 
   // REGISTERS
@@ -541,6 +548,8 @@ module blsu_top
     .req_i         (mshr_req),
     .resp_o        (mshr_resp),
     .fill_join_o   (mshr_fill_join),
+    .filled_o      (mshr_filled),
+    .filled_line_o (mshr_filled_line),
     .miss_valid_o,
     .miss_o,
     .miss_ready_i,

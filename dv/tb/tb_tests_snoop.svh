@@ -1151,6 +1151,111 @@ task automatic test_snoop_head_fill();
   snoop_finish(1);
 endtask
 
+// The head load joins an MSHR that a younger load of its thread took for the
+// same line, with its base swept so that its miss answer falls from several
+// cycles before the fill done to that cycle. A notice of the line follows the
+// fill by one cycle. The head must miss at most once and write back 4 cycles
+// after the fill, also when its miss answer comes one cycle before the fill.
+task automatic test_snoop_head_join();
+  int just_before;
+  int with_fill;
+  snoop_setup();
+  snoop_start();
+  just_before = 0;
+  with_fill = 0;
+  for (int round = 0; round < 12; round++) begin
+    int thread;
+    int first;
+    int waited;
+    longint unsigned va;
+    longint unsigned pa;
+    longint unsigned line;
+    longint request;
+    longint fill;
+    longint answer;
+    longint taken;
+    tb_thread th;
+    tb_flight head;
+    thread = round % 2;
+    th = env.core.threads[thread];
+    va = env.normal_pages[thread][1] + longint'(round) * LineBytes;
+    pa = env.translate(thread, va);
+    line = pa >> LineOffW;
+    env.l1.set_line(line, LineAbsent);
+    first = program_size(thread);
+    env.add(thread, with_operands(env.load(va, SizeDouble), 1000, 0));
+    env.add(thread, env.load(va + 8, SizeDouble));
+    while (!th.incarnation.exists(first)) @(cycle_done);
+    head = flight_of(thread, first);
+
+    // the younger load's miss request, then the head's base swept against its fill
+    request = -1;
+    waited = 0;
+    while (request < 0) begin
+      @(cycle_done);
+      foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].line == line) request = env.l1.miss_log[index].cycle;
+      if (++waited > 100) fail($sformatf("round %0d: no miss request for %0s", round, snoop_line_text(line)));
+    end
+    wait_cycles(round / 2);
+    release_operands(thread, first, first);
+    th.ops[first].base_delay = OperandWithDispatch;
+
+    // a notice in the cycle after the fill
+    fill = -1;
+    waited = 0;
+    while (fill < 0) begin
+      foreach (env.l1.fill_log[index]) if (env.l1.fill_log[index].line == line && fill < 0) fill = env.l1.fill_log[index].cycle;
+      if (fill < 0) begin
+        @(cycle_done);
+        if (++waited > 100) fail($sformatf("round %0d: no fill of %0s", round, snoop_line_text(line)));
+      end
+    end
+    begin
+      tb_notice_t notice;
+      int seen;
+      seen = env.l1.inval_log.size();
+      notice.due = fill + 1;
+      notice.line = line;
+      notice.kind = InvalL2;
+      notice.write = 1;
+      notice.pa = pa;
+      notice.value = fresh_value(pa);
+      env.l1.directed.push_back(notice);
+      taken = -1;
+      waited = 0;
+      while (taken < 0) begin
+        @(cycle_done);
+        for (int index = seen; index < env.l1.inval_log.size(); index++) begin
+          if (env.l1.inval_log[index].line == line) taken = env.l1.inval_log[index].cycle;
+        end
+        if (++waited > HeadHoldCycles + 8) fail($sformatf("round %0d: notice for %0s never taken", round,
+                                                           snoop_line_text(line)));
+      end
+    end
+    wait_thread_idle(thread, 300, $sformatf("round %0d", round));
+
+    answer = first_read(pa, request) + 1;
+    note($sformatf("round %0d: thread %0d fill %0d, head's first answer %0d, notice taken %0d, writeback %0d", round,
+                   thread, fill, answer, taken, head.done_cycle));
+    if (answer > fill) fail($sformatf("round %0d: the head's first answer in cycle %0d came after the fill", round,
+                                      answer));
+    if (answer == fill - 1) just_before++;
+    if (answer == fill) with_fill++;
+    if (head.done_cycle > fill + 4) fail($sformatf("round %0d: %0s written back in cycle %0d, fill in cycle %0d", round,
+                                                  head.text(), head.done_cycle, fill));
+    foreach (env.l1.miss_log[index]) begin
+      if (env.l1.miss_log[index].line == line && env.l1.miss_log[index].cycle > request) begin
+        fail($sformatf("round %0d: %0s requested again in cycle %0d", round, snoop_line_text(line),
+                       env.l1.miss_log[index].cycle));
+      end
+    end
+  end
+  note($sformatf("%0d rounds with the head's miss answer one cycle before the fill, %0d in its cycle", just_before,
+                 with_fill));
+  if (just_before == 0 || with_fill == 0) fail("no round had the head's miss answer in the cycle before the fill and in it");
+  snoop_finish(1);
+endtask
+
 // A store resolves late under a younger load of its word, and a notice lands on
 // the line of a still younger load, swept over the cycles around the store's S3.
 // When both replay requests of the thread fall in one cycle, the violation
@@ -1251,6 +1356,7 @@ task automatic run_snoop_test(string name, output bit found);
     "snoop_head_cycle": test_snoop_head_cycle();
     "snoop_commit_before": test_snoop_commit_before();
     "snoop_head_fill": test_snoop_head_fill();
+    "snoop_head_join": test_snoop_head_join();
     "violation_with_snoop": test_violation_with_snoop();
     default: found = 0;
   endcase

@@ -104,9 +104,10 @@ its runs, so a listed run does not fail `make test`. In short:
   have passed on the present rules.
 - Review findings not yet fixed, each a row of `doc/design_review.rst`: the
   serialization of both threads' atomics in strict mode (B-3), head-load
-  progress under notices for a load that crosses a line and misses on both
-  lines (A-16), a partner on the bank of the other thread's atomics (C-4) and
-  fills that make the partner's reads busy (C-7).
+  progress under notices for a load that crosses a line, in shared mode, for a
+  line both threads fill in strict mode and under busy answers (D-1, D-3 to
+  D-5), a partner on the bank of the other thread's atomics (C-4) and fills
+  that make the partner's reads busy (C-7).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - Timing is not met and the present RTL has not been timed (see Timing).
 - Place and route has not reached routing, the reduced build is past 40,000
