@@ -653,11 +653,12 @@ snoop_head_join        The head load joins an MSHR that a younger load of its th
                        back within 4 cycles of the fill, and its miss answer must fall in the
                        cycle before the fill and in the fill cycle in some rounds
 violation_with_snoop   A store resolves late under a younger load of its word, and a notice
-                       with another hart's write lands on the line of a still younger load 1 to
-                       8 cycles after the store's base, on both threads. A notice before the
-                       violation request names the younger load. When both requests fall in
-                       one cycle, only the violation request is sent and its flush kills the
-                       younger load. Each placement must occur
+                       with another hart's write lands on the line of another load of the
+                       thread 1 to 8 cycles after the store's base, with that load younger and
+                       then older than the violating one, on both threads. A notice before the
+                       violation request names the other load. When both requests fall in one
+                       cycle, only the one naming the older load is sent and its flush kills
+                       both loads. Each placement must occur for both orders
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load, AMO,
@@ -1496,33 +1497,33 @@ Unit                 Cover points
 Results
 ~~~~~~~
 
-We measured the present RTL with every top-level run of ``dv/tests/tests.txt``
-and the program replays, 112 runs, all passing with the proof checks bound in.
-The runs were made in three batches on one build (the long measurement and
-sweep runs last), because the machine was shared. A later ``make test`` of the
-full list from a clean clone (137 runs with coverage data, after the atomics,
-split-access, strict-mode and fair-share fixes) followed by ``make coverage``
-gave:
+We measured the RTL with the head-load hold on one build, with every top-level
+run of ``dv/tests/tests.txt`` (134 runs) and the 18 program replays, and
+merged the data of the 145 runs that write it with ``make coverage``'s script.
+Every run passed except the 7 listed as known issues and ``snoop_head_join``,
+which failed in its own test code. The data of the six new directed runs is
+from a later build with the same RTL, on which all six passed, after that fix
+and the second order of ``violation_with_snoop``. ``make coverage``'s script
+passes on the merge:
 
 =======================  ================  ================
 File                     Lines             Branches
 =======================  ================  ================
 ``blsu_alloc_queue.sv``  98.0% (49/50)     100.0% (40/40)
-``blsu_atomic.sv``       98.2% (54/55)     100.0% (80/80)
 ``blsu_csr.sv``          100.0% (28/28)    92.9% (26/28)
 ``blsu_sq_entry.sv``     88.2% (15/17)     100.0% (36/36)
-total                    99.3% (592/596)   99.7% (612/614)
+total                    99.5% (612/615)   99.7% (626/628)
 =======================  ================  ================
 
 Every other RTL file is at 100% in both. The points not reached are:
 
 * the capped-pool credit of the SQ allocation queue (the LQ queue reaches it)
-* an atomic killed while armed for its first cache read
 * a zero written to an MSHR quota or a replay cap, which reads back as 1
 * the empty ``default`` arms of two ``case`` statements of the SQ entry, which
   cannot be reached and are not excluded
 
-Four cover points were never hit by that list. Each now has a directed run:
+Four cover points were never hit by the earlier list. Each now has a directed
+run:
 
 * ``blsu_atomic.c_kill_armed`` by ``atomic_kill_armed``. The core model never
   flushes an atomic at the head by interrupt or mispredict before it has
@@ -1535,13 +1536,14 @@ Four cover points were never hit by that list. Each now has a directed run:
   pipes, the CSB and the atomics unit) since the atomics unit got its own
   port, so the name counts one less than it checks.
 
-We ran the five new runs (these four and ``snoop_head_fill``) on one build and
-merged their data alone with ``make coverage``. The four points were hit 8,
-1, 2 and 1 times, and the new ``c_head_hold_started`` and
-``c_inval_head_held`` 60 and 54 times. Their ``target cover`` lines have left
-the known issues. The file figures above are from the full list before these
-runs, and the full list has not been run again with them, so the line point of
-the atomic killed while armed still stands as not reached there.
+In that merge the four points were hit 8, 1, 2 and 1 times, and the new
+``c_head_hold_started`` and ``c_inval_head_held`` 4,446 and 146 times. Their
+``target cover`` lines have left the known issues.
+
+``blsu_lq.c_snoop_beats_violation`` is no longer hit by the rest of the list,
+because the random runs that used to reach it by chance no longer do with the
+hold. The rounds of ``violation_with_snoop`` with the noticed load older than
+the violating one reach it on purpose (2 hits).
 
 The instrumented build needs more CPU time per run. ``random.1`` took 17.1 s
 of CPU against 7.6 s for a build without coverage and without the proof checks,

@@ -1257,26 +1257,39 @@ task automatic test_snoop_head_join();
 endtask
 
 // A store resolves late under a younger load of its word, and a notice lands on
-// the line of a still younger load, swept over the cycles around the store's S3.
-// When both replay requests of the thread fall in one cycle, the violation
-// request names the older load and is sent, the snoop request is dropped, and
-// the flush of the violation kills the younger load as well.
+// the line of another load of the thread, swept over the cycles around the
+// store's S3. The other load follows the violating load in even round pairs and
+// comes between the store and it in odd ones. When both replay requests of the
+// thread fall in one cycle, the request naming the older load is sent, the other
+// is dropped, and the flush of the sent one kills both loads. The formed
+// violation request is read from the LQ, because a dropped one never reaches the
+// port.
 task automatic test_violation_with_snoop();
-  int both;
+  int both[2];
   int early;
   int late;
+  longint formed[NumThreads][$];
   snoop_setup();
   start_with_predictor(0);
   fork
     snoop_monitor();
+    forever begin
+      @(cycle_done);
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (u_dut.u_lq.violation_request[thread]) formed[thread].push_back(cycle);
+      end
+    end
   join_none
-  both = 0;
+  both = '{0, 0};
   early = 0;
   late = 0;
-  for (int round = 0; round < 16; round++) begin
+  for (int round = 0; round < 32; round++) begin
     int thread;
+    int order;
     int offset;
     int first;
+    int violating;
+    int other;
     longint unsigned store_va;
     longint unsigned other_va;
     longint unsigned other_pa;
@@ -1285,21 +1298,25 @@ task automatic test_violation_with_snoop();
     longint taken;
     longint violation;
     tb_thread th;
-    tb_flight older;
-    tb_flight younger;
+    tb_flight load;
+    tb_flight marked;
     thread = round % 2;
-    offset = 1 + round / 2;
+    order = (round / 2) % 2;
+    offset = 1 + round / 4;
     th = env.core.threads[thread];
-    store_va = env.normal_pages[thread][0] + longint'(round * 4 + 2) * LineBytes + longint'(rng.range(0, 7) * 8);
-    other_va = env.normal_pages[thread][0] + longint'(round * 4 + 3) * LineBytes + longint'(rng.range(0, 7) * 8);
+    store_va = env.normal_pages[thread][0] + longint'((round * 2 + 2) % LinesPerPage) * LineBytes + longint'(rng.range(0, 7) * 8);
+    other_va = env.normal_pages[thread][0] + longint'((round * 2 + 3) % LinesPerPage) * LineBytes + longint'(rng.range(0, 7) * 8);
     other_pa = env.translate(thread, other_va);
     first = program_size(thread);
+    violating = order == 0 ? first + 1 : first + 2;
+    other = order == 0 ? first + 2 : first + 1;
     env.add(thread, with_operands(env.store(store_va, SizeDouble, rng.next()), 1000, OperandWithDispatch));
+    if (order == 1) env.add(thread, env.load(other_va, SizeDouble));
     env.add(thread, env.load(store_va, SizeDouble));
-    env.add(thread, env.load(other_va, SizeDouble));
+    if (order == 0) env.add(thread, env.load(other_va, SizeDouble));
     wait_done(thread, first + 1, first + 2, 100, $sformatf("round %0d loads", round));
-    older = flight_of(thread, first + 1);
-    younger = flight_of(thread, first + 2);
+    load = flight_of(thread, violating);
+    marked = flight_of(thread, other);
     wait_cycles(2);
 
     // store base in cycle base, notice from base + offset
@@ -1310,35 +1327,48 @@ task automatic test_violation_with_snoop();
     wait_thread_idle(thread, 300, $sformatf("round %0d", round));
 
     violation = -1;
-    foreach (violation_log[index]) begin
-      if (violation_log[index].thread == thread && violation_log[index].rob_id == older.rob_id &&
-          violation_log[index].cycle > base) begin
-        violation = violation_log[index].cycle;
-      end
-    end
-    note($sformatf("round %0d: thread %0d store base %0d, notice taken %0d, violation request %0d", round, thread,
-                   base, taken, violation));
-    if (violation < 0) fail($sformatf("round %0d: no violation request for %0s", round, older.text()));
-    if (taken + 1 == violation) begin
-      both++;
-      if (requests_in(thread, violation) != 0) fail($sformatf("round %0d: snoop request sent beside the older violation",
-                                                             round));
-      if (!younger.killed || younger.commit_cycle >= 0) fail($sformatf("round %0d: %0s not killed by the violation's flush",
-                                                                      round, younger.text()));
-    end else if (taken + 1 < violation) begin
+    foreach (formed[thread][index]) if (formed[thread][index] > base && violation < 0) violation = formed[thread][index];
+    note($sformatf("round %0d: thread %0d, other load %0s, store base %0d, notice taken %0d, violation request %0d",
+                   round, thread, order == 0 ? "younger" : "older", base, taken, violation));
+    if (taken + 1 < violation || violation < 0) begin
+      // the snoop request's flush kills the violating load first, or before its store resolves
       early++;
-      expect_named(younger, taken + 1);
+      expect_named(marked, taken + 1);
+    end else if (taken + 1 == violation) begin
+      both[order]++;
+      if (order == 0) begin
+        if (requests_in(thread, violation) != 0) fail($sformatf("round %0d: snoop request sent beside the older violation",
+                                                               round));
+        foreach (violation_log[index]) begin
+          if (violation_log[index].thread == thread && violation_log[index].cycle == violation &&
+              violation_log[index].rob_id != load.rob_id) begin
+            fail($sformatf("round %0d: violation request names ROB %h, not %0s", round, violation_log[index].rob_id,
+                           load.text()));
+          end
+        end
+      end else begin
+        expect_named(marked, violation);
+        foreach (violation_log[index]) begin
+          if (violation_log[index].thread == thread && violation_log[index].cycle == violation) begin
+            fail($sformatf("round %0d: violation request sent beside the older snoop request", round));
+          end
+        end
+      end
+      if (!load.killed || !marked.killed) fail($sformatf("round %0d: %0s and %0s not both killed", round, load.text(),
+                                                        marked.text()));
     end else begin
       late++;
     end
-    if (taken < violation && flight_of(thread, first + 2).value != new_value) begin
+    if (taken < violation && flight_of(thread, other).value != new_value) begin
       fail($sformatf("round %0d: %0s returned %h, another hart wrote %h in cycle %0d", round,
-                     flight_of(thread, first + 2).text(), flight_of(thread, first + 2).value, new_value, taken));
+                     flight_of(thread, other).text(), flight_of(thread, other).value, new_value, taken));
     end
   end
-  note($sformatf("notice before the violation request in %0d rounds, with it in %0d, after it in %0d", early, both,
-                 late));
-  if (both == 0 || early == 0 || late == 0) fail("the sweep did not place the notice before, with and after the violation");
+  note($sformatf("notice before the violation request in %0d rounds, with it in %0d (younger other load) and %0d (older), after it in %0d",
+                 early, both[0], both[1], late));
+  if (both[0] == 0 || both[1] == 0 || early == 0 || late == 0) begin
+    fail("the sweep did not place the notice before, with and after the violation for both orders");
+  end
   snoop_finish(1);
 endtask
 
