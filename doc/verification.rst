@@ -486,6 +486,18 @@ fence                  Stores, some to lines needing ownership, then FENCE RW,RW
 csr                    Reset values, unmapped addresses, clamping, read-only bits, a read in the
                        cycle after a write, a mode change there and back, a counter cleared by
                        a write while the other thread's stays
+csr_clear_event        Thread 0's load counter cleared in a cycle that brings it writebacks,
+                       during a stream of 400 hits. The counter must then hold exactly the
+                       loads written back from the write cycle on
+miss_all_alloc         Both threads at a quota of one MSHR, each held by a load miss, with the
+                       CSB's ownership request and an AMO's refused. A quota write lets both
+                       through, and two loads to absent lines on two banks reach P3 0 to 7
+                       cycles later, so in one round all four requesters allocate in one
+                       cycle with four MSHRs. One request per line, of the right kind
+atomic_kill_armed      An AMO at the head flushed in the cycle after its first armed cycle,
+                       while ``atomic_busy_o`` is low, in shared and strict mode on both
+                       threads. No read of its line up to the flush, one write after its
+                       second run
 dr3_cap_oldest         Thread 0 with ten loads waiting for forwarded store data and thread 1
                        with twelve loads waiting on misses, both at their replay cap, when
                        the base of thread 0's oldest load arrives last. That load must be
@@ -629,6 +641,24 @@ snoop_commit_before    A load commits in c-1, a load of another line waiting for
                        the head, and a younger load of the first load's line is written back.
                        Another hart's write is taken in c, and the request in c+1 must name
                        the younger load. Eight rounds
+snoop_head_fill        A head load misses, and after every fill of its line a notice for the
+                       line is presented 1 to 7 cycles later, in shared and then strict mode,
+                       on both threads. The load must miss once and write back 4 (shared) or
+                       5 (strict) cycles after the fill, and the notice is taken only after
+                       the retry's read
+snoop_head_join        The head load joins an MSHR that a younger load of its thread took for
+                       its line, with its base swept so that its miss answer falls up to the
+                       fill cycle, on both threads. A notice of the line is due in the cycle
+                       after the fill. The head must not request the line again, must write
+                       back within 4 cycles of the fill, and its miss answer must fall in the
+                       cycle before the fill and in the fill cycle in some rounds
+violation_with_snoop   A store resolves late under a younger load of its word, and a notice
+                       with another hart's write lands on the line of another load of the
+                       thread 1 to 8 cycles after the store's base, with that load younger and
+                       then older than the violating one, on both threads. A notice before the
+                       violation request names the other load. When both requests fall in one
+                       cycle, only the one naming the older load is sent and its flush kills
+                       both loads. Each placement must occur for both orders
 iss_replay             A program trace (``+trace=PATH``) replayed through thread 0, or with
                        ``+dual`` the same program on both threads on their own physical pages,
                        with the random delays and flushes of the random test. Each load, AMO,
@@ -1445,7 +1475,7 @@ Unit                 Cover points
                      ``c_violation_beats_snoop`` ``c_snoop_commit_skipped``
                      ``c_snoop_head_kept`` ``c_snoop_l2`` ``c_snoop_eviction``
                      ``c_snoop_write`` ``c_violation`` ``c_violation_dropped``
-                     ``c_violation_several`` ``c_operand_drop``
+                     ``c_violation_several`` ``c_operand_drop`` ``c_head_hold_started``
 ``blsu_lq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_wait`` ``c_store_wait_end``
                      ``c_kill_marked``
 ``blsu_sq``          ``c_xfer_second_half``
@@ -1461,42 +1491,59 @@ Unit                 Cover points
 ``blsu_atomic``      ``c_sc_fail`` ``c_miss_retry`` ``c_fill_in_grant_cycle``
                      ``c_both_wait_fill`` ``c_both_eligible`` ``c_kill_armed``
 ``blsu_csr``         ``c_mode_switch`` ``c_pending_blocked`` ``c_counter_clear_with_event``
+``blsu_top``         ``c_inval_head_held``
 ===================  ======================================================================
 
 Results
 ~~~~~~~
 
-We measured the present RTL with every top-level run of ``dv/tests/tests.txt``
-and the program replays, 112 runs, all passing with the proof checks bound in.
-The runs were made in three batches on one build (the long measurement and
-sweep runs last), because the machine was shared. A later ``make test`` of the
-full list from a clean clone (137 runs with coverage data, after the atomics,
-split-access, strict-mode and fair-share fixes) followed by ``make coverage``
-gave:
+We measured the RTL with the head-load hold on one build, with every top-level
+run of ``dv/tests/tests.txt`` (134 runs) and the 18 program replays, and
+merged the data of the 145 runs that write it with ``make coverage``'s script.
+Every run passed except the 7 listed as known issues and ``snoop_head_join``,
+which failed in its own test code. The data of the six new directed runs is
+from a later build with the same RTL, on which all six passed, after that fix
+and the second order of ``violation_with_snoop``. ``make coverage``'s script
+passes on the merge:
 
 =======================  ================  ================
 File                     Lines             Branches
 =======================  ================  ================
 ``blsu_alloc_queue.sv``  98.0% (49/50)     100.0% (40/40)
-``blsu_atomic.sv``       98.2% (54/55)     100.0% (80/80)
 ``blsu_csr.sv``          100.0% (28/28)    92.9% (26/28)
 ``blsu_sq_entry.sv``     88.2% (15/17)     100.0% (36/36)
-total                    99.3% (592/596)   99.7% (612/614)
+total                    99.5% (612/615)   99.7% (626/628)
 =======================  ================  ================
 
 Every other RTL file is at 100% in both. The points not reached are:
 
 * the capped-pool credit of the SQ allocation queue (the LQ queue reaches it)
-* an atomic killed while armed for its first cache read
 * a zero written to an MSHR quota or a replay cap, which reads back as 1
 * the empty ``default`` arms of two ``case`` statements of the SQ entry, which
   cannot be reached and are not excluded
 
-Four cover points are never hit by the list: ``blsu_atomic.c_kill_armed``,
-``blsu_csr.c_counter_clear_with_event``, ``blsu_lq.c_violation_beats_snoop``
-and ``blsu_miss.c_three_alloc``. Each has a ``target cover`` line in the known
-issues, and no test has yet been written for them. With those lines,
-``make coverage`` passes.
+Four cover points were never hit by the earlier list. Each now has a directed
+run:
+
+* ``blsu_atomic.c_kill_armed`` by ``atomic_kill_armed``. The core model never
+  flushes an atomic at the head by interrupt or mispredict before it has
+  completed, so only a directed flush in an armed cycle reaches the point.
+* ``blsu_csr.c_counter_clear_with_event`` by ``csr_clear_event``. The ``csr``
+  test clears its counter only once the block is quiet.
+* ``blsu_lq.c_violation_beats_snoop`` by ``violation_with_snoop``.
+* ``blsu_miss.c_three_alloc`` by ``miss_all_alloc``. The point needs every
+  requester of the miss table in one cycle, which has been four (both load
+  pipes, the CSB and the atomics unit) since the atomics unit got its own
+  port, so the name counts one less than it checks.
+
+In that merge the four points were hit 8, 1, 2 and 1 times, and the new
+``c_head_hold_started`` and ``c_inval_head_held`` 4,446 and 146 times. Their
+``target cover`` lines have left the known issues.
+
+``blsu_lq.c_snoop_beats_violation`` is no longer hit by the rest of the list,
+because the random runs that used to reach it by chance no longer do with the
+hold. The rounds of ``violation_with_snoop`` with the noticed load older than
+the violating one reach it on purpose (2 hits).
 
 The instrumented build needs more CPU time per run. ``random.1`` took 17.1 s
 of CPU against 7.6 s for a build without coverage and without the proof checks,

@@ -23,6 +23,7 @@ typedef struct {
 
 snoop_mark snoop_marks[$];
 snoop_request_t snoop_log[$];
+snoop_request_t violation_log[$];
 int snoop_requests[NumThreads];
 int snoop_inval_seen;
 int snoop_write_seen;
@@ -117,6 +118,7 @@ function automatic void snoop_request_check(int thread);
     end
   end
 
+  if (valid && request.reason == ReplayViolation) violation_log.push_back('{cycle, thread, request.rob_id});
   if (valid && request.reason == ReplaySnoop) begin
     snoop_requests[thread]++;
     snoop_log.push_back('{cycle, thread, request.rob_id});
@@ -1035,6 +1037,341 @@ task automatic test_snoop_commit_before();
   snoop_finish(1);
 endtask
 
+// A head load misses, and after every fill of its line a notice for the line is
+// presented from a cycle swept over the gap to the retry and past it. The hold
+// keeps the line until the retry, so the load must miss exactly once and write
+// back 4 cycles after the fill in shared mode and 5 in strict mode. The cache
+// cannot present a notice for a line it does not hold yet, so the sweep starts
+// in the cycle after the fill.
+localparam int HeadNoticeLast = 7;  // latest notice offset from the fill
+
+task automatic test_snoop_head_fill();
+  int held;
+  snoop_setup();
+  snoop_start();
+  held = 0;
+  for (int strict = 0; strict < 2; strict++) begin
+    if (strict == 1) set_mode(1);
+    for (int round = 0; round < 2 * HeadNoticeLast; round++) begin
+      int thread;
+      int offset;
+      int first;
+      int bound;
+      int misses;
+      int fills_seen;
+      int notices_seen;
+      int waited;
+      longint unsigned va;
+      longint unsigned pa;
+      longint unsigned line;
+      longint first_fill;
+      longint fill;
+      longint read;
+      longint presented;
+      longint taken;
+      tb_thread th;
+      tb_flight load;
+      thread = round % 2;
+      offset = 1 + round / 2;
+      bound = strict == 1 ? 5 : 4;
+      th = env.core.threads[thread];
+      va = env.normal_pages[thread][1] + longint'(strict * 2 * HeadNoticeLast + round) * LineBytes
+          + longint'(rng.range(0, 7) * 8);
+      pa = env.translate(thread, va);
+      line = pa >> LineOffW;
+      env.l1.set_line(line, LineAbsent);
+      first = program_size(thread);
+      env.add(thread, env.load(va, SizeDouble));
+      while (!th.incarnation.exists(first)) @(cycle_done);
+      load = flight_of(thread, first);
+
+      // a notice after every fill of the line, until the load is written back
+      misses = 0;
+      fills_seen = 0;
+      notices_seen = env.l1.inval_log.size();
+      first_fill = -1;
+      fill = -1;
+      waited = 0;
+      while (load.done_cycle < 0) begin
+        @(cycle_done);
+        misses = 0;
+        foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].line == line) misses++;
+        for (int index = 0; index < env.l1.fill_log.size(); index++) begin
+          if (env.l1.fill_log[index].line == line && env.l1.fill_log[index].cycle > fill) begin
+            tb_notice_t notice;
+            fill = env.l1.fill_log[index].cycle;
+            if (first_fill < 0) first_fill = fill;
+            fills_seen++;
+            notice.due = fill + offset;
+            notice.line = line;
+            notice.kind = round % 4 < 2 ? InvalL2 : InvalEvict;
+            notice.write = notice.kind == InvalL2;
+            notice.pa = pa;
+            notice.value = notice.write ? fresh_value(pa) : 0;
+            env.l1.directed.push_back(notice);
+          end
+        end
+        if (first_fill >= 0 && cycle > first_fill + bound) begin
+          fail($sformatf("%0s mode round %0d: %0s not written back %0d cycles after its fill in cycle %0d (%0d misses, %0d fills, notice %0d cycles after each fill)",
+                         strict ? "strict" : "shared", round, load.text(), bound, first_fill, misses, fills_seen, offset));
+        end
+        if (++waited > 200) fail($sformatf("round %0d: %0s never filled", round, load.text()));
+      end
+
+      // the notice of the fill is taken only after the retry has read
+      read = first_read(pa, first_fill + 1);
+      presented = first_fill + offset;
+      taken = -1;
+      waited = 0;
+      while (taken < 0) begin
+        for (int index = notices_seen; index < env.l1.inval_log.size(); index++) begin
+          if (env.l1.inval_log[index].line == line && taken < 0) taken = env.l1.inval_log[index].cycle;
+        end
+        if (taken < 0) begin
+          @(cycle_done);
+          if (++waited > HeadHoldCycles + 8) fail($sformatf("round %0d: notice for %0s never taken", round,
+                                                             snoop_line_text(line)));
+        end
+      end
+      note($sformatf("%0s mode round %0d: thread %0d fill %0d, retry read %0d, writeback %0d, notice due %0d taken %0d",
+                     strict ? "strict" : "shared", round, thread, first_fill, read, load.done_cycle, presented, taken));
+      if (misses != 1 || fills_seen != 1) fail($sformatf("round %0d: %0d misses and %0d fills for %0s", round, misses,
+                                                        fills_seen, load.text()));
+      if (load.done_cycle != first_fill + bound) fail($sformatf("round %0d: %0s written back in cycle %0d, fill in %0d",
+                                                              round, load.text(), load.done_cycle, first_fill));
+      if (read < 0 || taken <= read) begin
+        fail($sformatf("round %0d: notice taken in cycle %0d, retry read in cycle %0d", round, taken, read));
+      end
+      if (presented <= read && taken > presented) held++;
+      wait_thread_idle(thread, 300, $sformatf("round %0d", round));
+    end
+  end
+  note($sformatf("%0d notices held past their due cycle", held));
+  if (held == 0) fail("no notice was held");
+  snoop_finish(1);
+endtask
+
+// The head load joins an MSHR that a younger load of its thread took for the
+// same line, with its base swept so that its miss answer falls from several
+// cycles before the fill done to that cycle. A notice of the line follows the
+// fill by one cycle. The head must miss at most once and write back 4 cycles
+// after the fill, also when its miss answer comes one cycle before the fill.
+task automatic test_snoop_head_join();
+  int just_before;
+  int with_fill;
+  snoop_setup();
+  snoop_start();
+  just_before = 0;
+  with_fill = 0;
+  for (int round = 0; round < 12; round++) begin
+    int thread;
+    int first;
+    int waited;
+    longint unsigned va;
+    longint unsigned pa;
+    longint unsigned line;
+    longint request;
+    longint fill;
+    longint answer;
+    longint taken;
+    tb_thread th;
+    tb_flight head;
+    thread = round % 2;
+    th = env.core.threads[thread];
+    va = env.normal_pages[thread][1] + longint'(round) * LineBytes;
+    pa = env.translate(thread, va);
+    line = pa >> LineOffW;
+    env.l1.set_line(line, LineAbsent);
+    first = program_size(thread);
+    env.add(thread, with_operands(env.load(va, SizeDouble), 1000, 0));
+    env.add(thread, env.load(va + 8, SizeDouble));
+    while (!th.incarnation.exists(first)) @(cycle_done);
+    head = flight_of(thread, first);
+
+    // the younger load's miss request, then the head's base swept against its fill
+    request = -1;
+    waited = 0;
+    while (request < 0) begin
+      @(cycle_done);
+      foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].line == line) request = env.l1.miss_log[index].cycle;
+      if (++waited > 100) fail($sformatf("round %0d: no miss request for %0s", round, snoop_line_text(line)));
+    end
+    wait_cycles(round / 2);
+    release_operands(thread, first, first);
+    th.ops[first].base_delay = OperandWithDispatch;
+
+    // a notice in the cycle after the fill
+    fill = -1;
+    waited = 0;
+    while (fill < 0) begin
+      foreach (env.l1.fill_log[index]) if (env.l1.fill_log[index].line == line && fill < 0) fill = env.l1.fill_log[index].cycle;
+      if (fill < 0) begin
+        @(cycle_done);
+        if (++waited > 100) fail($sformatf("round %0d: no fill of %0s", round, snoop_line_text(line)));
+      end
+    end
+    begin
+      tb_notice_t notice;
+      int seen;
+      seen = env.l1.inval_log.size();
+      notice.due = fill + 1;
+      notice.line = line;
+      notice.kind = InvalL2;
+      notice.write = 1;
+      notice.pa = pa;
+      notice.value = fresh_value(pa);
+      env.l1.directed.push_back(notice);
+      taken = -1;
+      waited = 0;
+      while (taken < 0) begin
+        @(cycle_done);
+        for (int index = seen; index < env.l1.inval_log.size(); index++) begin
+          if (env.l1.inval_log[index].line == line) taken = env.l1.inval_log[index].cycle;
+        end
+        if (++waited > HeadHoldCycles + 8) fail($sformatf("round %0d: notice for %0s never taken", round,
+                                                           snoop_line_text(line)));
+      end
+    end
+    wait_thread_idle(thread, 300, $sformatf("round %0d", round));
+
+    answer = first_read(pa, request) + 1;
+    note($sformatf("round %0d: thread %0d fill %0d, head's first answer %0d, notice taken %0d, writeback %0d", round,
+                   thread, fill, answer, taken, head.done_cycle));
+    if (answer > fill) fail($sformatf("round %0d: the head's first answer in cycle %0d came after the fill", round,
+                                      answer));
+    if (answer == fill - 1) just_before++;
+    if (answer == fill) with_fill++;
+    if (head.done_cycle > fill + 4) fail($sformatf("round %0d: %0s written back in cycle %0d, fill in cycle %0d", round,
+                                                  head.text(), head.done_cycle, fill));
+    foreach (env.l1.miss_log[index]) begin
+      if (env.l1.miss_log[index].line == line && env.l1.miss_log[index].cycle > request) begin
+        fail($sformatf("round %0d: %0s requested again in cycle %0d", round, snoop_line_text(line),
+                       env.l1.miss_log[index].cycle));
+      end
+    end
+  end
+  note($sformatf("%0d rounds with the head's miss answer one cycle before the fill, %0d in its cycle", just_before,
+                 with_fill));
+  if (just_before == 0 || with_fill == 0) fail("no round had the head's miss answer in the cycle before the fill and in it");
+  snoop_finish(1);
+endtask
+
+// A store resolves late under a younger load of its word, and a notice lands on
+// the line of another load of the thread, swept over the cycles around the
+// store's S3. The other load follows the violating load in even round pairs and
+// comes between the store and it in odd ones. When both replay requests of the
+// thread fall in one cycle, the request naming the older load is sent, the other
+// is dropped, and the flush of the sent one kills both loads. The formed
+// violation request is read from the LQ, because a dropped one never reaches the
+// port.
+task automatic test_violation_with_snoop();
+  int both[2];
+  int early;
+  int late;
+  longint formed[NumThreads][$];
+  snoop_setup();
+  start_with_predictor(0);
+  fork
+    snoop_monitor();
+    forever begin
+      @(cycle_done);
+      for (int thread = 0; thread < NumThreads; thread++) begin
+        if (u_dut.u_lq.violation_request[thread]) formed[thread].push_back(cycle);
+      end
+    end
+  join_none
+  both = '{0, 0};
+  early = 0;
+  late = 0;
+  for (int round = 0; round < 32; round++) begin
+    int thread;
+    int order;
+    int offset;
+    int first;
+    int violating;
+    int other;
+    longint unsigned store_va;
+    longint unsigned other_va;
+    longint unsigned other_pa;
+    longint unsigned new_value;
+    longint base;
+    longint taken;
+    longint violation;
+    tb_thread th;
+    tb_flight load;
+    tb_flight marked;
+    thread = round % 2;
+    order = (round / 2) % 2;
+    offset = 1 + round / 4;
+    th = env.core.threads[thread];
+    store_va = env.normal_pages[thread][0] + longint'((round * 2 + 2) % LinesPerPage) * LineBytes + longint'(rng.range(0, 7) * 8);
+    other_va = env.normal_pages[thread][0] + longint'((round * 2 + 3) % LinesPerPage) * LineBytes + longint'(rng.range(0, 7) * 8);
+    other_pa = env.translate(thread, other_va);
+    first = program_size(thread);
+    violating = order == 0 ? first + 1 : first + 2;
+    other = order == 0 ? first + 2 : first + 1;
+    env.add(thread, with_operands(env.store(store_va, SizeDouble, rng.next()), 1000, OperandWithDispatch));
+    if (order == 1) env.add(thread, env.load(other_va, SizeDouble));
+    env.add(thread, env.load(store_va, SizeDouble));
+    if (order == 0) env.add(thread, env.load(other_va, SizeDouble));
+    wait_done(thread, first + 1, first + 2, 100, $sformatf("round %0d loads", round));
+    load = flight_of(thread, violating);
+    marked = flight_of(thread, other);
+    wait_cycles(2);
+
+    // store base in cycle base, notice from base + offset
+    release_operands(thread, first, first);
+    base = cycle + 1;
+    th.ops[first].base_delay = OperandWithDispatch;
+    take_notice(other_pa >> LineOffW, InvalL2, 1, other_pa, base + offset, taken, new_value);
+    wait_thread_idle(thread, 300, $sformatf("round %0d", round));
+
+    violation = -1;
+    foreach (formed[thread][index]) if (formed[thread][index] > base && violation < 0) violation = formed[thread][index];
+    note($sformatf("round %0d: thread %0d, other load %0s, store base %0d, notice taken %0d, violation request %0d",
+                   round, thread, order == 0 ? "younger" : "older", base, taken, violation));
+    if (taken + 1 < violation || violation < 0) begin
+      // the snoop request's flush kills the violating load first, or before its store resolves
+      early++;
+      expect_named(marked, taken + 1);
+    end else if (taken + 1 == violation) begin
+      both[order]++;
+      if (order == 0) begin
+        if (requests_in(thread, violation) != 0) fail($sformatf("round %0d: snoop request sent beside the older violation",
+                                                               round));
+        foreach (violation_log[index]) begin
+          if (violation_log[index].thread == thread && violation_log[index].cycle == violation &&
+              violation_log[index].rob_id != load.rob_id) begin
+            fail($sformatf("round %0d: violation request names ROB %h, not %0s", round, violation_log[index].rob_id,
+                           load.text()));
+          end
+        end
+      end else begin
+        expect_named(marked, violation);
+        foreach (violation_log[index]) begin
+          if (violation_log[index].thread == thread && violation_log[index].cycle == violation) begin
+            fail($sformatf("round %0d: violation request sent beside the older snoop request", round));
+          end
+        end
+      end
+      if (!load.killed || !marked.killed) fail($sformatf("round %0d: %0s and %0s not both killed", round, load.text(),
+                                                        marked.text()));
+    end else begin
+      late++;
+    end
+    if (taken < violation && flight_of(thread, other).value != new_value) begin
+      fail($sformatf("round %0d: %0s returned %h, another hart wrote %h in cycle %0d", round,
+                     flight_of(thread, other).text(), flight_of(thread, other).value, new_value, taken));
+    end
+  end
+  note($sformatf("notice before the violation request in %0d rounds, with it in %0d (younger other load) and %0d (older), after it in %0d",
+                 early, both[0], both[1], late));
+  if (both[0] == 0 || both[1] == 0 || early == 0 || late == 0) begin
+    fail("the sweep did not place the notice before, with and after the violation for both orders");
+  end
+  snoop_finish(1);
+endtask
+
 task automatic run_snoop_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1048,6 +1385,9 @@ task automatic run_snoop_test(string name, output bit found);
     "snoop_random": test_snoop_random();
     "snoop_head_cycle": test_snoop_head_cycle();
     "snoop_commit_before": test_snoop_commit_before();
+    "snoop_head_fill": test_snoop_head_fill();
+    "snoop_head_join": test_snoop_head_join();
+    "violation_with_snoop": test_violation_with_snoop();
     default: found = 0;
   endcase
 endtask
