@@ -94,6 +94,7 @@ class tb_l1;
   bit miss_held;  // strict mode: a request not taken, due again in its owner's next slot
   miss_req_t miss_held_req;
   longint miss_held_cycle;
+  longint fill_not_before[longint unsigned];  // per line, no fill done before this cycle (tests only)
   bit miss_last_valid;
   thread_t miss_last_thread;
   longint unsigned last_own_line;
@@ -298,6 +299,7 @@ class tb_l1;
       for (int index = 0; index < MshrEntries; index++) begin
         if (mshr[index].busy && mshr[index].due <= cycle && !fill_blocked(mshr[index].line) &&
             memory.fill_allowed(this, index) && (!slot.strict || mshr[index].thread == slot.owner) &&
+            !(fill_not_before.exists(mshr[index].line) && cycle < fill_not_before[mshr[index].line]) &&
             (pick < 0 || mshr[index].due < mshr[pick].due)) begin
           pick = index;
         end
@@ -546,7 +548,9 @@ class tb_l1;
         fail($sformatf("miss request on MSHR %0d, which already has a request outstanding", index));
       end
       for (int other = 0; other < MshrEntries; other++) begin
-        if (mshr[other].busy && other != index && mshr[other].line == miss_req.line) begin
+        // Strict mode never joins a miss of the other thread, so each thread may have the line outstanding.
+        if (mshr[other].busy && other != index && mshr[other].line == miss_req.line &&
+            !(slot.strict && mshr[other].thread != miss_req.thread)) begin
           fail($sformatf("miss request for line %h on MSHR %0d while MSHR %0d has one outstanding",
                          longint'(miss_req.line) << LineOffW, index, other));
         end

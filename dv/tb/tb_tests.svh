@@ -2558,6 +2558,7 @@ task automatic run_test();
       if (!found) run_atomic2_test(test_name, found);
       if (!found) run_split_test(test_name, found);
       if (!found) run_fair_test(test_name, found);
+      if (!found) run_review_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase
