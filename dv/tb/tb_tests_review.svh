@@ -365,12 +365,12 @@ task automatic test_review_head_join();
 endtask
 
 // HEAD 3
-// Shared mode. Thread 0 streams loads that miss, most of them crossing a word, so
-// it goes on misses and its owed picks set the debt bit, while thread 1 takes both
+// Shared mode. Thread 0 streams loads that miss, one per line and each crossing a
+// word, so it goes on misses and its owed picks set the debt bit, while thread 1 takes both
 // pipes with hit loads. After every fill of the line of thread 0's head load a
-// notice of that line is presented at once and held until taken. The notice must
-// never be taken before the head's retry has read, so the retry cannot miss.
-localparam int OwedLoads = 240;
+// notice of that line is presented at once and held until taken. The hold must
+// keep the line until the head's retry has read, so no head needs a second fill.
+localparam int OwedLoads = 120;
 localparam int OwedPartnerLoads = 9000;
 localparam longint unsigned OwedMissVa = 64'h2000_0000;
 
@@ -381,9 +381,7 @@ endfunction
 task automatic test_review_head_owed();
   longint unsigned va;
   longint named[2];  // head at the end of the last two cycles, named[1] is rob_head_i of the cycle before
-  int retry_most;
   int seen;
-  int taken_seen;
   int held_fills;
   int late_retries;
   int most;
@@ -402,13 +400,11 @@ task automatic test_review_head_owed();
   env.tlb.set_capacity(1024);
   foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
 
-  // thread 0 crosses a word in every word but the last of a line
-  va = OwedMissVa;
+  // Only the head reads its line, so its reads are told apart from the others.
+  va = OwedMissVa + 4;
   for (int index = 0; index < OwedLoads; index++) begin
-    int word;
-    word = int'((va >> WordOffW) & (Banks - 1));
-    env.add(0, with_operands(env.load(va + (word == Banks - 1 ? 0 : 4), SizeDouble), OperandWithDispatch, 0));
-    va += WordBytes;
+    env.add(0, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
+    va += LineBytes;
   end
   for (int index = 0; index < OwedPartnerLoads; index++) begin
     env.add(1, with_operands(env.load(env.normal_pages[1][rng.range(0, 2)] + longint'(rng.range(0, PageBytes / 8 - 1) * 8),
@@ -417,12 +413,10 @@ task automatic test_review_head_owed();
   start();
 
   seen = 0;
-  taken_seen = 0;
   held_fills = 0;
   late_retries = 0;
   most = 0;
   named = '{-1, -1};
-  retry_most = 0;
   while (!env.core.threads[0].finished()) begin
     tb_thread th;
     @(cycle_done);
@@ -437,25 +431,21 @@ task automatic test_review_head_owed();
       head = th.incarnation[int'(named[1])];
       if (head.op.op != OpLoad || head.done_cycle >= 0 || fill.cycle != cycle) continue;
       if (review_head_line(head) != fill.line) continue;
+      begin
+        longint missed;
+        missed = review_line_read(fill.line, 0, head.dispatch_cycle);
+        if (missed < 0 || missed >= fill.cycle) continue;
+      end
       held_fills++;
+      foreach (waiting[index]) begin
+        if (waiting[index] == head) begin
+          fail($sformatf("head %0s needs another fill of line %h in cycle %0d after its fill in cycle %0d",
+                         head.text(), fill.line << LineOffW, fill.cycle, waiting_fill[index]));
+        end
+      end
       waiting.push_back(head);
       waiting_fill.push_back(fill.cycle);
       review_notice(fill.line, fill.cycle + 1, 0, 0);
-    end
-
-    // each notice must follow the waiting head's retry
-    for (; taken_seen < env.l1.inval_log.size(); taken_seen++) begin
-      for (int index = 0; index < waiting.size(); index++) begin
-        longint retry;
-        if (review_head_line(waiting[index]) != env.l1.inval_log[taken_seen].line) continue;
-        retry = review_line_read(review_head_line(waiting[index]), 0, waiting_fill[index] + 1);
-        if (retry - waiting_fill[index] > retry_most) retry_most = int'(retry - waiting_fill[index]);
-        if (retry < 0 || retry >= env.l1.inval_log[taken_seen].cycle) begin
-          fail($sformatf("notice of line %h taken in cycle %0d, before the retry of the head %0s filled in cycle %0d (retry read %0d)",
-                         env.l1.inval_log[taken_seen].line << LineOffW, env.l1.inval_log[taken_seen].cycle,
-                         waiting[index].text(), waiting_fill[index], retry));
-        end
-      end
     end
 
     // writeback bound
@@ -478,8 +468,8 @@ task automatic test_review_head_owed();
     named[1] = named[0];
     named[0] = th.rob.size() > 0 ? th.rob[0].index : -1;
   end
-  note($sformatf("%0d fills of a waiting head's line, retry read at most %0d cycles after the fill, %0d heads written back more than 4 cycles after it, the latest %0d",
-                 held_fills, retry_most, late_retries, most));
+  note($sformatf("%0d fills of a waiting head's line, %0d heads written back more than 4 cycles after it, the latest %0d",
+                 held_fills, late_retries, most));
   if (held_fills == 0) fail("no fill of a waiting head's line, so the case was not reached");
   drop_unissued(1);
   finish_checks();
