@@ -66,7 +66,7 @@ function automatic void review_amo_progress(int thread, int first, int last, lon
   end
 endfunction
 
-// F1
+// E-1
 // Both threads stream AMOs to their own words of one line in strict mode, with
 // ownership fills in the requester's next owned cycle, which moves the line between
 // the threads' ways. Each AMO must complete within AmoBound cycles of its turn.
@@ -102,7 +102,7 @@ task automatic test_review_amo_streams();
   pass();
 endtask
 
-// F2
+// E-2
 // Thread 1 spins with loads on a lock word that sits in its ways while thread 0
 // releases the lock with an amoswap. The swap must complete within AmoBound cycles
 // of its dispatch, and thread 1 must read the old value and then only the new one.
@@ -216,7 +216,7 @@ function automatic int review_misses(longint unsigned line, longint after);
   return count;
 endfunction
 
-// HEAD 1
+// D-1
 // A crossing head load of thread 0 misses on lines A and B. The L2 fills the two
 // lines apart and removes the one present while the other is outstanding, with its
 // notice 6 cycles after the fill. The load must be written back at most 4 cycles
@@ -279,7 +279,7 @@ task automatic test_review_head_crossing();
   snoop_finish(1);
 endtask
 
-// HEAD 2
+// D-2
 // A younger load has the MSHR of line X, and the head load joins it in P3 in cycle
 // p. The fill done comes in p (the registered-copy case) or in p+1, and after every
 // fill of X a notice of X with another hart's write is presented 1 to 3 cycles later.
@@ -364,7 +364,7 @@ task automatic test_review_head_join();
   snoop_finish(1);
 endtask
 
-// HEAD 3
+// D-3
 // Shared mode. Thread 0 streams loads that miss, one per line and each crossing a
 // word, so it goes on misses and its owed picks set the debt bit, while thread 1 takes both
 // pipes with hit loads. After every fill of the line of thread 0's head load a
