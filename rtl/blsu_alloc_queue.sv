@@ -25,7 +25,7 @@ module blsu_alloc_queue
 
   localparam int unsigned Half = Entries / NumThreads;
   localparam int unsigned Pool = Entries - NumThreads * Reserve;
-  localparam int unsigned CappedHeld = Reserve;  // most a capped thread takes beside its partner
+  localparam int unsigned CapHeadroom = Reserve;  // pool entries a capped thread leaves free
   localparam int unsigned Candidates = LanesPerThread;
   localparam int unsigned WideW = CountW + 1;
 
@@ -152,9 +152,8 @@ module blsu_alloc_queue
   // NEXT CREDITS
   wide_count_t [NumThreads-1:0] owed;
   wide_count_t [NumThreads-1:0] share;
-  wide_count_t [NumThreads-1:0] uncapped;
-  wide_count_t [NumThreads-1:0] cap_room;
-  logic [NumThreads-1:0] partner_active;  // partner holds an entry, from the registers
+  wide_count_t cap_room;
+  wide_count_t [NumThreads-1:0] capped_share;
   wide_count_t [NumThreads-1:0] available;
   wide_count_t free_count;
   wide_count_t pool_free;
@@ -187,24 +186,22 @@ module blsu_alloc_queue
     end
 
     // Capped pool share
-    // The cap applies only while the partner holds an entry. It is read from held_q to
-    // keep it off the release path into the credits.
+    // A capped thread borrows only while more than CapHeadroom pool entries are free. Beside
+    // an idle partner that holds it to half the pool, so a partner that starts late still
+    // finds its share without waiting for the capped thread's misses to drain.
+    cap_room = (pool_free > WideW'(CapHeadroom)) ? pool_free - WideW'(CapHeadroom) : '0;
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      partner_active[thread] = held_q[NumThreads-1-thread] != '0;
-      uncapped[thread] = owed[thread] + share[thread];
-      cap_room[thread] = (held_d[thread] < CountW'(CappedHeld))
-          ? WideW'(CappedHeld) - WideW'(held_d[thread]) : '0;
+      capped_share[thread] = (share[thread] < cap_room) ? share[thread] : cap_room;
     end
 
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       if (strict_i) begin
         available[thread] = (held_d[thread] < CountW'(Half))
             ? WideW'(Half) - WideW'(held_d[thread]) : '0;
-      end else if (pool_cap_i[thread] && partner_active[thread]
-                   && (cap_room[thread] < uncapped[thread])) begin
-        available[thread] = cap_room[thread];
+      end else if (pool_cap_i[thread]) begin
+        available[thread] = owed[thread] + capped_share[thread];
       end else begin
-        available[thread] = uncapped[thread];
+        available[thread] = owed[thread] + share[thread];
       end
       credit_one_d[thread] = !mode_pending_i && (available[thread] >= WideW'(1));
       credit_two_d[thread] = !mode_pending_i && (available[thread] >= WideW'(2));
@@ -251,18 +248,24 @@ module blsu_alloc_queue
     end else begin
       shared_credit_q <= !strict_i && !mode_pending_i;
       strict_credit_q <= strict_i && !mode_pending_i;
-      capped_credit_q <= strict_i ? '0 : pool_cap_i & partner_active;
+      capped_credit_q <= strict_i ? '0 : pool_cap_i;
     end
   end
 
   wide_count_t pool_used;
+  wide_count_t [NumThreads-1:0] owed_q;  // reserve entries not held, from the registers
+  int pool_free_q;  // unheld pool entries behind this cycle's credits
 
   always_comb begin
     pool_used = '0;
+    pool_free_q = int'(Entries);
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       if (held_q[thread] > CountW'(Reserve)) begin
         pool_used = pool_used + WideW'(held_q[thread]) - WideW'(Reserve);
       end
+      owed_q[thread] = (held_q[thread] < CountW'(Reserve))
+          ? WideW'(Reserve) - WideW'(held_q[thread]) : '0;
+      pool_free_q = pool_free_q - int'(held_q[thread]) - int'(owed_q[thread]);
     end
   end
 
@@ -282,11 +285,11 @@ module blsu_alloc_queue
                  !shared_credit_q || (held_q[thread] + CountW'(2) > CountW'(Reserve))
                  || credit_two_q[thread])
     `BLSU_ASSERT(CappedPoolOne,
-                 !capped_credit_q[thread] || (held_q[thread] < CountW'(CappedHeld))
-                 || !credit_one_q[thread])
+                 !capped_credit_q[thread] || !credit_one_q[thread] || (owed_q[thread] != '0)
+                 || (pool_free_q > int'(CapHeadroom)))
     `BLSU_ASSERT(CappedPoolTwo,
-                 !capped_credit_q[thread] || (held_q[thread] + CountW'(2) <= CountW'(CappedHeld))
-                 || !credit_two_q[thread])
+                 !capped_credit_q[thread] || !credit_two_q[thread] || (owed_q[thread] >= WideW'(2))
+                 || (pool_free_q >= int'(CapHeadroom) + 2 - int'(owed_q[thread])))
     `BLSU_ASSERT(StrictHalfOne,
                  !strict_credit_q || (held_q[thread] >= CountW'(Half)) || credit_one_q[thread])
     `BLSU_ASSERT(

@@ -13,6 +13,7 @@ module blsu_atomic
     input  rob_id_t        [NumThreads-1:0]                     rob_head_i,
     input  logic           [NumThreads-1:0][   CommitLanes-1:0] commit_valid_i,
     input  alloc_tag_t     [NumThreads-1:0][   CommitLanes-1:0] commit_tag_i,
+    input  logic           [NumThreads-1:0]                     arm_ok_i,  // fair-share gate of a new start
     output logic                                                pick_block_o,
     output logic                                                cache_rd_valid_o,
     output cache_rd_req_t                                       cache_rd_o,
@@ -165,6 +166,7 @@ module blsu_atomic
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
+          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t])
           && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]))
           && (!config_i.strict || (slot_thread_i == thread_t'(t)));
     end

@@ -17,9 +17,13 @@ module blsu_issue
     input  lq_vec_t                                           lq_pending_i,
     input  lq_vec_t                                           lq_capped_i,
     input  logic         [NumThreads-1:0]                     miss_waiting_i,
+    input  logic                                              fill_valid_i,
+    input  mshr_idx_t                                         fill_mshr_i,
     input  logic                                              atomic_hold_i,  // pick cycle before the atomic's read
     input  thread_t                                           atomic_thread_i,
     input  logic         [     BankW-1:0]                     atomic_bank_i,
+    input  logic         [NumThreads-1:0][         BankW-1:0] atomic_request_bank_i,
+    output logic         [NumThreads-1:0]                     atomic_arm_ok_o,
     input  sq_vec_t                                           sta_ready_i,
     input  sq_vec_t                                           sq_thread_i,
     /* verilator lint_off UNUSEDSIGNAL */  // valid, outcome and reason only
@@ -197,22 +201,39 @@ module blsu_issue
   localparam int unsigned FairWindow = 16;  // owed a pick after this many cycles
   localparam int unsigned FairCountW = $clog2(FairWindow);
 
-  // A thread goes on misses by rate. A cycle with a miss outcome of the thread in P3 adds
-  // MissWeight to its score and each clean first-time write-back takes one away, so the
-  // score passes MissWeight only at more than one miss per MissWeight clean loads. Replays
-  // are left out. A load counts at its P3 outcome, so the first load of a new line shows
-  // its miss before the loads behind it can count. A thread on misses stays there while
-  // miss_waiting_i is set, to avoid releasing a held-back backlog into age order.
+  // A thread goes on misses by rate. Each first-time load's P3 outcome takes one from its
+  // score, and a wait on an MSHR the thread is not yet waiting on adds MissWeight, so the
+  // score passes MissWeight only at more than one new miss in MissWeight first-time loads.
+  // Loads that join a miss already counted, and replays, count no miss, so a line's miss
+  // counts once however many of its loads wait on the fill. A wait for a free MSHR counts
+  // when the load's replay gets one. The counted vector is cleared by the fill, one cycle
+  // late like the outcomes, so a load joining in the fill cycle is not counted twice.
+  // A load that read the cache in its line's fill cycle misses again after the fill and
+  // takes a new MSHR. To keep that from counting the line twice, a wait on the line the
+  // thread counted last adds nothing.
+  // A thread on misses stays there while miss_waiting_i is set, to avoid releasing a
+  // held-back backlog into age order.
   localparam int unsigned MissWeight = 128;
   localparam int unsigned ScoreMax = 2 * MissWeight;
   localparam int unsigned ScoreW = $clog2(ScoreMax + 1);
+  localparam int unsigned NewMissW = $clog2(LoadPipes + 1);
 
   logic [NumThreads-1:0][ScoreW-1:0] miss_score_d, miss_score_q;
-  logic [NumThreads-1:0][ScoreW:0] score_sum;
-  logic [NumThreads-1:0] miss_in_p3;
-  logic [NumThreads-1:0][PickCountW-1:0] clean_in_p3;  // first-time picks written back
-  logic [NumThreads-1:0] miss_result_q;
-  logic [NumThreads-1:0][PickCountW-1:0] clean_result_q;
+  logic [NumThreads-1:0][ScoreW+NewMissW-1:0] score_sum;
+  logic [LoadPipes-1:0] miss_in_p3;  // waits on an MSHR
+  logic [NumThreads-1:0][PickCountW-1:0] first_in_p3;  // first-time outcomes
+  logic [LoadPipes-1:0] miss_result_q;
+  thread_t [LoadPipes-1:0] miss_thread_q;
+  mshr_idx_t [LoadPipes-1:0] miss_mshr_q;
+  logic [NumThreads-1:0][PickCountW-1:0] first_result_q;
+  logic fill_valid_q;
+  mshr_idx_t fill_mshr_q;
+  logic [NumThreads-1:0][MshrEntries-1:0] counted_d, counted_q;  // MSHRs already scored
+  line_addr_t [LoadPipes-1:0] miss_line_q;
+  line_addr_t [NumThreads-1:0] last_line_d, last_line_q;  // line of the last counted miss
+  logic [NumThreads-1:0] last_line_valid_d, last_line_valid_q;
+  logic [LoadPipes-1:0] new_miss;
+  logic [NumThreads-1:0][NewMissW-1:0] new_misses;
   logic [NumThreads-1:0] on_misses;
   logic [NumThreads-1:0] on_misses_q;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
@@ -223,6 +244,7 @@ module blsu_issue
   logic [NumThreads-1:0] yielding;
   logic [NumThreads-1:0] owed;
   logic [NumThreads-1:0] owed_pick;  // yielding thread ahead on pipe 0 this cycle
+  logic [NumThreads-1:0] fill_quiet;  // yielding thread held to owed picks
   logic reordered;
   thread_t pipe0_first;
   thread_t pipe1_first;
@@ -265,21 +287,27 @@ module blsu_issue
   lq_vec_t eligible_pipe1;
   lq_vec_t pipe0_only;
   lq_vec_t on_atomic_bank;
+  lq_vec_t quiet_pipe0;  // held off pipe 0 unless owed
+  lq_vec_t quiet_pipe1;
 
+  // The quiet masks come from flops, like the atomic's held cycle, so they join the
+  // ready vector in the same AND as before
   always_comb begin
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
       first_time_allowed[entry] = lq_replay_i[entry] | oldest_pending[entry]
           | ~at_cap[lq_thread_i[entry]];
+      quiet_pipe1[entry] = fill_quiet[lq_thread_i[entry]];
+      quiet_pipe0[entry] = fill_quiet[lq_thread_i[entry]] && !owed[lq_thread_i[entry]];
     end
     eligible_any   = lq_ready_i & lq_in_slot & first_time_allowed;
-    eligible_pipe0 = eligible_any & ~{LqEntries{atomic_hold_i}};
+    eligible_pipe0 = eligible_any & ~({LqEntries{atomic_hold_i}} | quiet_pipe0);
 
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
       pipe0_only[entry] = one_below_cap[lq_thread_i[entry]] & ~lq_replay_i[entry]
           & ~oldest_pending[entry];
       on_atomic_bank[entry] = atomic_hold_i && (lq_bank_i[entry] == atomic_bank_i);
     end
-    eligible_pipe1 = eligible_any & ~pipe0_only & ~lq_split_i & ~on_atomic_bank;
+    eligible_pipe1 = eligible_any & ~(pipe0_only | lq_split_i | on_atomic_bank | quiet_pipe1);
   end
 
   // PIPE 0
@@ -456,17 +484,12 @@ module blsu_issue
   // P3 OUTCOMES
   // The results come late in the cycle, so they are registered before they reach the count
   always_comb begin
-    miss_in_p3  = '0;
-    clean_in_p3 = '0;
+    first_in_p3 = '0;
     for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
-      if (p3_valid[pipe] && load_result_i[pipe].valid) begin
-        if ((load_result_i[pipe].outcome == LoadWait)
-            && (load_result_i[pipe].reason inside {WaitMiss, WaitNoMshr})) begin
-          miss_in_p3[p3_thread[pipe]] = 1'b1;
-        end
-        if ((load_result_i[pipe].outcome == LoadDone) && p3_first[pipe]) begin
-          clean_in_p3[p3_thread[pipe]] = clean_in_p3[p3_thread[pipe]] + 1'b1;
-        end
+      miss_in_p3[pipe] = p3_valid[pipe] && load_result_i[pipe].valid
+          && (load_result_i[pipe].outcome == LoadWait) && (load_result_i[pipe].reason == WaitMiss);
+      if (p3_valid[pipe] && load_result_i[pipe].valid && p3_first[pipe]) begin
+        first_in_p3[p3_thread[pipe]] = first_in_p3[p3_thread[pipe]] + 1'b1;
       end
     end
   end
@@ -474,10 +497,48 @@ module blsu_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_result_q  <= '0;
-      clean_result_q <= '0;
+      miss_thread_q  <= '0;
+      miss_mshr_q    <= '0;
+      miss_line_q    <= '0;
+      first_result_q <= '0;
+      fill_valid_q   <= 1'b0;
+      fill_mshr_q    <= '0;
     end else begin
-      miss_result_q  <= miss_in_p3;
-      clean_result_q <= clean_in_p3;
+      miss_result_q <= miss_in_p3;
+      for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
+        miss_thread_q[pipe] <= thread_t'(p3_thread[pipe]);
+        miss_mshr_q[pipe]   <= load_result_i[pipe].wake_tag[MshrIdxW-1:0];
+        miss_line_q[pipe]   <= load_result_i[pipe].pa[PaW-1:LineOffW];
+      end
+      first_result_q <= first_in_p3;
+      fill_valid_q   <= fill_valid_i;
+      fill_mshr_q    <= fill_mshr_i;
+    end
+  end
+
+  // NEW MISSES
+  always_comb begin
+    new_misses = '0;
+    counted_d = counted_q;
+    last_line_d = last_line_q;
+    last_line_valid_d = last_line_valid_q;
+    for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
+      new_miss[pipe] = miss_result_q[pipe] && !counted_d[miss_thread_q[pipe]][miss_mshr_q[pipe]]
+          && !(last_line_valid_d[miss_thread_q[pipe]]
+               && (last_line_d[miss_thread_q[pipe]] == miss_line_q[pipe]));
+      if (miss_result_q[pipe]) begin
+        counted_d[miss_thread_q[pipe]][miss_mshr_q[pipe]] = 1'b1;
+      end
+      if (new_miss[pipe]) begin
+        new_misses[miss_thread_q[pipe]] = new_misses[miss_thread_q[pipe]] + 1'b1;
+        last_line_d[miss_thread_q[pipe]] = miss_line_q[pipe];
+        last_line_valid_d[miss_thread_q[pipe]] = 1'b1;
+      end
+    end
+    if (fill_valid_q) begin
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        counted_d[thread][fill_mshr_q] = 1'b0;
+      end
     end
   end
 
@@ -486,15 +547,15 @@ module blsu_issue
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       on_misses[thread] = (miss_score_q[thread] > ScoreW'(MissWeight))
           || (on_misses_q[thread] && miss_waiting_i[thread]);
-      score_sum[thread] = {1'b0, miss_score_q[thread]}
-          + (miss_result_q[thread] ? (ScoreW + 1)'(MissWeight) : '0);
-      if (score_sum[thread] <= (ScoreW + 1)'(clean_result_q[thread])) begin
+      score_sum[thread] = (ScoreW + NewMissW)'(miss_score_q[thread])
+          + (ScoreW + NewMissW)'(new_misses[thread]) * (ScoreW + NewMissW)'(MissWeight);
+      if (score_sum[thread] <= (ScoreW + NewMissW)'(first_result_q[thread])) begin
         miss_score_d[thread] = '0;
-      end else if (score_sum[thread] - (ScoreW + 1)'(clean_result_q[thread])
-                   >= (ScoreW + 1)'(ScoreMax)) begin
+      end else if (score_sum[thread] - (ScoreW + NewMissW)'(first_result_q[thread])
+                   >= (ScoreW + NewMissW)'(ScoreMax)) begin
         miss_score_d[thread] = ScoreW'(ScoreMax);
       end else begin
-        miss_score_d[thread] = ScoreW'(score_sum[thread] - (ScoreW + 1)'(clean_result_q[thread]));
+        miss_score_d[thread] = ScoreW'(score_sum[thread] - (ScoreW + NewMissW)'(first_result_q[thread]));
       end
     end
 
@@ -522,12 +583,18 @@ module blsu_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       miss_score_q <= '0;
+      counted_q    <= '0;
+      last_line_q  <= '0;
+      last_line_valid_q <= '0;
       on_misses_q  <= '0;
       yield_q      <= '0;
       idle_q       <= '0;
       split_debt_q <= '0;
     end else begin
       miss_score_q <= miss_score_d;
+      counted_q    <= counted_d;
+      last_line_q  <= last_line_d;
+      last_line_valid_q <= last_line_valid_d;
       on_misses_q  <= on_misses;
       yield_q      <= yield_d;
       idle_q       <= idle_d;
@@ -536,6 +603,75 @@ module blsu_issue
   end
 
   assign fair_yield_o = yield_q;
+
+  // FILL QUIET
+  // A fill may make every read of its cycle busy, the partner's too. After a fill of a line
+  // it waited on, the thread on misses gets only its owed picks for FillQuiet cycles, which
+  // keeps its fills near one in every eight owed picks on a sequential stream.
+  localparam int unsigned FillQuiet = 128;
+  localparam int unsigned QuietW = $clog2(FillQuiet);
+
+  logic [NumThreads-1:0][QuietW-1:0] quiet_d, quiet_q;  // cycles left
+  logic [NumThreads-1:0] own_fill;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      own_fill[thread] = fill_valid_q && counted_q[thread][fill_mshr_q];
+      if (own_fill[thread]) begin
+        quiet_d[thread] = QuietW'(FillQuiet - 1);
+      end else if (quiet_q[thread] != '0) begin
+        quiet_d[thread] = quiet_q[thread] - 1'b1;
+      end else begin
+        quiet_d[thread] = '0;
+      end
+      fill_quiet[thread] = yielding[thread] && (quiet_q[thread] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else begin
+      quiet_q <= quiet_d;
+    end
+  end
+
+  // ATOMIC ARMING
+  // A held cycle leaves a partner whose loads are all on the atomic's bank no pick at all.
+  // The budget gains one per cycle up to HoldBudgetMax and each held cycle spends
+  // FairWindow, and an atomic whose bank has a ready load of the other thread arms only on
+  // a full budget. An ownership miss then holds twice in about 2 * FairWindow cycles. The
+  // start with the fill an atomic waits on is not gated, so the fill hold never grows.
+  localparam int unsigned HoldBudgetMax = 2 * FairWindow;
+  localparam int unsigned BudgetW = $clog2(HoldBudgetMax + 1);
+
+  logic [BudgetW-1:0] hold_budget_d, hold_budget_q;
+  logic [NumThreads-1:0] bank_contested;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      bank_contested[thread] = |(lq_ready_i & lq_of_thread[NumThreads-1-thread]
+          & lq_on_bank[atomic_request_bank_i[thread]]);
+      atomic_arm_ok_o[thread] = config_i.strict || !bank_contested[thread]
+          || (hold_budget_q == BudgetW'(HoldBudgetMax));
+    end
+
+    if (atomic_hold_i) begin
+      hold_budget_d = (hold_budget_q > BudgetW'(FairWindow)) ? hold_budget_q - BudgetW'(FairWindow) : '0;
+    end else if (hold_budget_q != BudgetW'(HoldBudgetMax)) begin
+      hold_budget_d = hold_budget_q + 1'b1;
+    end else begin
+      hold_budget_d = hold_budget_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_budget_q <= BudgetW'(HoldBudgetMax);
+    end else begin
+      hold_budget_q <= hold_budget_d;
+    end
+  end
 
   // STORE-ADDRESS PIPE
   sq_vec_t sta_onehot;
@@ -636,6 +772,14 @@ module blsu_issue
       OneFirstTimePickBelowCap,
       !load_pick_o[1].valid || !load_pick_o[0].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
   `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
+  `BLSU_ASSERT(HoldBudgetBound, hold_budget_q <= BudgetW'(HoldBudgetMax))
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_quiet
+    `BLSU_ASSERT(QuietOffPipeOne,
+                 !fill_quiet[thread] || !load_pick_o[1].valid || (pick_thread[1] != 1'(thread)))
+    `BLSU_ASSERT(QuietOwedOnPipeZero,
+                 !fill_quiet[thread] || !load_pick_o[0].valid || (pick_thread[0] != 1'(thread))
+                 || owed[thread])
+  end
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_score
     `BLSU_ASSERT(MissScoreBound, miss_score_q[thread] <= ScoreW'(ScoreMax))
   end

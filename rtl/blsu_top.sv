@@ -175,6 +175,8 @@ module blsu_top
   atomic_req_t  [NumThreads-1:0]                        atomic_req;
   atomic_done_t                                         atomic_done;
   logic                                                 pick_block;
+  logic [NumThreads-1:0][BankW-1:0]                     atomic_request_bank;
+  logic [NumThreads-1:0]                                atomic_arm_ok;
   logic                                                 atomic_rd_valid;
   cache_rd_req_t                                        atomic_rd;
   atomic_write_t                                        atomic_write;
@@ -238,6 +240,10 @@ module blsu_top
   );
 
   // ISSUE
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_atomic_bank
+    assign atomic_request_bank[thread] = atomic_req[thread].pa[LineOffW-1:WordOffW];
+  end
+
   blsu_issue u_issue (
     .clk_i,
     .rst_ni,
@@ -252,9 +258,13 @@ module blsu_top
     .lq_pending_i   (lq_pending),
     .lq_capped_i    (lq_capped),
     .miss_waiting_i (miss_waiting),
+    .fill_valid_i,
+    .fill_mshr_i,
     .atomic_hold_i  (pick_block),
     .atomic_thread_i (atomic_rd.thread),
     .atomic_bank_i  (atomic_rd.pa[LineOffW-1:WordOffW]),
+    .atomic_request_bank_i (atomic_request_bank),
+    .atomic_arm_ok_o (atomic_arm_ok),
     .sta_ready_i    (sta_ready),
     .sq_thread_i    (sq_thread),
     .load_result_i  (load_result),
@@ -506,6 +516,7 @@ module blsu_top
     .rob_head_i,
     .commit_valid_i,
     .commit_tag_i,
+    .arm_ok_i         (atomic_arm_ok),
     .pick_block_o     (pick_block),
     .cache_rd_valid_o (atomic_rd_valid),
     .cache_rd_o       (atomic_rd),

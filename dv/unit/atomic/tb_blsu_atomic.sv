@@ -58,6 +58,7 @@ module tb_blsu_atomic;
       .rob_head_i,
       .commit_valid_i,
       .commit_tag_i,
+      .arm_ok_i        ('1),
       .pick_block_o,
       .cache_rd_valid_o,
       .cache_rd_o,

@@ -11,6 +11,8 @@ module tb_blsu_issue;
   localparam int unsigned FairCycles = 800;
   localparam int unsigned MissWeight = 128;  // score of a miss cycle, on misses above it
   localparam int unsigned ScoreMax = 2 * MissWeight;
+  localparam int unsigned FillQuiet = 128;  // owed picks only after the thread's own fill
+  localparam int unsigned HoldBudgetMax = 2 * FairWindow;  // held-cycle budget of the atomics
 
   // CLOCK AND RESET
   logic clk_i;
@@ -33,9 +35,13 @@ module tb_blsu_issue;
   lq_vec_t lq_pending_i;
   lq_vec_t lq_capped_i;
   logic [NumThreads-1:0] miss_waiting_i;
+  logic fill_valid_i;
+  mshr_idx_t fill_mshr_i;
   logic atomic_hold_i;
   thread_t atomic_thread_i;
   logic [BankW-1:0] atomic_bank_i;
+  logic [NumThreads-1:0][BankW-1:0] atomic_request_bank_i;
+  logic [NumThreads-1:0] atomic_arm_ok_o;
   sq_vec_t sta_ready_i;
   sq_vec_t sq_thread_i;
   load_result_t [LoadPipes-1:0] load_result_i;
@@ -60,9 +66,13 @@ module tb_blsu_issue;
     .lq_pending_i,
     .lq_capped_i,
     .miss_waiting_i,
+    .fill_valid_i,
+    .fill_mshr_i,
     .atomic_hold_i,
     .atomic_thread_i,
     .atomic_bank_i,
+    .atomic_request_bank_i,
+    .atomic_arm_ok_o,
     .sta_ready_i,
     .sq_thread_i,
     .load_result_i,
@@ -86,11 +96,24 @@ module tb_blsu_issue;
   logic [LqEntries-1:0][BankW-1:0] lq_entry_bank;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
-  int unsigned miss_score[NumThreads];  // miss cycles weighed against clean first-time results
+  int unsigned miss_score[NumThreads];  // new misses weighed against first-time results
   logic [NumThreads-1:0] on_misses_before;  // on misses in the cycle before
   logic [NumThreads-1:0] split_debt;  // last owed pick crossed its word
-  logic [NumThreads-1:0] miss_result_before;  // P3 results of the cycle before
-  int unsigned clean_result_before[NumThreads];
+  logic [LoadPipes-1:0] miss_result_before;  // P3 waits on an MSHR in the cycle before
+  int unsigned miss_thread_before[LoadPipes];
+  int unsigned miss_mshr_before[LoadPipes];
+  int unsigned first_result_before[NumThreads];
+  logic fill_before;
+  int unsigned fill_mshr_before;
+  logic [NumThreads-1:0][MshrEntries-1:0] mshr_counted;  // MSHRs already in the score
+  longint unsigned miss_line_before[LoadPipes];
+  longint unsigned last_line[NumThreads];  // line of the last counted miss
+  logic [NumThreads-1:0] last_line_valid;
+  longint unsigned next_line;  // fresh line of the directed misses
+  int unsigned quiet_cycles[NumThreads];  // owed picks only while above zero and yielding
+  int unsigned hold_budget;
+  int unsigned next_mshr;  // fresh MSHR of the directed misses
+  longint unsigned next_mshr_cycle;
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
@@ -143,6 +166,9 @@ module tb_blsu_issue;
   int unsigned seen_held_owed;
   int unsigned seen_split_owed;
   int unsigned seen_rare_miss;
+  int unsigned seen_same_line;
+  int unsigned seen_quiet_block;
+  int unsigned seen_arm_refused;
 
   typedef struct {
     logic pipe0_valid;
@@ -163,6 +189,8 @@ module tb_blsu_issue;
     int oldest_pending[NumThreads];
     logic pipe0_split;
     logic [NumThreads-1:0] window_over;
+    logic [NumThreads-1:0] quiet;
+    logic [NumThreads-1:0] arm_ok;
   } expect_t;
 
   expect_t expected;
@@ -235,9 +263,10 @@ module tb_blsu_issue;
   // the capped count plus the thread's picks of the cycle before, and a cycle in
   // which the cap differs from the cycle before counts as at the cap.
   // A thread is on misses while its score is above MissWeight, or while it was on misses
-  // in the cycle before and has miss_waiting_i set. A cycle with a miss result of the thread
-  // adds MissWeight to the score and each written-back first-time pick takes one away,
-  // within 0 and ScoreMax, from the second cycle after P3. In shared mode a thread that
+  // in the cycle before and has miss_waiting_i set. A wait on an MSHR that the thread has
+  // not yet counted adds MissWeight to the score and each first-time result takes one
+  // away, within 0 and ScoreMax, from the second cycle after P3. A fill clears the MSHR's
+  // counted bit one cycle late. In shared mode a thread that
   // was on misses in the cycle before, beside a thread that was not, goes behind every load
   // of the other thread. Once it has gone FairWindow - 1 cycles without a pick it goes ahead
   // on pipe 0, and stays behind on pipe 1. An owed pick of a crossing load skips the next
@@ -246,6 +275,7 @@ module tb_blsu_issue;
   function automatic expect_t predict();
     expect_t result;
     lq_vec_t eligible;
+    lq_vec_t pipe0_candidates;
     lq_vec_t pipe1_candidates;
     sq_vec_t store_candidates;
     int pick;
@@ -269,6 +299,20 @@ module tb_blsu_issue;
       result.yielding[thread] = yield_state[thread] && !config_i.strict;
       result.window_over[thread] = idle_cycles[thread] == FairWindow - 1;
       result.owed[thread] = result.window_over[thread] && !split_debt[thread];
+      result.quiet[thread] = result.yielding[thread] && quiet_cycles[thread] != 0;
+    end
+
+    // An atomic arms on a bank with a ready load of the other thread only on a full budget
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      logic contested;
+      contested = 1'b0;
+      for (int entry = 0; entry < lq_size; entry++) begin
+        if (lq_ready_i[entry] && int'(lq_thread_i[entry]) != thread
+            && lq_bank_i[entry] == atomic_request_bank_i[thread]) begin
+          contested = 1'b1;
+        end
+      end
+      result.arm_ok[thread] = config_i.strict || !contested || hold_budget == HoldBudgetMax;
     end
 
     eligible = '0;
@@ -297,7 +341,14 @@ module tb_blsu_issue;
       end
     end
 
-    pick = atomic_hold_i ? -1 : first_lq(eligible, result.pipe0_class);
+    // After its own fill the thread on misses gets only owed picks
+    pipe0_candidates = eligible;
+    for (int entry = 0; entry < lq_size; entry++) begin
+      int thread;
+      thread = int'(lq_thread_i[entry]);
+      if (result.quiet[thread] && !result.owed[thread]) pipe0_candidates[entry] = 1'b0;
+    end
+    pick = atomic_hold_i ? -1 : first_lq(pipe0_candidates, result.pipe0_class);
     result.pipe0_valid = pick >= 0;
     result.pipe0_index = (pick >= 0) ? pick : 0;
     result.pipe0_split = result.pipe0_valid && lq_split_i[result.pipe0_index];
@@ -307,7 +358,7 @@ module tb_blsu_issue;
       for (int entry = 0; entry < lq_size; entry++) begin
         int thread;
         thread = int'(lq_thread_i[entry]);
-        pipe1_candidates[entry] = eligible[entry] && !lq_split_i[entry]
+        pipe1_candidates[entry] = eligible[entry] && !lq_split_i[entry] && !result.quiet[thread]
             && !(result.pipe0_valid && lq_bank_i[entry] == lq_bank_i[result.pipe0_index])
             && !(atomic_hold_i && lq_bank_i[entry] == atomic_bank_i)
             && !(result.one_below[thread] && !lq_replay_i[entry]
@@ -351,6 +402,14 @@ module tb_blsu_issue;
           "load_split_o %0d, model %0d", load_split_o, expected.pipe0_split));
     check(fair_yield_o == yield_state, $sformatf(
           "fair_yield_o %b, model %b", fair_yield_o, yield_state));
+    check(atomic_arm_ok_o == expected.arm_ok, $sformatf(
+          "atomic_arm_ok_o %b, model %b", atomic_arm_ok_o, expected.arm_ok));
+    if (expected.arm_ok != '1) seen_arm_refused++;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (expected.quiet[thread] && !expected.owed[thread] && expected.has_eligible[thread]) begin
+        seen_quiet_block++;
+      end
+    end
     check(sta_pick_o.valid == expected.sta_valid, $sformatf(
           "store pick valid %0d, model %0d", sta_pick_o.valid, expected.sta_valid));
     if (expected.sta_valid) begin
@@ -535,8 +594,9 @@ module tb_blsu_issue;
     load_result_t [LoadPipes-1:0] results;
     int leaves_of[NumThreads];
     logic [NumThreads-1:0] on_misses;
-    logic [NumThreads-1:0] miss_of;
-    int clean_of[NumThreads];
+    logic [LoadPipes-1:0] miss_of;
+    int first_of[NumThreads];
+    int new_of[NumThreads];
     logic [LoadPipes-1:0] pick_first;
     #1;
     compare_age();
@@ -545,18 +605,21 @@ module tb_blsu_issue;
     results = load_result_i;
     for (int thread = 0; thread < NumThreads; thread++) begin
       leaves_of[thread] = 0;
-      clean_of[thread]  = 0;
+      first_of[thread]  = 0;
+      new_of[thread]    = 0;
     end
     miss_of = '0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       pick_first[pipe] = picks[pipe].valid && !lq_replay_i[picks[pipe].index];
       if (results[pipe].valid && results[pipe].outcome == LoadDone) begin
         leaves_of[lq_thread_i[results[pipe].index]]++;
-        if (history_first[p3_depth()][pipe]) clean_of[lq_thread_i[results[pipe].index]]++;
+      end
+      if (results[pipe].valid && history_first[p3_depth()][pipe]) begin
+        first_of[lq_thread_i[results[pipe].index]]++;
       end
       if (results[pipe].valid && results[pipe].outcome == LoadWait
-          && results[pipe].reason inside {WaitMiss, WaitNoMshr}) begin
-        miss_of[lq_thread_i[results[pipe].index]] = 1'b1;
+          && results[pipe].reason == WaitMiss) begin
+        miss_of[pipe] = 1'b1;
       end
     end
     @(posedge clk_i);
@@ -614,6 +677,48 @@ module tb_blsu_issue;
       end
     end
     if (inserts == NumThreads * LanesPerThread) seen_four_inserts++;
+    // A fill of an MSHR the thread counted starts its quiet time, from the counts before
+    // this cycle's waits
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (fill_before && mshr_counted[thread][fill_mshr_before]) begin
+        quiet_cycles[thread] = FillQuiet - 1;
+      end else if (quiet_cycles[thread] != 0) begin
+        quiet_cycles[thread]--;
+      end
+    end
+    if (atomic_hold_i) begin
+      hold_budget = (hold_budget > FairWindow) ? hold_budget - FairWindow : 0;
+    end else if (hold_budget < HoldBudgetMax) begin
+      hold_budget++;
+    end
+
+    // A wait counts once per MSHR, and not at all on the line counted last
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      int thread;
+      thread = miss_thread_before[pipe];
+      if (!miss_result_before[pipe]) continue;
+      if (!mshr_counted[thread][miss_mshr_before[pipe]]) begin
+        if (last_line_valid[thread] && last_line[thread] == miss_line_before[pipe]) begin
+          seen_same_line++;
+        end else begin
+          new_of[thread]++;
+          last_line[thread] = miss_line_before[pipe];
+          last_line_valid[thread] = 1'b1;
+        end
+      end
+      mshr_counted[thread][miss_mshr_before[pipe]] = 1'b1;
+    end
+    if (fill_before) begin
+      for (int thread = 0; thread < NumThreads; thread++) mshr_counted[thread][fill_mshr_before] = 1'b0;
+    end
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      miss_result_before[pipe] = miss_of[pipe];
+      miss_thread_before[pipe] = lq_thread_i[results[pipe].index];
+      miss_mshr_before[pipe] = int'(results[pipe].wake_tag[MshrIdxW-1:0]);
+      miss_line_before[pipe] = longint'(results[pipe].pa >> LineOffW);
+    end
+    fill_before = fill_valid_i;
+    fill_mshr_before = int'(fill_mshr_i);
     for (int thread = 0; thread < NumThreads; thread++) begin
       logic picked;
       int score;
@@ -634,16 +739,15 @@ module tb_blsu_issue;
       on_misses[thread] = miss_score[thread] > MissWeight
           || (on_misses_before[thread] && miss_waiting_i[thread]);
       if (on_misses[thread] && miss_score[thread] <= MissWeight) seen_miss_clear++;
-      score = int'(miss_score[thread]) - int'(clean_result_before[thread]);
-      if (miss_result_before[thread]) score += MissWeight;
+      score = int'(miss_score[thread]) - int'(first_result_before[thread])
+          + new_of[thread] * int'(MissWeight);
       if (score < 0) score = 0;
       if (score > ScoreMax) score = ScoreMax;
-      if (miss_result_before[thread] && miss_score[thread] == 0 && score <= MissWeight) begin
+      if (new_of[thread] != 0 && miss_score[thread] == 0 && score <= MissWeight) begin
         seen_rare_miss++;
       end
       miss_score[thread] = score;
-      miss_result_before[thread]  = miss_of[thread];
-      clean_result_before[thread] = clean_of[thread];
+      first_result_before[thread] = first_of[thread];
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
       yield_state[thread] = !config_i.strict && on_misses[thread] && !on_misses[1-thread];
@@ -673,6 +777,7 @@ module tb_blsu_issue;
     end
     @(negedge clk_i);
     lane_alloc_i = '0;
+    fill_valid_i = 1'b0;
   endtask
 
   task automatic apply_reset();
@@ -693,12 +798,23 @@ module tb_blsu_issue;
     sq_live = '0;
     yield_state = '0;
     miss_result_before = '0;
+    fill_before = 1'b0;
+    fill_mshr_before = 0;
+    mshr_counted = '0;
+    last_line_valid = '0;
+    hold_budget = HoldBudgetMax;
+    next_mshr = 0;
+    next_mshr_cycle = '1;
+    fill_valid_i = 1'b0;
+    fill_mshr_i = '0;
     on_misses_before = '0;
     split_debt = '0;
     ahead_split = '0;
     for (int thread = 0; thread < NumThreads; thread++) begin
       miss_score[thread] = 0;
-      clean_result_before[thread] = 0;
+      quiet_cycles[thread] = 0;
+      last_line[thread] = 0;
+      first_result_before[thread] = 0;
       idle_cycles[thread] = 0;
       starve_run[thread] = 0;
       ahead_cycle[thread] = cycle_count - longint'(FairWindow);
@@ -770,14 +886,29 @@ module tb_blsu_issue;
     end
   endfunction
 
+  // A miss result on a new MSHR, shared by the pipes of one cycle like a line's leader and
+  // follower. The fill of an MSHR half the table away keeps fresh ones free.
+  function automatic void new_miss_result(int pipe);
+    if (next_mshr_cycle != cycle_count) begin
+      next_mshr = (next_mshr + 1) % MshrEntries;
+      next_mshr_cycle = cycle_count;
+      fill_valid_i = 1'b1;
+      fill_mshr_i = mshr_idx_t'((next_mshr + MshrEntries / 2) % MshrEntries);
+      next_line++;
+    end
+    load_result_i[pipe].pa = pa_t'(next_line << LineOffW);
+    load_result_i[pipe].outcome = LoadWait;
+    load_result_i[pipe].reason = WaitMiss;
+    load_result_i[pipe].wake_seen = 1'b1;
+    load_result_i[pipe].wake_tag = QueueIdxW'(next_mshr);
+  endfunction
+
   // Miss results in P3 for the picks in the history
   function automatic void miss_results();
     done_results();
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       if (!load_result_i[pipe].valid) continue;
-      load_result_i[pipe].outcome = LoadWait;
-      load_result_i[pipe].reason = WaitMiss;
-      load_result_i[pipe].wake_seen = 1'b1;
+      new_miss_result(pipe);
     end
   endfunction
 
@@ -1181,11 +1312,7 @@ module tb_blsu_issue;
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned cycle = 0; cycle <= MissWeight / LoadPipes; cycle++) begin
         done_results();
-        if (cycle == 0 && round != 0) begin
-          load_result_i[0].outcome = LoadWait;
-          load_result_i[0].reason = WaitMiss;
-          load_result_i[0].wake_seen = 1'b1;
-        end
+        if (cycle == 0 && round != 0) new_miss_result(0);
         directed_step(1'b1, 0, 1'b1, 1, "rare misses: age order");
         check(fair_yield_o == 2'b00, "one miss in 128 clean results: not on misses");
       end
@@ -1214,6 +1341,58 @@ module tb_blsu_issue;
     #1;
     check(fair_yield_o == 2'b01, "about 110 clean results: still on misses");
     step_until_yield(2'b00, 1'b0, 16, "about 128 clean results");
+  endtask
+
+  // A line's miss counts once however many loads join it, so a stream with one new miss in
+  // 128 first-time loads stays off misses. One in 126 goes on within a few lines.
+  task automatic directed_miss_joiners();
+    logic went_on;
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(0, 0, 1'b0);
+    ready_load(1, 1, 1'b0);
+    ready_load(32, 2, 1'b0);
+    ready_load(33, 3, 1'b0);
+    for (int unsigned cycle = 0; cycle < 4; cycle++) begin
+      done_results();
+      directed_step(1'b1, 0, 1'b1, 1, "hits: age order");
+    end
+    for (int unsigned line = 0; line < 24; line++) begin
+      for (int unsigned cycle = 0; cycle < MissWeight / LoadPipes; cycle++) begin
+        done_results();
+        if (cycle == 0) begin
+          new_miss_result(0);
+          new_miss_result(1);
+        end else if (cycle < 4) begin
+          for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+            load_result_i[pipe].outcome = LoadWait;
+            load_result_i[pipe].reason = WaitMiss;
+            load_result_i[pipe].wake_seen = 1'b1;
+            load_result_i[pipe].wake_tag = QueueIdxW'(next_mshr);
+          end
+        end
+        directed_step(1'b1, 0, 1'b1, 1, "joined misses: age order");
+        check(fair_yield_o == 2'b00, $sformatf("line %0d, one new miss in 128 loads: not on misses", line));
+      end
+    end
+    went_on = 1'b0;
+    for (int unsigned line = 0; line < 8 && !went_on; line++) begin
+      for (int unsigned cycle = 0; cycle < MissWeight / LoadPipes - 1; cycle++) begin
+        done_results();
+        if (cycle == 0) new_miss_result(0);
+        step();
+        if (fair_yield_o == 2'b01) went_on = 1'b1;
+      end
+    end
+    check(went_on, "one new miss in 126 loads: on misses");
+    load_result_i = '0;
   endtask
 
   task automatic directed_strict();
@@ -1289,6 +1468,8 @@ module tb_blsu_issue;
     depth = p3_depth();
     load_result_i = '0;
     kill_in_p3 = '0;
+    fill_valid_i = $urandom_range(3) == 0;
+    fill_mshr_i = mshr_idx_t'($urandom_range(MshrEntries - 1));
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       int entry;
       if (!history_valid[depth][pipe]) continue;
@@ -1313,6 +1494,8 @@ module tb_blsu_issue;
           default: load_result_i[pipe].reason = WaitMiss;
         endcase
         load_result_i[pipe].wake_seen = $urandom_range(3) == 0;
+        load_result_i[pipe].wake_tag = QueueIdxW'($urandom_range(MshrEntries - 1));
+        load_result_i[pipe].pa = pa_t'(longint'($urandom_range(7)) << LineOffW);
         if (load_result_i[pipe].wake_seen) seen_wait_woken++;
         else seen_wait_result++;
       end else begin
@@ -1399,6 +1582,9 @@ module tb_blsu_issue;
     atomic_hold_i = $urandom_range(99) < hold_percent;
     atomic_thread_i = 1'($urandom_range(1));
     atomic_bank_i = BankW'($urandom_range(bank_range - 1));
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      atomic_request_bank_i[thread] = BankW'($urandom_range(bank_range - 1));
+    end
     slot_thread_i = ~slot_thread_i;
   endfunction
 
@@ -1513,11 +1699,7 @@ module tb_blsu_issue;
         int unsigned thread;
         if (!load_result_i[pipe].valid) continue;
         thread = lq_thread_i[load_result_i[pipe].index];
-        if (thread == on_misses || both) begin
-          load_result_i[pipe].outcome = LoadWait;
-          load_result_i[pipe].reason = WaitMiss;
-          load_result_i[pipe].wake_seen = 1'b1;
-        end
+        if (thread == on_misses || both) new_miss_result(pipe);
       end
       for (int entry = 0; entry < lq_size; entry++) begin
         if (lq_live[entry] && lq_picked[entry] && !lq_flight[entry]) lq_live[entry] = 1'b0;
@@ -1621,6 +1803,11 @@ module tb_blsu_issue;
     seen_held_owed = 0;
     seen_split_owed = 0;
     seen_rare_miss = 0;
+    seen_same_line = 0;
+    seen_quiet_block = 0;
+    seen_arm_refused = 0;
+    next_line = 0;
+    atomic_request_bank_i = '0;
     @(negedge clk_i);
 
     directed_age_and_banks();
@@ -1631,6 +1818,7 @@ module tb_blsu_issue;
     directed_split_owed();
     directed_atomic_hold();
     directed_miss_score();
+    directed_miss_joiners();
     directed_strict();
     stream_phase();
     fair_stream_phase(0, 1'b0, 1'b0, 1'b0);
@@ -1660,6 +1848,9 @@ module tb_blsu_issue;
     $display("  pipe 1 picks in held cycles %0d, held owed cycles %0d, owed crossing picks %0d,",
              seen_held_pipe1, seen_held_owed, seen_split_owed);
     $display("  single misses below the score %0d", seen_rare_miss);
+    $display("  waits on the line counted last %0d", seen_same_line);
+    $display("  cycles held to owed picks after a fill %0d", seen_quiet_block);
+    $display("  atomic starts refused %0d", seen_arm_refused);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
         || seen_below_cap_single == 0 || seen_fair_behind == 0 || seen_fair_owed == 0
         || seen_fair_leftover == 0 || seen_both_misses == 0
@@ -1667,7 +1858,8 @@ module tb_blsu_issue;
         || seen_cap_change == 0 || seen_bound_above_count == 0 || seen_leave_credit == 0
         || seen_wait_result == 0 || seen_wait_woken == 0 || seen_p3_kill == 0
         || seen_stale_p3 == 0 || seen_miss_clear == 0 || seen_held_pipe1 == 0
-        || seen_held_owed == 0 || seen_split_owed == 0 || seen_rare_miss == 0) begin
+        || seen_held_owed == 0 || seen_split_owed == 0 || seen_rare_miss == 0
+        || seen_same_line == 0 || seen_quiet_block == 0 || seen_arm_refused == 0) begin
       failed++;
       $display("FAIL: a situation of the random phase was never reached");
     end
