@@ -12,6 +12,7 @@ localparam int FairEdgeLoads = 8;  // loads the window's edges may move between 
 localparam int FairSeqGap = 16;  // lines per absent line of a sequential partner
 localparam int FairIdleLoads = 400;  // loads between the idle gaps of a partner
 localparam int FairIdleCycles = 16;  // idle cycles with no LQ entry held
+localparam int FairBusyLoads = 8000;  // doubleword misses beside a one-bank partner
 
 typedef struct {
   real rate;  // ops of the measured thread per cycle
@@ -108,6 +109,16 @@ function automatic void fair_idle_gap_loads(int thread);
                   SizeDouble);
     if (index % FairIdleLoads == FairIdleLoads - 1) op = with_hold(op, HoldOlderIdle, FairIdleCycles);
     env.add(thread, with_operands(op, OperandWithDispatch, 0));
+  end
+endfunction
+
+// Doubleword loads of one word in random lines over the warm pages, so all on that word's bank
+function automatic void fair_bank_loads(int thread, int word);
+  for (int index = 0; index < (fair_window_cycles + fair_warmup_cycles) * 5 / 2; index++) begin
+    longint unsigned va;
+    va = env.normal_pages[thread][rng.range(0, 2)] + longint'(rng.range(0, LinesPerPage - 1) * LineBytes)
+        + longint'(word * 8);
+    env.add(thread, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
   end
 endfunction
 
@@ -380,6 +391,57 @@ task automatic test_fair_lq_share();
   pass();
 endtask
 
+// Thread 1's loads all fall on bank 0, the bank of every AMO of thread 0, so a held pick
+// cycle leaves thread 1 no pick at all
+task automatic test_fair_atomics_bank();
+  localparam int Amos = 1200;
+  fair_window_t solo;
+  fair_window_t shared;
+  fair_setup(Amos / LinesPerPage + 1);
+  fair_bank_loads(1, 0);
+  fair_window(1, solo);
+  fair_bank_loads(1, 0);
+  fair_miss_amos(0, Amos);
+  fair_window(1, shared);
+  note($sformatf("thread 0 completed %0d AMOs in the window", shared.atomics));
+  if (shared.atomics < 10) fail($sformatf("thread 0 completed only %0d AMOs in the window", shared.atomics));
+  if (shared.hold_cycles < 2 * shared.atomics - 2) begin
+    fail($sformatf("%0d held pick cycles for %0d AMOs that miss, two each expected", shared.hold_cycles,
+                   shared.atomics));
+  end
+  info_measure("fair_atomics_bank_solo_rate", solo.rate);
+  fair_judge("fair_atomics_bank", solo.rate, shared, 0);
+  finish_checks();
+  pass();
+endtask
+
+// The cache answers busy to every read in a fill cycle, which the interface allows because a
+// fill writes every bank of its line. Thread 1's loads are all on bank 0, so each fill of
+// thread 0's doubleword miss stream that meets a read of thread 1 costs it that read.
+task automatic test_fair_fill_busy();
+  fair_window_t solo;
+  fair_window_t shared;
+  int clashes;
+  fair_setup(FairBusyLoads * 8 / PageBytes + 1);
+  knobs.bank_conflict = 1;
+  fair_bank_loads(1, 0);
+  fair_window(1, solo);
+  clashes = env.l1.bank_clashes;
+  fair_bank_loads(1, 0);
+  fair_miss_loads(0, FairBusyLoads, 0);
+  fair_window(1, shared);
+  clashes = env.l1.bank_clashes - clashes;
+  note($sformatf("%0d reads answered busy for a fill or write of their bank", clashes));
+  if (clashes == 0) fail("no read met a fill on its bank");
+  if (shared.yield_cycles < fair_window_cycles / 2) begin
+    fail($sformatf("thread 0 yielded in only %0d cycles", shared.yield_cycles));
+  end
+  info_measure("fair_fill_busy_solo_rate", solo.rate);
+  fair_judge("fair_fill_busy", solo.rate, shared, 1);
+  finish_checks();
+  pass();
+endtask
+
 task automatic run_fair_test(string name, output bit found);
   found = 1;
   case (name)
@@ -389,6 +451,8 @@ task automatic run_fair_test(string name, output bit found);
     "fair_lq_share": test_fair_lq_share();
     "fair_seq_partner": test_fair_seq_partner();
     "fair_lq_gaps": test_fair_lq_gaps();
+    "fair_atomics_bank": test_fair_atomics_bank();
+    "fair_fill_busy": test_fair_fill_busy();
     default: found = 0;
   endcase
 endtask
