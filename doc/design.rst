@@ -178,7 +178,11 @@ keeps one counted bit per thread and MSHR, set by the first wait and cleared by
 the MSHR's fill, so the loads that join a line's miss count only as loads. A
 load told that no MSHR is free counts its miss on the replay that gets one. Both
 the outcomes and the fill are registered before they reach the bits, so a load
-that joins in the fill cycle still finds its MSHR counted. The thread is on
+that joins in the fill cycle still finds its MSHR counted. A load of the line
+that read the cache in the fill cycle answers miss and takes a new MSHR after
+the fill, so the unit also keeps the line of each thread's last counted miss
+(from the result's physical address) and a wait on that line adds nothing. The
+thread is on
 misses while its score is above 128. A thread with at most one new miss in
 every 128 first-time loads never goes on misses, and one in 127 goes on within
 a few lines, because its score gains 1 per line. A thread on misses also
@@ -230,14 +234,37 @@ misses can then go 31 cycles without a pick after a plain pick, which the
 interface states as its guarantee. Neither the count nor the bit is cleared
 when the thread goes on or off misses.
 
-The figures leave out busy read answers. A fill of the thread on misses that
-made every bank busy in its cycle would cost the partner one read per fill, so
-a partner on one bank beside a doubleword miss stream (one fill in 8 cycles)
-would keep only 0.875 of its solo rate. The interface therefore lets a fill
-answer busy only in its own cycle and on the banks it writes, and the fairness
-figures assume that no fill makes the other thread's read busy in shared mode.
-The testbench cache answers busy for a fill only with
-``+knob_bank_conflict=1``, which the fairness runs leave off.
+A fill may make every read of its cycle busy, since it writes every bank of
+its line, and each busy read costs the partner a pick. A partner on one bank
+leaves pipe 1 to the thread on misses, which beside it can run a doubleword
+miss stream at one fill in about 8 cycles and leave the partner 0.875 of its
+solo rate. The unit therefore keeps a quiet count per thread. A registered fill
+of an MSHR in the thread's counted bits loads it with 127, and while it is
+above 0 the thread on misses is kept off pipe 1 and off pipe 0 except for owed
+picks. The masks come from flops and join the ready vector in the AND that
+already held the atomic's held cycle, so the pick path keeps its depth. On a
+doubleword stream the owed picks then bring one new line in 8 picks, which
+leaves the one-bank partner 1 - 1/16 - 1/128 of its reads, about 0.93. A
+strided stream whose owed picks each miss still fills once per owed pick, so a
+one-bank partner of such a stream keeps only about 0.875 when the cache makes
+its reads busy. The quiet count does not depend on whether the cache answers
+busy, so the thread on misses also loses its free slots beside a cache that
+never does.
+
+An atomic's held cycle costs a partner whose loads are all on the atomic's bank
+its only pick of the cycle, and an AMO that misses for ownership holds twice,
+which left such a partner about 0.88 of its solo rate beside a stream of them.
+The unit keeps a hold budget that gains 1 per cycle up to 32 and loses 16 per
+held cycle. For each thread it sends the atomics unit an arm signal that is
+high in strict mode, when no ready load of the other thread is on the bank of
+the thread's atomic request, or when the budget is full. The atomics unit
+starts an access only with that signal high, except the start with the fill the
+atomic waits on and a start during its fill hold, so the hold after the fill is
+never lengthened. The gate does not look at the LR/SC hold. An SC on a
+contested bank can wait for a full budget, up to 32 cycles after the LR's held
+cycle, which is about when the LR/SC hold ends. An ownership-miss AMO then holds twice in about 32 cycles.
+The contest check reads the ready flops and the bank of the SQ's atomic
+request, and its result only reaches the atomics unit's start, never a picker.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed

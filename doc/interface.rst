@@ -262,9 +262,9 @@ The cache answers every read in the next cycle, with no backpressure. The two
 reads of one cycle are always on different banks (PA[5:3]). Busy means a bank
 conflict with a fill inside the cache, and the block tries again. A fill may
 make a read busy only in the cycle of the fill (``fill_valid_i``) and only on a
-bank that the fill writes. The fairness figures assume that a fill never makes
-the other thread's read busy in shared mode (see Partition modes). A read with
-need-writable set (atomics only) answers miss unless the line is writable.
+bank that the fill writes. Partition modes gives the fairness figures when fills
+make reads busy. A read with need-writable set (atomics only) answers miss unless
+the line is writable.
 
 Cache write
 ~~~~~~~~~~~
@@ -785,9 +785,10 @@ is on misses follows its rate of new misses. Each thread has a score from 0 to
 256. Every P3 outcome of a first-time load of the thread takes 1 away (replays
 are not counted). A load that waits on an MSHR that no load of the thread has
 waited on since that MSHR's last fill adds 128, whether it is picked for the
-first time or replayed. Loads that join a miss already counted add nothing, and a
-load told that no MSHR is free adds nothing until its replay is granted one. The
-thread is on misses while its score is above 128. A thread on misses stays on
+first time or replayed, unless its line is the line of the thread's last counted
+miss. Loads that join a miss already counted add nothing, and a load told that
+no MSHR is free adds nothing until its replay is granted one. The thread is on
+misses while its score is above 128. A thread on misses stays on
 misses while one of its loads waits for a fill or for a free MSHR, or went to a
 miss in the last 16 cycles. A thread with at most one new miss in every 128
 first-time loads is therefore never on misses.
@@ -805,6 +806,11 @@ bit and restarts the count instead of owing a pick. Other fair picks restart the
 count and leave the bit set. The count and the bit run in every cycle and are
 not cleared when the thread goes on or off misses.
 
+From the second cycle after a fill of an MSHR that one of its loads waited on,
+the thread on misses gets only its owed picks for 127 cycles. This limits its
+fills when the other thread leaves pipe slots free, because a fill may make the
+other thread's reads busy.
+
 The thread on misses borrows an LQ pool entry only while more than 16 pool
 entries are free, so it holds at most 32 LQ entries beside an idle partner.
 Entries it already holds above its reserve are kept until freed. The rule
@@ -815,7 +821,11 @@ the pool is shared as usual.
 An atomic's access holds the pick cycle two cycles (strict mode three) before
 its cache read. Pipe 0 picks no load in that cycle, and pipe 1 picks no load on
 the atomic's bank and no crossing load. The held cycle counts as a load-pipe
-pick of the atomic's thread. The guarantees are:
+pick of the atomic's thread. In shared mode an atomic whose bank has a ready
+load of the other thread starts only on a full hold budget. The budget counts
+up by 1 per cycle to 32, and each held cycle takes 16 from it (not below 0). The
+start of an atomic with the fill it waits on, or during its fill hold, is never
+held back. The guarantees are:
 
 ====================================  ==================================================
 Thread                                Guarantee
@@ -828,10 +838,12 @@ On misses                             An owed pick as the count gives it, so at 
                                       with a load that could be picked
 Not on misses                         Every load-pipe slot its loads can take, less at
                                       most one pick in every 16 cycles on average (two
-                                      together for a crossing load) and the pipe 0 slot
-                                      of every held atomic cycle, less the reads that
-                                      a fill makes busy, and at least 16 free LQ pool
-                                      entries whenever the thread on misses borrows
+                                      together for a crossing load), the pipe 0 slot
+                                      of every held atomic cycle (on the atomic's bank
+                                      at most one held cycle in 16 cycles on average),
+                                      and the reads that the fills of the thread on
+                                      misses make busy. It keeps at least 16 free LQ
+                                      pool entries whenever the thread on misses borrows
 ====================================  ==================================================
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.
