@@ -166,7 +166,7 @@ module blsu_atomic
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
-          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t])
+          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t] || lrsc_hold_q[t])
           && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]))
           && (!config_i.strict || (slot_thread_i == thread_t'(t)));
     end
