@@ -18,6 +18,7 @@ typedef struct {
   real rate;  // ops of the measured thread per cycle
   int other_loads;  // loads of the other thread written back
   int picks;  // picks of the other thread, a crossing load counted twice
+  int prepaid;  // 1 when the window opens with the other thread's debt bit set
   int eligible;  // cycles with an eligible load of the other thread
   int held_most;  // most LQ entries the other thread held
   int measured_held_most;
@@ -154,8 +155,10 @@ endfunction
 task automatic fair_window(int measured, output fair_window_t result);
   int other;
   int ops;
+  bit opening;
   bit [NumThreads-1:0] streaming;
   other = 1 - measured;
+  opening = 1;
   for (int thread = 0; thread < NumThreads; thread++) begin
     streaming[thread] = env.core.threads[thread].next_index < program_size(thread);
   end
@@ -166,6 +169,8 @@ task automatic fair_window(int measured, output fair_window_t result);
   // The issue unit's eligible vector and miss state are not on a port, so they are read inside the block
   repeat (fair_window_cycles) begin
     @(cycle_done);
+    if (opening) result.prepaid = int'(u_dut.u_issue.split_debt_q[other]);
+    opening = 0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       if (u_dut.u_issue.load_pick_o[pipe].valid
           && u_dut.u_issue.lq_thread_i[u_dut.u_issue.load_pick_o[pipe].index] == thread_t'(other)) begin
@@ -219,8 +224,10 @@ function automatic void fair_judge(string name, real solo, fair_window_t shared,
       fail($sformatf("%0s: the thread on misses had an eligible load in only %0d cycles", name, shared.eligible));
       return;
     end
-    // whole periods only, so the measure is exactly the guarantee
-    pick_ratio = real'(shared.picks) / real'(shared.eligible / FairPickCycles);
+    // Whole periods only, so the measure is exactly the guarantee. An owed crossing pick
+    // counts as two and its second pick stands for the period after it, which the debt bit
+    // records, so a window that opens in that period counts it.
+    pick_ratio = real'(shared.picks + shared.prepaid) / real'(shared.eligible / FairPickCycles);
     measure({name, "_miss_picks"}, pick_ratio, 1.0, 1);
     if (pick_ratio < 1.0) fail($sformatf("%0s: the thread on misses took %0.3f of its guaranteed picks", name, pick_ratio));
   end
