@@ -234,6 +234,16 @@ misses can then go 31 cycles without a pick after a plain pick, which the
 interface states as its guarantee. Neither the count nor the bit is cleared
 when the thread goes on or off misses.
 
+With every owed pick crossing, the thread on misses picks in pairs 32 cycles
+apart, and no spacing serves both bounds in every window. A window of 3,000
+cycles holds 187 whole periods of 16 cycles but 93 or 94 pairs, so in about a
+quarter of the window's phases it sees 186 picks, one short, while pairs closer
+than 32 cycles would cost the partner more than one pick in 16. The interface
+therefore counts the second pick of an owed crossing pick for the period after
+it, the period in which the debt bit is set. A window that opens with the debt
+bit set counts that pick, and then holds at least one pick per whole period in
+every phase.
+
 A fill may make every read of its cycle busy, since it writes every bank of
 its line, and each busy read costs the partner a pick. A partner on one bank
 leaves pipe 1 to the thread on misses, which beside it can run a doubleword
@@ -259,10 +269,8 @@ held cycle. For each thread it sends the atomics unit an arm signal that is
 high in strict mode, when no ready load of the other thread is on the bank of
 the thread's atomic request, or when the budget is full. The atomics unit
 starts an access only with that signal high, except the start with the fill the
-atomic waits on and a start during its fill hold, so the hold after the fill is
-never lengthened. The gate does not look at the LR/SC hold. An SC on a
-contested bank can wait for a full budget, up to 32 cycles after the LR's held
-cycle, which is about when the LR/SC hold ends. An ownership-miss AMO then holds twice in about 32 cycles.
+atomic waits on and a start during its fill hold or its thread's LR/SC hold, so
+neither hold is lengthened and an SC is never kept waiting past its LR's hold. An ownership-miss AMO then holds twice in about 32 cycles.
 The contest check reads the ready flops and the bank of the SQ's atomic
 request, and its result only reaches the atomics unit's start, never a picker.
 

@@ -824,8 +824,8 @@ the atomic's bank and no crossing load. The held cycle counts as a load-pipe
 pick of the atomic's thread. In shared mode an atomic whose bank has a ready
 load of the other thread starts only on a full hold budget. The budget counts
 up by 1 per cycle to 32, and each held cycle takes 16 from it (not below 0). The
-start of an atomic with the fill it waits on, or during its fill hold, is never
-held back. The guarantees are:
+start of an atomic with the fill it waits on, during its fill hold or during
+its thread's LR/SC hold is never held back. The guarantees are:
 
 ====================================  ==================================================
 Thread                                Guarantee
@@ -845,6 +845,11 @@ Not on misses                         Every load-pipe slot its loads can take, l
                                       misses make busy. It keeps at least 16 free LQ
                                       pool entries whenever the thread on misses borrows
 ====================================  ==================================================
+
+Counted over whole periods of 16 cycles with a load that could be picked, the
+thread on misses gets at least one pick per period. An owed crossing pick counts
+as two, and its second pick stands for the period after it, in which the debt
+bit is set, also when that period opens a count.
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.
 
