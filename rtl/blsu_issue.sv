@@ -582,23 +582,23 @@ module blsu_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      miss_score_q <= '0;
-      counted_q    <= '0;
-      last_line_q  <= '0;
+      miss_score_q      <= '0;
+      counted_q         <= '0;
+      last_line_q       <= '0;
       last_line_valid_q <= '0;
-      on_misses_q  <= '0;
-      yield_q      <= '0;
-      idle_q       <= '0;
-      split_debt_q <= '0;
+      on_misses_q       <= '0;
+      yield_q           <= '0;
+      idle_q            <= '0;
+      split_debt_q      <= '0;
     end else begin
-      miss_score_q <= miss_score_d;
-      counted_q    <= counted_d;
-      last_line_q  <= last_line_d;
+      miss_score_q      <= miss_score_d;
+      counted_q         <= counted_d;
+      last_line_q       <= last_line_d;
       last_line_valid_q <= last_line_valid_d;
-      on_misses_q  <= on_misses;
-      yield_q      <= yield_d;
-      idle_q       <= idle_d;
-      split_debt_q <= split_debt_d;
+      on_misses_q       <= on_misses;
+      yield_q           <= yield_d;
+      idle_q            <= idle_d;
+      split_debt_q      <= split_debt_d;
     end
   end
 
