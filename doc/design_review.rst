@@ -546,41 +546,50 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        the bank, and an ownership-miss AMO stream holds 2 cycles in 17, which
        leaves thread 1 about 0.88 of solo.
      - high
-     - Not fixed. An atomic should arm only when its thread is owed a pick
-       while the other thread has a ready load on that bank.
-     - Known issue ``fair-share-atomics-bank``. Not measured by a run.
+     - Fixed. In shared mode an atomic whose bank has a ready load of the
+       other thread starts only on a full hold budget (up to 32, 16 per held
+       cycle), which allows one held cycle in 16 on average. The start with
+       the fill it waits on and starts in its fill hold or LR/SC hold are not
+       held back.
+     - ``fair_atomics_bank`` runs 1 and 2 (0.943 and 0.981 of solo), issue
+       unit testbench (the arm signal against its model).
    * - C-5
      - The miss score adds 128 for every cycle with a miss outcome, so the
        loads that join a line's miss count again, and a sequential partner
        with one absent line in 16 stays on misses for good.
      - medium
-     - Specified, not built. A wait on an MSHR adds 128 once per thread and
-       fill, and every first-time outcome takes 1 away. A version built in the
-       issue unit was withdrawn, because it cost the thread on misses part of
-       its guaranteed picks (``fair_split`` run 2, 0.995).
-     - ``fair_seq_partner`` runs 1 and 2, listed under the known issue
-       ``fair-share-miss-score``.
+     - Fixed. A wait on an MSHR adds 128 once per thread and fill, except a
+       wait on the line the thread counted last (a load that read in the fill
+       cycle misses there again), and every first-time outcome takes 1 away. The
+       pick count of ``fair_split`` run 2 (0.995) was a window phase of the
+       crossing pairs, not a lost pick. The interface now counts the second
+       pick of an owed crossing pick for the period after it.
+     - ``fair_seq_partner`` runs 1 and 2 (never on misses, 0.972 and 0.980
+       of solo), ``fair_split`` runs 1 and 2, issue unit testbench.
    * - C-6
      - The LQ cap keys on the partner holding an entry, so the thread on
        misses takes the whole pool in a 16-cycle gap of the partner and
        keeps it for 32 fill latencies, and an almost idle partner squeezes
        it to 16 entries.
      - medium
-     - Specified, not built. The thread on misses borrows only while more
-       than 16 pool entries are free, which stops it at 32 beside an idle
-       partner.
+     - Fixed. The thread on misses borrows only while more than 16 pool
+       entries are free, which stops it at 32 beside an idle partner.
      - ``fair_lq_gaps`` run 1 (fill latency 100, partner idle for 16 cycles
-       every 400 loads) and ``fair_lq_share`` runs 1 and 2, listed under the
-       known issue ``fair-share-lq-headroom``.
+       every 400 loads, 0.974 of solo) and ``fair_lq_share`` runs 1 and 2
+       (32 entries alone), the allocation queue's proof (``make formal``).
    * - C-7
      - The fairness budget leaves out the reads that the fills of the
        thread on misses make busy, and no text says which banks a fill may
        make busy.
      - medium
-     - Specified. A fill may make a read busy only in its own cycle and on
-       the banks it writes, and the figures assume no busy answer to the
-       other thread's reads. The RTL does not limit the fills.
-     - Known issue ``fill-busy-fairness``.
+     - Partly fixed. A fill may make a read
+       busy only in its own cycle and on the banks it writes. After its own
+       fill the thread on misses gets only owed picks for 127 cycles. A
+       strided stream whose every owed pick misses still costs a one-bank
+       partner about 1/16 more.
+     - ``fair_fill_busy`` runs 1 and 2 (0.978 and 0.985 of solo), issue unit
+       testbench. The strided case is listed as the known issue
+       ``fill-busy-strided``.
    * - C-8
      - The guarantee of the thread on misses disagrees with the count rule
        when the other thread's held cycle falls on the owed cycle and when
@@ -594,9 +603,8 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - The texts disagree on whether a wait for a free MSHR counts as
        waiting on a miss.
      - low
-     - Specified with C-5. It keeps a thread on misses, and adds to the score
-       only when the load's replay gets an MSHR. Until C-5 is built the RTL
-       counts such a wait as a miss outcome.
+     - Specified and built with C-5. It keeps a thread on misses, and adds to
+       the score only when the load's replay gets an MSHR.
      - No directed run.
    * - C-10
      - The design notes do not say which cycle's ROB head exempts a load

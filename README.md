@@ -100,12 +100,12 @@ Failing runs, features not yet built and missed targets stand in one list,
 its runs, so a listed run does not fail `make test`. In short:
 
 - Listed runs: the atomics unit testbench at seed 3 (a strict-mode
-  reservation case not yet diagnosed), and the new fair-share runs until they
-  have passed on the present rules.
+  reservation case not yet diagnosed).
 - Review findings not yet fixed, each a row of `doc/design_review.rst`: the
   serialization of both threads' atomics in strict mode (B-3), head-load
-  progress under notices (A-16), a partner on the bank of the other thread's
-  atomics (C-4) and fills that make the partner's reads busy (C-7).
+  progress under notices (A-16), and a one-bank partner beside a strided miss
+  stream whose fills make its reads busy (C-7, about 0.875 by the rules, not
+  measured).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - Timing is not met and the present RTL has not been timed (see Timing).
 - Place and route has not reached routing, the reduced build is past 40,000
@@ -124,10 +124,16 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use in strict mode, both threads | `strict_load_to_use` | 5 cycles | none stated |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
-| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0, 2, 8 and 16 | `fairness` | 0.997 to 1.005 | at least 0.9 |
-| The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` | 0.969 to 0.974 | at least 0.9 |
-| The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` | 0.937 | at least 0.9 |
-| Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` | 1.000 to 1.005 | at least 1 (the specification's minimum) |
+| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0, 2, 8 and 16 | `fairness` (`make test`) | 0.997 to 1.005 | at least 0.9 |
+| The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` (`make test`) | 0.969 to 0.977 | at least 0.9 |
+| The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` (`make test`) | 0.937 | at least 0.9 |
+| Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.011 | at least 1 (the specification's minimum) |
+| A loads-only partner whose loads all fall on the bank of the other thread's ownership-miss AMOs, fill latency 1 and 80 | `fair_atomics_bank` (`make test`) | 0.943, 0.981 | at least 0.9 |
+| A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy to every read in a fill cycle, fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.978, 0.985 | at least 0.9 |
+| A partner loading doublewords in address order with one absent line in 16, fill latency 1 and 80, never on misses | `fair_seq_partner` (`make test`) | 0.972, 0.980 | at least 0.9 |
+| A partner idle for 16 cycles every 400 loads beside misses at fill latency 100 | `fair_lq_gaps` (`make test`) | 0.974 | at least 0.9 |
+| Most LQ entries of the thread on misses beside an idle partner and beside a loads-only partner | `fair_lq_share` (`make test`) | 32 | at most 32 |
+| Picks of the thread on misses per 16 cycles with an eligible load, in the `fair_` runs other than the atomics runs | `fair_split`, `fair_rare_misses`, `fair_seq_partner`, `fair_lq_share`, `fair_lq_gaps`, `fair_fill_busy` (`make test`) | 1.000 to 1.734 | at least 1 |
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
@@ -138,9 +144,9 @@ The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
 for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
 `fairness_solo_rate`). Runs 6 and 7 of `fairness` commit 8 and 16 cycles after
 writeback, and the `fair_atomics`, `fair_split`, `fair_rare_misses` and
-`fair_lq_share` runs keep a loads-only stream at 0.941 to 0.999 of its solo
+`fair_lq_share` runs keep a loads-only stream at 0.969 to 0.993 of its solo
 rate beside ownership-miss AMOs, crossing-load misses, misses of its own once
-in 256 loads and a thread on misses that first ran alone.
+in 256 loads and a thread on misses that first ran alone (`make test`).
 
 The litmus suite (`make test`, two-LSU runs `mp_litmus`) runs 32 tests, plain,
 fenced, with FENCE.TSO and with AMOs and LR/SC, 200 iterations each, across
