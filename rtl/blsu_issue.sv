@@ -605,19 +605,28 @@ module blsu_issue
   assign fair_yield_o = yield_q;
 
   // FILL QUIET
-  // A fill may make every read of its cycle busy, the partner's too. After a fill of a line
-  // it waited on, the thread on misses gets only its owed picks for FillQuiet cycles, which
-  // keeps its fills near one in every eight owed picks on a sequential stream.
+  // A fill may make every read of its cycle busy, the partner's too. After a busy answer to
+  // a read of the other thread, the thread on misses gets only its owed picks for
+  // FillQuiet cycles, which keeps its fills near one in every eight owed picks on a
+  // sequential stream. A cache that never answers busy never starts the count.
   localparam int unsigned FillQuiet = 128;
   localparam int unsigned QuietW = $clog2(FillQuiet);
 
   logic [NumThreads-1:0][QuietW-1:0] quiet_d, quiet_q;  // cycles left
-  logic [NumThreads-1:0] own_fill;
+  logic [NumThreads-1:0] busy_in_p3;
+  logic [NumThreads-1:0] busy_result_q;  // a read of the thread answered busy
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      own_fill[thread] = fill_valid_q && counted_q[thread][fill_mshr_q];
-      if (own_fill[thread]) begin
+      busy_in_p3[thread] = 1'b0;
+      for (int unsigned pipe = 0; pipe < LoadPipes; pipe++) begin
+        if (p3_valid[pipe] && load_result_i[pipe].valid && (p3_thread[pipe] == 1'(thread))
+            && (load_result_i[pipe].outcome == LoadWait)
+            && (load_result_i[pipe].reason == WaitBusy)) begin
+          busy_in_p3[thread] = 1'b1;
+        end
+      end
+      if (busy_result_q[NumThreads-1-thread]) begin
         quiet_d[thread] = QuietW'(FillQuiet - 1);
       end else if (quiet_q[thread] != '0) begin
         quiet_d[thread] = quiet_q[thread] - 1'b1;
@@ -630,9 +639,11 @@ module blsu_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quiet_q <= '0;
+      quiet_q       <= '0;
+      busy_result_q <= '0;
     end else begin
-      quiet_q <= quiet_d;
+      quiet_q       <= quiet_d;
+      busy_result_q <= busy_in_p3;
     end
   end
 

@@ -111,6 +111,7 @@ module tb_blsu_issue;
   logic [NumThreads-1:0] last_line_valid;
   longint unsigned next_line;  // fresh line of the directed misses
   int unsigned quiet_cycles[NumThreads];  // owed picks only while above zero and yielding
+  logic [NumThreads-1:0] busy_before;  // a read of the thread answered busy in P3 last cycle
   int unsigned hold_budget;
   int unsigned next_mshr;  // fresh MSHR of the directed misses
   longint unsigned next_mshr_cycle;
@@ -595,6 +596,7 @@ module tb_blsu_issue;
     int leaves_of[NumThreads];
     logic [NumThreads-1:0] on_misses;
     logic [LoadPipes-1:0] miss_of;
+    logic [NumThreads-1:0] busy_of;
     int first_of[NumThreads];
     int new_of[NumThreads];
     logic [LoadPipes-1:0] pick_first;
@@ -609,6 +611,7 @@ module tb_blsu_issue;
       new_of[thread]    = 0;
     end
     miss_of = '0;
+    busy_of = '0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       pick_first[pipe] = picks[pipe].valid && !lq_replay_i[picks[pipe].index];
       if (results[pipe].valid && results[pipe].outcome == LoadDone) begin
@@ -620,6 +623,10 @@ module tb_blsu_issue;
       if (results[pipe].valid && results[pipe].outcome == LoadWait
           && results[pipe].reason == WaitMiss) begin
         miss_of[pipe] = 1'b1;
+      end
+      if (results[pipe].valid && results[pipe].outcome == LoadWait
+          && results[pipe].reason == WaitBusy) begin
+        busy_of[lq_thread_i[results[pipe].index]] = 1'b1;
       end
     end
     @(posedge clk_i);
@@ -677,10 +684,9 @@ module tb_blsu_issue;
       end
     end
     if (inserts == NumThreads * LanesPerThread) seen_four_inserts++;
-    // A fill of an MSHR the thread counted starts its quiet time, from the counts before
-    // this cycle's waits
+    // A busy answer to the other thread's read starts the quiet time, a cycle late
     for (int thread = 0; thread < NumThreads; thread++) begin
-      if (fill_before && mshr_counted[thread][fill_mshr_before]) begin
+      if (busy_before[1-thread]) begin
         quiet_cycles[thread] = FillQuiet - 1;
       end else if (quiet_cycles[thread] != 0) begin
         quiet_cycles[thread]--;
@@ -711,6 +717,7 @@ module tb_blsu_issue;
     if (fill_before) begin
       for (int thread = 0; thread < NumThreads; thread++) mshr_counted[thread][fill_mshr_before] = 1'b0;
     end
+    busy_before = busy_of;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       miss_result_before[pipe] = miss_of[pipe];
       miss_thread_before[pipe] = lq_thread_i[results[pipe].index];
@@ -802,6 +809,7 @@ module tb_blsu_issue;
     fill_mshr_before = 0;
     mshr_counted = '0;
     last_line_valid = '0;
+    busy_before = '0;
     hold_budget = HoldBudgetMax;
     next_mshr = 0;
     next_mshr_cycle = '1;
@@ -1488,9 +1496,10 @@ module tb_blsu_issue;
       load_result_i[pipe].index = lq_idx_t'(entry);
       if ($urandom_range(99) < wait_chance) begin
         load_result_i[pipe].outcome = LoadWait;
-        case ($urandom_range(3))
+        case ($urandom_range(4))
           0: load_result_i[pipe].reason = WaitNoMshr;
           1: load_result_i[pipe].reason = WaitTlb;
+          2: load_result_i[pipe].reason = WaitBusy;
           default: load_result_i[pipe].reason = WaitMiss;
         endcase
         load_result_i[pipe].wake_seen = $urandom_range(3) == 0;
