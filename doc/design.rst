@@ -248,18 +248,24 @@ A fill may make every read of its cycle busy, since it writes every bank of
 its line, and each busy read costs the partner a pick. A partner on one bank
 leaves pipe 1 to the thread on misses, which beside it can run a doubleword
 miss stream at one fill in about 8 cycles and leave the partner 0.875 of its
-solo rate. The unit therefore keeps a quiet count per thread. A registered fill
-of an MSHR in the thread's counted bits loads it with 127, and while it is
-above 0 the thread on misses is kept off pipe 1 and off pipe 0 except for owed
-picks. The masks come from flops and join the ready vector in the AND that
-already held the atomic's held cycle, so the pick path keeps its depth. On a
+solo rate. The unit therefore keeps a quiet count per thread. A registered P3
+outcome of the other thread that waits on a busy read loads it with 127, and
+while it is above 0 the thread on misses is kept off pipe 1 and off pipe 0
+except for owed picks. A first version loaded the count on the thread's own
+fills, which also took the free slots of a thread on misses beside a cache that
+never answers busy and failed four directed runs of the list
+(``dr3_cap_oldest``, ``miss_same_line``, ``snoop_stages`` and
+``snoop_head_cycle``). The masks come from flops and join the ready vector in
+the AND that already held the atomic's held cycle, so the pick path should keep
+its depth. The unit alone has not been timed with them (see Timing in the
+README). On a
 doubleword stream the owed picks then bring one new line in 8 picks, which
 leaves the one-bank partner 1 - 1/16 - 1/128 of its reads, about 0.93. A
 strided stream whose owed picks each miss still fills once per owed pick, so a
 one-bank partner of such a stream keeps only about 0.875 when the cache makes
-its reads busy. The quiet count does not depend on whether the cache answers
-busy, so the thread on misses also loses its free slots beside a cache that
-never does.
+its reads busy. A busy answer for another reason, such as a random busy
+answer of the testbench's cache, also starts the count, which costs the thread
+on misses only its free slots.
 
 An atomic's held cycle costs a partner whose loads are all on the atomic's bank
 its only pick of the cycle, and an AMO that misses for ownership holds twice,
@@ -270,9 +276,10 @@ high in strict mode, when no ready load of the other thread is on the bank of
 the thread's atomic request, or when the budget is full. The atomics unit
 starts an access only with that signal high, except the start with the fill the
 atomic waits on and a start during its fill hold or its thread's LR/SC hold, so
-neither hold is lengthened and an SC is never kept waiting past its LR's hold. An ownership-miss AMO then holds twice in about 32 cycles.
-The contest check reads the ready flops and the bank of the SQ's atomic
-request, and its result only reaches the atomics unit's start, never a picker.
+neither hold is lengthened and an SC is never kept waiting past its LR's hold.
+An ownership-miss AMO then holds twice in about 32 cycles. The contest check
+reads the ready flops and the bank of the SQ's atomic request, and its result
+only reaches the atomics unit's start, never a picker.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed

@@ -806,10 +806,11 @@ bit and restarts the count instead of owing a pick. Other fair picks restart the
 count and leave the bit set. The count and the bit run in every cycle and are
 not cleared when the thread goes on or off misses.
 
-From the second cycle after a fill of an MSHR that one of its loads waited on,
-the thread on misses gets only its owed picks for 127 cycles. This limits its
-fills when the other thread leaves pipe slots free, because a fill may make the
-other thread's reads busy.
+From the second cycle after a load of the other thread has a P3 outcome of a
+busy read, the thread on misses gets only its owed picks for 127 cycles. This
+limits its fills when the other thread leaves pipe slots free, because a fill
+may make the other thread's reads busy. A cache that never answers busy never
+starts the count.
 
 The thread on misses borrows an LQ pool entry only while more than 16 pool
 entries are free, so it holds at most 32 LQ entries beside an idle partner.
