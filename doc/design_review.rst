@@ -564,7 +564,7 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        pick count of ``fair_split`` run 2 (0.995) was a window phase of the
        crossing pairs, not a lost pick. The interface now counts the second
        pick of an owed crossing pick for the period after it.
-     - ``fair_seq_partner`` runs 1 and 2 (never on misses, 0.972 and 0.980
+     - ``fair_seq_partner`` runs 1 and 2 (never on misses, 0.976 and 0.985
        of solo), ``fair_split`` runs 1 and 2, issue unit testbench.
    * - C-6
      - The LQ cap keys on the partner holding an entry, so the thread on
@@ -575,7 +575,7 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Fixed. The thread on misses borrows only while more than 16 pool
        entries are free, which stops it at 32 beside an idle partner.
      - ``fair_lq_gaps`` run 1 (fill latency 100, partner idle for 16 cycles
-       every 400 loads, 0.974 of solo) and ``fair_lq_share`` runs 1 and 2
+       every 400 loads, 0.984 of solo) and ``fair_lq_share`` runs 1 and 2
        (32 entries alone), the allocation queue's proof (``make formal``).
    * - C-7
      - The fairness budget leaves out the reads that the fills of the
@@ -583,11 +583,12 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        make busy.
      - medium
      - Partly fixed. A fill may make a read
-       busy only in its own cycle and on the banks it writes. After its own
-       fill the thread on misses gets only owed picks for 127 cycles. A
+       busy only in its own cycle and on the banks it writes. After a busy
+       answer to the other thread's read the thread on misses gets only owed
+       picks for 127 cycles. A
        strided stream whose every owed pick misses still costs a one-bank
        partner about 1/16 more.
-     - ``fair_fill_busy`` runs 1 and 2 (0.978 and 0.985 of solo), issue unit
+     - ``fair_fill_busy`` runs 1 and 2 (0.977 and 0.983 of solo), issue unit
        testbench. The strided case is listed as the known issue
        ``fill-busy-strided``.
    * - C-8

@@ -1182,30 +1182,33 @@ window opened just after one.
 
 We ran every ``fairness`` and ``fair_`` run, ``throughput`` and ``latency`` on
 the RTL with the miss score per MSHR and last line, the LQ headroom, the quiet
-time after a fill and the hold budget of the atomics (``make tb-build``, then
+time after a busy answer to the other thread and the hold budget of the atomics (``make tb-build``, then
 the test runner with ``--only``), and all 24 pass. The figures below are from
-that run. An earlier build, whose arm gate did not yet let a start through in
-the LR/SC hold and whose window did not yet count the debt bit, gave the same
-figures except ``fair_split``, which took 1.005 and 0.995 of its guaranteed
-picks and failed run 2.
+that run. On the same build the rest of the top-level list was also run (see
+the result of the full list below for what was not). An earlier build, whose
+window did not yet count the debt bit, gave ``fair_split`` 1.005 and 0.995 of
+its guaranteed picks and failed run 2. A build whose quiet count started on the
+thread's own fills failed ``dr3_cap_oldest``, ``miss_same_line``,
+``snoop_stages`` and ``snoop_head_cycle``, which pass on the final RTL.
 
 * ``fairness``: beside the thread on misses the 2:1 stream keeps 0.997 to 1.005
   of its solo rate (1.503 to 1.509), the loads-only stream 0.969 to 0.977 in
-  every pattern and the same-bank stream 0.937. The thread on misses takes 1.000
-  to 1.739 of its guaranteed picks and holds at most 32 LQ entries.
+  every pattern and the same-bank stream 0.937. The thread on misses takes at
+  least 1.000 of its guaranteed picks (1.000 to 1.021 beside the loads-only
+  stream) and holds at most 32 LQ entries.
 * ``fair_atomics``: 0.971 and 0.991 beside ownership-miss AMOs.
   ``fair_atomics_bank``: 0.943 and 0.981 with every load on the AMOs' bank (86
   and 29 AMOs, 171 and 58 held cycles in the windows).
 * ``fair_split``: 0.969 in both runs, one pick lost per 16 cycles (1.003 with
   the edges), and thread 0 takes 1.011 and 1.000 of its guaranteed picks, one
   pick more in each window than the earlier build counted.
-* ``fair_rare_misses``: 0.969 and 0.993, and thread 1 is never on misses.
-* ``fair_seq_partner``: 0.972 and 0.980, and thread 1 is never on misses.
-* ``fair_lq_share``: 0.969 and 0.976, with thread 0 at 32 LQ entries beside an
-  idle thread 1. ``fair_lq_gaps``: 0.974, thread 0 at most 32 entries.
-* ``fair_fill_busy``: 0.978 and 0.985 of a one-bank solo rate of 1.000, with 49
-  and 19 reads answered busy for a fill in the windows.
-* The thread on misses takes 1.000 to 1.734 of its guaranteed picks in the
+* ``fair_rare_misses``: 0.970 and 0.997, and thread 1 is never on misses.
+* ``fair_seq_partner``: 0.976 and 0.985, and thread 1 is never on misses.
+* ``fair_lq_share``: 0.969 and 0.977, with thread 0 at 32 LQ entries beside an
+  idle thread 1. ``fair_lq_gaps``: 0.984, thread 0 at most 32 entries.
+* ``fair_fill_busy``: 0.977 and 0.983 of a one-bank solo rate of 1.000, with 52
+  and 20 reads answered busy for a fill in the windows.
+* The thread on misses takes 1.000 to 3.709 of its guaranteed picks in the
   ``fair_`` runs that measure them.
 * ``throughput``: 2.00 loads and 1.00 stores per cycle. ``latency``: 4 cycles
   for a hit and a full forward.
@@ -1224,11 +1227,11 @@ crossing pick followed by 31 cycles behind the other thread, for the held cycle
 (nothing on pipe 0, pipe 1 off the atomic's bank, a pick of the atomic's thread
 for the fair share), and for streams on one bank in which the thread not on
 misses must keep 15 of every 16 cycles on pipe 0. The model also keeps the line
-of each thread's last counted miss, the quiet count after a fill and the hold
-budget, and compares the arm signal of both threads in every cycle. Its last
-run passed with 909,648 checks and no failure, with 631 waits on the line
-counted last, 2,982 cycles held to owed picks after a fill and 7,420 cycles
-with an atomic start refused.
+of each thread's last counted miss, the quiet count after a busy answer and
+the hold budget, and compares the arm signal of both threads in every cycle. Its last
+run passed with 933,391 checks and no failure, with 484 waits on the line
+counted last, 20 cycles held to owed picks after a busy answer and 6,562
+cycles with an atomic start refused.
 
 The strict-mode comparison holds only while the models do not couple the
 threads through anything the specification leaves to the cache. ``strict_trace``

@@ -127,13 +127,13 @@ Measured by `make test`, targets from the requirements:
 | One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0, 2, 8 and 16 | `fairness` (`make test`) | 0.997 to 1.005 | at least 0.9 |
 | The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` (`make test`) | 0.969 to 0.977 | at least 0.9 |
 | The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` (`make test`) | 0.937 | at least 0.9 |
-| Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.011 | at least 1 (the specification's minimum) |
+| Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.021 | at least 1 (the specification's minimum) |
 | A loads-only partner whose loads all fall on the bank of the other thread's ownership-miss AMOs, fill latency 1 and 80 | `fair_atomics_bank` (`make test`) | 0.943, 0.981 | at least 0.9 |
-| A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy to every read in a fill cycle, fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.978, 0.985 | at least 0.9 |
-| A partner loading doublewords in address order with one absent line in 16, fill latency 1 and 80, never on misses | `fair_seq_partner` (`make test`) | 0.972, 0.980 | at least 0.9 |
-| A partner idle for 16 cycles every 400 loads beside misses at fill latency 100 | `fair_lq_gaps` (`make test`) | 0.974 | at least 0.9 |
+| A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy to every read in a fill cycle, fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.977, 0.983 | at least 0.9 |
+| A partner loading doublewords in address order with one absent line in 16, fill latency 1 and 80, never on misses | `fair_seq_partner` (`make test`) | 0.976, 0.985 | at least 0.9 |
+| A partner idle for 16 cycles every 400 loads beside misses at fill latency 100 | `fair_lq_gaps` (`make test`) | 0.984 | at least 0.9 |
 | Most LQ entries of the thread on misses beside an idle partner and beside a loads-only partner | `fair_lq_share` (`make test`) | 32 | at most 32 |
-| Picks of the thread on misses per 16 cycles with an eligible load, in the `fair_` runs other than the atomics runs | `fair_split`, `fair_rare_misses`, `fair_seq_partner`, `fair_lq_share`, `fair_lq_gaps`, `fair_fill_busy` (`make test`) | 1.000 to 1.734 | at least 1 |
+| Picks of the thread on misses per 16 cycles with an eligible load, in the `fair_` runs other than the atomics runs | `fair_split`, `fair_rare_misses`, `fair_seq_partner`, `fair_lq_share`, `fair_lq_gaps`, `fair_fill_busy` (`make test`) | 1.000 to 3.709 | at least 1 |
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
@@ -144,7 +144,7 @@ The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
 for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
 `fairness_solo_rate`). Runs 6 and 7 of `fairness` commit 8 and 16 cycles after
 writeback, and the `fair_atomics`, `fair_split`, `fair_rare_misses` and
-`fair_lq_share` runs keep a loads-only stream at 0.969 to 0.993 of its solo
+`fair_lq_share` runs keep a loads-only stream at 0.969 to 0.997 of its solo
 rate beside ownership-miss AMOs, crossing-load misses, misses of its own once
 in 256 loads and a thread on misses that first ran alone (`make test`).
 
@@ -187,6 +187,11 @@ Timing is not met.
 | RTL with loads passing stores and the store-set predictor | 86,972 um2 | -947 ps | -343,828 ps |
 | The same with snoop replay, the strict-mode hold stage and the registered store-set prediction | 95,092 um2 | -409 ps | -29,849 ps |
 | The same with atomics, split accesses, the allocation unit's copy of the release vector and the miss table's fill flag (fifth run) | 108,038 um2 | -270 ps | -59,507 ps |
+
+The issue unit alone (`make synth-unit UNIT=blsu_issue`) was started on the
+RTL before and after the last fair-share changes to compare the worst slack of
+its pick path, and neither run finished technology mapping on the shared
+machine, so both figures are open (known issue `issue-unit-timing`).
 
 The fifth run is of the RTL before the last strict-mode, atomics, split-store
 and fair-share changes, which have not been timed. Its worst paths run from load
