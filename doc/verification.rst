@@ -1184,8 +1184,12 @@ We ran every ``fairness`` and ``fair_`` run, ``throughput`` and ``latency`` on
 the RTL with the miss score per MSHR and last line, the LQ headroom, the quiet
 time after a busy answer to the other thread and the hold budget of the atomics (``make tb-build``, then
 the test runner with ``--only``), and all 24 pass. The figures below are from
-that run. On the same build the rest of the top-level list was also run (see
-the result of the full list below for what was not). An earlier build, whose
+that run. On the same build we ran the rest of the top-level list as well, 132
+runs in all, with the program traces built by ``make iss-traces``, and every
+one passes, including ``atomic_replay`` run 1, which is still listed as known.
+The replays of single programs, the two-LSU litmus runs and the unit
+testbenches other than those of the issue unit and the atomics unit (seeds 1
+and 3) were not run on it. An earlier build, whose
 window did not yet count the debt bit, gave ``fair_split`` 1.005 and 0.995 of
 its guaranteed picks and failed run 2. A build whose quiet count started on the
 thread's own fills failed ``dr3_cap_oldest``, ``miss_same_line``,
