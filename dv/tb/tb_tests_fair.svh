@@ -12,11 +12,13 @@ localparam int FairEdgeLoads = 8;  // loads the window's edges may move between 
 localparam int FairSeqGap = 16;  // lines per absent line of a sequential partner
 localparam int FairIdleLoads = 400;  // loads between the idle gaps of a partner
 localparam int FairIdleCycles = 16;  // idle cycles with no LQ entry held
+localparam int FairBusyLoads = 8000;  // doubleword misses beside a one-bank partner
 
 typedef struct {
   real rate;  // ops of the measured thread per cycle
   int other_loads;  // loads of the other thread written back
   int picks;  // picks of the other thread, a crossing load counted twice
+  int prepaid;  // 1 when the window opens with the other thread's debt bit set
   int eligible;  // cycles with an eligible load of the other thread
   int held_most;  // most LQ entries the other thread held
   int measured_held_most;
@@ -111,6 +113,16 @@ function automatic void fair_idle_gap_loads(int thread);
   end
 endfunction
 
+// Doubleword loads of one word in random lines over the warm pages, so all on that word's bank
+function automatic void fair_bank_loads(int thread, int word);
+  for (int index = 0; index < (fair_window_cycles + fair_warmup_cycles) * 5 / 2; index++) begin
+    longint unsigned va;
+    va = env.normal_pages[thread][rng.range(0, 2)] + longint'(rng.range(0, LinesPerPage - 1) * LineBytes)
+        + longint'(word * 8);
+    env.add(thread, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
+  end
+endfunction
+
 // Doubleword loads one line apart, so that every load takes its own MSHR and the thread
 // frees its LQ entries only as fast as the MSHR quota lets its fills come back
 function automatic void fair_stride_loads(int thread, int count);
@@ -143,8 +155,10 @@ endfunction
 task automatic fair_window(int measured, output fair_window_t result);
   int other;
   int ops;
+  bit opening;
   bit [NumThreads-1:0] streaming;
   other = 1 - measured;
+  opening = 1;
   for (int thread = 0; thread < NumThreads; thread++) begin
     streaming[thread] = env.core.threads[thread].next_index < program_size(thread);
   end
@@ -155,6 +169,8 @@ task automatic fair_window(int measured, output fair_window_t result);
   // The issue unit's eligible vector and miss state are not on a port, so they are read inside the block
   repeat (fair_window_cycles) begin
     @(cycle_done);
+    if (opening) result.prepaid = int'(u_dut.u_issue.split_debt_q[other]);
+    opening = 0;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       if (u_dut.u_issue.load_pick_o[pipe].valid
           && u_dut.u_issue.lq_thread_i[u_dut.u_issue.load_pick_o[pipe].index] == thread_t'(other)) begin
@@ -208,8 +224,10 @@ function automatic void fair_judge(string name, real solo, fair_window_t shared,
       fail($sformatf("%0s: the thread on misses had an eligible load in only %0d cycles", name, shared.eligible));
       return;
     end
-    // whole periods only, so the measure is exactly the guarantee
-    pick_ratio = real'(shared.picks) / real'(shared.eligible / FairPickCycles);
+    // Whole periods only, so the measure is exactly the guarantee. An owed crossing pick
+    // counts as two and its second pick stands for the period after it, which the debt bit
+    // records, so a window that opens in that period counts it.
+    pick_ratio = real'(shared.picks + shared.prepaid) / real'(shared.eligible / FairPickCycles);
     measure({name, "_miss_picks"}, pick_ratio, 1.0, 1);
     if (pick_ratio < 1.0) fail($sformatf("%0s: the thread on misses took %0.3f of its guaranteed picks", name, pick_ratio));
   end
@@ -380,6 +398,57 @@ task automatic test_fair_lq_share();
   pass();
 endtask
 
+// Thread 1's loads all fall on bank 0, the bank of every AMO of thread 0, so a held pick
+// cycle leaves thread 1 no pick at all
+task automatic test_fair_atomics_bank();
+  localparam int Amos = 1200;
+  fair_window_t solo;
+  fair_window_t shared;
+  fair_setup(Amos / LinesPerPage + 1);
+  fair_bank_loads(1, 0);
+  fair_window(1, solo);
+  fair_bank_loads(1, 0);
+  fair_miss_amos(0, Amos);
+  fair_window(1, shared);
+  note($sformatf("thread 0 completed %0d AMOs in the window", shared.atomics));
+  if (shared.atomics < 10) fail($sformatf("thread 0 completed only %0d AMOs in the window", shared.atomics));
+  if (shared.hold_cycles < 2 * shared.atomics - 2) begin
+    fail($sformatf("%0d held pick cycles for %0d AMOs that miss, two each expected", shared.hold_cycles,
+                   shared.atomics));
+  end
+  info_measure("fair_atomics_bank_solo_rate", solo.rate);
+  fair_judge("fair_atomics_bank", solo.rate, shared, 0);
+  finish_checks();
+  pass();
+endtask
+
+// The cache answers busy to every read in a fill cycle, which the interface allows because a
+// fill writes every bank of its line. Thread 1's loads are all on bank 0, so each fill of
+// thread 0's doubleword miss stream that meets a read of thread 1 costs it that read.
+task automatic test_fair_fill_busy();
+  fair_window_t solo;
+  fair_window_t shared;
+  int clashes;
+  fair_setup(FairBusyLoads * 8 / PageBytes + 1);
+  knobs.bank_conflict = 1;
+  fair_bank_loads(1, 0);
+  fair_window(1, solo);
+  clashes = env.l1.bank_clashes;
+  fair_bank_loads(1, 0);
+  fair_miss_loads(0, FairBusyLoads, 0);
+  fair_window(1, shared);
+  clashes = env.l1.bank_clashes - clashes;
+  note($sformatf("%0d reads answered busy for a fill or write of their bank", clashes));
+  if (clashes == 0) fail("no read met a fill on its bank");
+  if (shared.yield_cycles < fair_window_cycles / 2) begin
+    fail($sformatf("thread 0 yielded in only %0d cycles", shared.yield_cycles));
+  end
+  info_measure("fair_fill_busy_solo_rate", solo.rate);
+  fair_judge("fair_fill_busy", solo.rate, shared, 1);
+  finish_checks();
+  pass();
+endtask
+
 task automatic run_fair_test(string name, output bit found);
   found = 1;
   case (name)
@@ -389,6 +458,8 @@ task automatic run_fair_test(string name, output bit found);
     "fair_lq_share": test_fair_lq_share();
     "fair_seq_partner": test_fair_seq_partner();
     "fair_lq_gaps": test_fair_lq_gaps();
+    "fair_atomics_bank": test_fair_atomics_bank();
+    "fair_fill_busy": test_fair_fill_busy();
     default: found = 0;
   endcase
 endtask
