@@ -105,12 +105,17 @@ synth-unit:
 timing-unit:
 	$(call setup_report,$(UNIT_WORK),$(UNIT_FLOW),$(UNIT),synth-unit)
 
-# PLACE AND ROUTE (outside CI), at the reduced sizes of BLSU_REDUCED
+# PLACE AND ROUTE (outside CI), one run per unit at the reduced sizes of BLSU_REDUCED
 PNR_WORK ?= /tmp/blsu-pnr
 PNR_CORES ?= 2
-PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
-PNR_NETLIST = $(PNR_WORK)/results/asap7/blsu/base/1_2_yosys.v
+PNR_PARALLEL ?= 3
+PNR_RUNS ?= lq sq csb issue csr atomic storeset load_pipe0 load_pipe1 miss sta_pipe alloc
+PNR_UNIT_load_pipe0 = blsu_load_pipe
+PNR_UNIT_load_pipe1 = blsu_load_pipe
+PNR_PARAMS_load_pipe1 = PipeIndex 1
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK)/$(1) NUM_CORES=$(PNR_CORES) \
+  BLSU_UNIT=$(or $(PNR_UNIT_$(1)),blsu_$(1)) BLSU_UNIT_PARAMS="$(PNR_PARAMS_$(1))"
 
 .PHONY: pnr pnr-report pnr-lint
 
@@ -123,15 +128,24 @@ pnr-lint:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys_reduced.log -s $(BUILD)/elab/reduced.ys
 	@echo "pnr-lint: the reduced build is lint clean and elaborates"
 
+# Every run goes to its end before the report, which fails on any run that did not
 pnr:
-	mkdir -p $(PNR_WORK)
-	cd $(PNR_WORK) && $(PNR_FLOW) route
+	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) $(addprefix pnr-run-,$(PNR_RUNS)) || true
 	$(MAKE) --no-print-directory pnr-report
 
+pnr-run-%:
+	mkdir -p $(PNR_WORK)/$*
+	cd $(PNR_WORK)/$* && $(call pnr_flow,$*) route > $(PNR_WORK)/$*/flow.log 2>&1
+	@echo "pnr-run-$*: routed"
+
 pnr-report:
-	cd $(PNR_WORK) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
-	python3 syn/pnr_check.py --report $(PNR_WORK)/logs/asap7/blsu/base/pnr_report.log \
-	  --route-log $(PNR_WORK)/logs/asap7/blsu/base/5_2_route.log | tee $(PNR_WORK)/pnr_summary.txt
+	-$(MAKE) --no-print-directory -k $(addprefix pnr-report-,$(PNR_RUNS))
+	python3 syn/pnr_check.py --work $(PNR_WORK) $(PNR_RUNS) | tee $(PNR_WORK)/pnr_summary.txt
+
+pnr-report-%:
+	rm -f $(PNR_WORK)/$*/logs/asap7/blsu/base/pnr_report.log
+	cd $(PNR_WORK)/$* && $(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report \
+	  > $(PNR_WORK)/$*/pnr_report.out 2>&1
 
 include dv/gls/gls.mk
 

@@ -13,10 +13,10 @@ package blsu_pkg;
 
   // Queue and table sizes. BLSU_REDUCED selects the smaller set that the place-and-route runs use.
 `ifdef BLSU_REDUCED
-  localparam int unsigned LqEntries = 16;
-  localparam int unsigned LqReserve = 4;
-  localparam int unsigned SqEntries = 12;
-  localparam int unsigned SqReserve = 3;
+  localparam int unsigned LqEntries = 8;
+  localparam int unsigned LqReserve = 2;
+  localparam int unsigned SqEntries = 5;
+  localparam int unsigned SqReserve = 1;
   localparam int unsigned CsbEntries = 2;  // line entries per thread
   localparam int unsigned MshrEntries = 4;
   localparam int unsigned MshrQuotaShared = 3;

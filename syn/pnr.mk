@@ -1,11 +1,14 @@
-# Reduced sizes for place and route, otherwise the synthesis settings of the chip build
+# Reduced sizes for place and route, otherwise the synthesis settings of the chip build.
+# BLSU_UNIT names the unit of the run.
+BLSU_REDUCED = 1
 include $(BLSU_ROOT)/syn/config.mk
 
-export VERILOG_DEFINES = -D BLSU_REDUCED
-
-# The reduced block still has about 212,000 cells. To shorten a run on two cores, placement
-# skips its timing-driven passes, repair skips its last-gasp round, and the stages write no
-# metrics reports, since syn/pnr_report.tcl reports the routed block
+# To shorten a run on two cores, placement skips its timing-driven passes, repair skips its
+# last-gasp round, and the stages write no metrics reports, since syn/pnr_report.tcl reports
+# the routed block
 export GPL_TIMING_DRIVEN = 0
 export SKIP_LAST_GASP = 1
 export SKIP_REPORT_METRICS = 1
+
+# Hold is repaired before routing on estimated wires, so a small margin covers the extracted ones
+export HOLD_SLACK_MARGIN = 10

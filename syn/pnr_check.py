@@ -1,54 +1,66 @@
 #!/usr/bin/env python3
 import argparse
+import os
 import re
 import sys
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+CELL_LIMIT = 40000
+BASE = ("asap7", "blsu", "base")
+
+
+class Missing(Exception):
+    pass
 
 
 def read(path):
     try:
         with open(path) as handle:
             return handle.read()
-    except OSError as error:
-        sys.exit(f"pnr-check: cannot read {path}: {error}")
+    except OSError:
+        raise Missing(f"no {path}")
 
 
 def figure(text, pattern, name):
     found = re.findall(pattern, text, re.MULTILINE)
     if not found:
-        sys.exit(f"pnr-check: no {name} in the reports")
+        raise Missing(f"no {name}")
     return found[-1]
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--report", required=True, help="output of syn/pnr_report.tcl")
-    parser.add_argument("--route-log", required=True, help="detailed routing log")
-    args = parser.parse_args()
+# The hierarchy total when synthesis kept submodules, otherwise the one module's count
+def synth_cells(stat):
+    total = stat.split("=== design hierarchy ===")[-1]
+    return int(figure(total, r"^\s+(\d+)\s+\S+\s+cells$", "cell count after synthesis"))
 
-    report = read(args.report)
-    route_log = read(args.route_log)
+
+def check_run(work, run):
+    folder = os.path.join(work, run)
+    stat = read(os.path.join(folder, "reports", *BASE, "synth_stat.txt"))
+    report = read(os.path.join(folder, "logs", *BASE, "pnr_report.log"))
+    route_log = read(os.path.join(folder, "logs", *BASE, "5_2_route.log"))
+    figures = {}
     failures = []
-    rows = []
+
+    # SIZE
+    figures["cells"] = synth_cells(stat)
+    if figures["cells"] >= CELL_LIMIT:
+        failures.append(f"{figures['cells']} cells after synthesis, the limit is {CELL_LIMIT}")
 
     # ROUTING
-    nets = int(figure(report, r"^pnr nets (\d+)$", "net count"))
-    unrouted = int(figure(report, r"^pnr unrouted (\d+)$", "unrouted net count"))
+    figures["nets"] = int(figure(report, r"^pnr nets (\d+)$", "net count"))
+    figures["unrouted"] = int(figure(report, r"^pnr unrouted (\d+)$", "unrouted net count"))
     routed_check = figure(report, r"^pnr routed_check (pass|fail)$", "routed design check")
-    rows.append(("signal nets", str(nets)))
-    rows.append(("unrouted nets", str(unrouted)))
-    if nets == 0:
-        failures.append("the routed block has no signal nets")
-    if unrouted != 0 or routed_check != "pass":
-        failures.append(f"{unrouted} unrouted nets, routed design check {routed_check}")
+    if figures["nets"] == 0:
+        failures.append("no signal nets")
+    if figures["unrouted"] != 0 or routed_check != "pass":
+        failures.append(f"{figures['unrouted']} unrouted nets, routed design check {routed_check}")
 
     # The router prints its count after every pass, so the last one is the result
-    violations = int(figure(route_log, r"Number of violations = (\d+)", "router violation count"))
-    rows.append(("router DRC violations", str(violations)))
-    if violations != 0:
-        failures.append(f"{violations} router DRC violations")
+    figures["drc"] = int(figure(route_log, r"Number of violations = (\d+)", "router violation count"))
+    if figures["drc"] != 0:
+        failures.append(f"{figures['drc']} router DRC violations")
 
     # TIMING
     for corner in CORNERS:
@@ -57,18 +69,41 @@ def main():
             try:
                 slack = float(text)
             except ValueError:
-                sys.exit(f"pnr-check: {check} slack at {corner} is not a number: {text}")
-            rows.append((f"worst {check} slack {corner} (ps)", f"{slack:.1f}"))
+                raise Missing(f"{check} slack at {corner} is not a number: {text}")
+            figures[f"{check} {corner}"] = slack
             if slack < 0:
                 failures.append(f"negative {check} slack at {corner}: {slack:.1f} ps")
+    return figures, failures
 
-    for name, value in rows:
-        print(f"{name:<28} {value}")
-    for failure in failures:
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, help="folder of the layout runs")
+    parser.add_argument("runs", nargs="+")
+    args = parser.parse_args()
+
+    columns = ["cells", "nets", "unrouted", "drc"] + [f"{c} {k}" for k in CORNERS for c in CHECKS]
+    print(f"{'run':<12}" + "".join(f"{name:>11}" for name in columns) + "  result")
+    failed = []
+    for run in args.runs:
+        try:
+            figures, failures = check_run(args.work, run)
+        except Missing as error:
+            print(f"{run:<12}  missing figure: {error}")
+            failed.append(f"{run}: {error}")
+            continue
+        cells = "".join(
+            f"{figures[name]:>11.1f}" if isinstance(figures[name], float) else f"{figures[name]:>11}"
+            for name in columns
+        )
+        print(f"{run:<12}{cells}  {'clean' if not failures else 'FAIL'}")
+        failed += [f"{run}: {failure}" for failure in failures]
+
+    for failure in failed:
         print(f"pnr-check: FAIL {failure}")
-    if failures:
+    if failed:
         return 1
-    print("pnr-check: clean")
+    print(f"pnr-check: {len(args.runs)} runs clean")
     return 0
 
 

@@ -1,7 +1,8 @@
-# GATE-LEVEL SIMULATION of the reduced build's synthesized netlist (outside CI)
+# GATE-LEVEL SIMULATION of the whole reduced block's synthesized netlist (outside CI)
 GLS_BUILD ?= $(or $(BUILD),build)/gls
-GLS_NETLIST ?= $(PNR_NETLIST)
-GLS_JOBS ?= 2
+GLS_WORK ?= /tmp/blsu-gls
+GLS_NETLIST ?= $(GLS_WORK)/results/asap7/blsu/base/1_2_yosys.v
+GLS_JOBS ?= $(JOBS)
 GLS_TEST ?= csb_order 1 +verilator+rand+reset+2 +verilator+seed+36
 GLS_TIMEOUT ?= 1800
 GLS_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -12,14 +13,24 @@ GLS_BIN := $(GLS_BUILD)/tb_sim
 
 # The testbench of the RTL runs against the netlist, with the library's combinational models
 # and two-state flip-flops, at the reduced sizes the netlist was built with
-GLS_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j 2 \
+GLS_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j $(GLS_JOBS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
   +define+BLSU_REDUCED +define+BLSU_GLS +incdir+rtl \
   -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(GLS_BUILD)/obj -o tb_sim
 
-.PHONY: gls gls-build gls-test gls-reset
+# The netlist's C++ is compiled at -O0 throughout, which costs simulation speed but keeps
+# gcc's time and memory on the largest files within reach
+GLS_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+.PHONY: gls gls-synth gls-build gls-test gls-reset
 
 gls: gls-reset gls-test
+
+gls-synth:
+	$(MAKE) --no-print-directory synth-unit UNIT=$(TOP) REDUCED=1 UNIT_WORK=$(GLS_WORK)
+
+$(GLS_NETLIST):
+	@echo "gls: no netlist at $@, run make gls-synth" >&2; exit 1
 
 gls-build: $(GLS_BIN)
 
@@ -27,12 +38,7 @@ $(GLS_BIN): $(GLS_NETLIST) dv/gls/asap7_seq_verilator.v $(TB_SOURCES) rtl/blsu_p
 	@mkdir -p $(GLS_BUILD)
 	$(TB_VERILATOR) $(GLS_VFLAGS) rtl/blsu_pkg.sv $(GLS_NETLIST) $(GLS_COMB_MODELS) dv/gls/asap7_seq_verilator.v \
 	  -f dv/tb/tb.f $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
-	$(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(TB_OPT) Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
-	large="$$(cd $(GLS_BUILD)/obj && find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +$(TB_LARGE_CPP) \
-	  | sed 's/\.cpp$$/.o/')"; \
-	  test -z "$$large" || $(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(TB_OPT) OPT_FAST=-O0 OPT_SLOW=-O0 \
-	  VK_PCH_I_FAST= VK_PCH_I_SLOW= -j$(GLS_JOBS) $$large
-	$(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(TB_OPT) -j$(GLS_JOBS)
+	$(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(GLS_OPT) -j$(GLS_JOBS)
 	cp $(GLS_BUILD)/obj/tb_sim $@
 
 gls-test: $(GLS_BIN)
@@ -44,7 +50,7 @@ gls-test: $(GLS_BIN)
 # Icarus starts every register at X and runs the library's own models, UDP tables included.
 # A second run without reset must see unknown outputs, which shows that the check can fail.
 gls-reset:
-	@test -f $(GLS_NETLIST) || { echo "gls-reset: no netlist at $(GLS_NETLIST), run make pnr" >&2; exit 1; }
+	@test -f $(GLS_NETLIST) || { echo "gls-reset: no netlist at $(GLS_NETLIST), run make gls-synth" >&2; exit 1; }
 	@mkdir -p $(GLS_BUILD)
 	$(TB_PYTHON) dv/gls/reset_tb.py $(GLS_NETLIST) $(GLS_BUILD)/tb_gls_reset.v
 	iverilog -g2012 -o $(GLS_BUILD)/tb_gls_reset -s tb_gls_reset $(GLS_BUILD)/tb_gls_reset.v \
