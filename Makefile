@@ -113,7 +113,8 @@ PNR_RUNS ?= lq sq csb issue csr atomic storeset load_pipe0 load_pipe1 miss sta_p
 PNR_UNIT_load_pipe0 = blsu_load_pipe
 PNR_UNIT_load_pipe1 = blsu_load_pipe
 PNR_PARAMS_load_pipe1 = PipeIndex 1
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow's Makefile writes each stage's SDC without a rule of its own, so it runs serially
+pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/pnr.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(PNR_WORK)/$(1) NUM_CORES=$(PNR_CORES) \
   BLSU_UNIT=$(or $(PNR_UNIT_$(1)),blsu_$(1)) BLSU_UNIT_PARAMS="$(PNR_PARAMS_$(1))"
 
