@@ -10,12 +10,13 @@ GLS_COMB_MODELS := $(addprefix $(GLS_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v OA_R
   SIMPLE_RVT_TT_201020.v INVBUF_RVT_TT_201020.v)
 GLS_MODELS := $(GLS_COMB_MODELS) $(GLS_CELLS)/asap7sc7p5t_SEQ_RVT_TT_220101.v
 GLS_BIN := $(GLS_BUILD)/tb_sim
+GLS_TB_FILES := $(GLS_BUILD)/tb.f $(GLS_BUILD)/tb_top.sv
 
 # The testbench of the RTL runs against the netlist, with the library's combinational models
 # and two-state flip-flops, at the reduced sizes the netlist was built with
 GLS_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -j $(GLS_JOBS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
-  +define+BLSU_REDUCED +define+BLSU_GLS +incdir+rtl \
+  +define+BLSU_REDUCED +define+BLSU_GLS +incdir+rtl +incdir+dv/gls \
   -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(GLS_BUILD)/obj -o tb_sim
 
 # The netlist's C++ is compiled at -O0 throughout, which costs simulation speed but keeps
@@ -34,10 +35,17 @@ $(GLS_NETLIST):
 
 gls-build: $(GLS_BIN)
 
-$(GLS_BIN): $(GLS_NETLIST) dv/gls/asap7_seq_verilator.v $(TB_SOURCES) rtl/blsu_pkg.sv
+# The testbench's top is copied with the fair-share tests swapped for dv/gls/gls_fair.svh
+$(GLS_TB_FILES): dv/tb/tb.f dv/tb/tb_top.sv
 	@mkdir -p $(GLS_BUILD)
+	sed 's|dv/tb/tb_top.sv|$(GLS_BUILD)/tb_top.sv|' dv/tb/tb.f > $(GLS_BUILD)/tb.f
+	sed 's|`include "tb_tests_fair.svh"|`include "gls_fair.svh"|' dv/tb/tb_top.sv > $(GLS_BUILD)/tb_top.sv
+	grep -q '$(GLS_BUILD)/tb_top.sv' $(GLS_BUILD)/tb.f
+	grep -q 'gls_fair.svh' $(GLS_BUILD)/tb_top.sv
+
+$(GLS_BIN): $(GLS_NETLIST) dv/gls/asap7_seq_verilator.v dv/gls/gls_fair.svh $(GLS_TB_FILES) $(TB_SOURCES) rtl/blsu_pkg.sv
 	$(TB_VERILATOR) $(GLS_VFLAGS) rtl/blsu_pkg.sv $(GLS_NETLIST) $(GLS_COMB_MODELS) dv/gls/asap7_seq_verilator.v \
-	  -f dv/tb/tb.f $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
+	  -f $(GLS_BUILD)/tb.f $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
 	$(MAKE) -C $(GLS_BUILD)/obj -f Vtb_top.mk $(GLS_OPT) -j$(GLS_JOBS)
 	cp $(GLS_BUILD)/obj/tb_sim $@
 
