@@ -2,10 +2,11 @@ Place and route
 ===============
 
 We place and route the block with the stock OpenROAD flow scripts for ASAP7, from
-the same RTL, synthesis settings and constraints as the full-size synthesis. The
-full-size block synthesizes to about 95,000 um2 of cells, far past 40,000 cells,
-so the layout runs use a reduced set of queue and table sizes. Every other parameter, the pipelines
-and the port timing are those of the chip build.
+the same RTL, synthesis settings and constraints as the full-size synthesis.
+Every layout run must stay under 40,000 cells after synthesis, far fewer than
+the block has at any useful size, so the block is laid out unit by unit, at a
+reduced set of queue and table sizes. Every other parameter, the
+pipelines and the port timing are those of the chip build.
 
 Reduced sizes
 -------------
@@ -16,10 +17,10 @@ The chip build defines nothing and is unchanged.
 =====================  ==========  =======
 Parameter              Chip build  Reduced
 =====================  ==========  =======
-``LqEntries``          64          16
-``LqReserve``          16          4
-``SqEntries``          48          12
-``SqReserve``          12          3
+``LqEntries``          64          8
+``LqReserve``          16          2
+``SqEntries``          48          5
+``SqReserve``          12          1
 ``CsbEntries``         8           2
 ``MshrEntries``        16          4
 ``MshrQuotaShared``    12          3
@@ -27,42 +28,92 @@ Parameter              Chip build  Reduced
 ``StoreSets``          64          8
 =====================  ==========  =======
 
-The reserves keep the chip build's ratio of a quarter of each queue per thread.
-The SQ has 12 entries rather than 16 because a power of two would make the range
-checks on SQ indices constant (Verilator flags them), and 48 is not a power of two
-either. ``make pnr-lint`` runs Verilator ``-Wall``, slang ``-Wextra`` and the Yosys
+The LQ and SQ set the sizes. We synthesized every unit alone with ``make
+synth-unit REDUCED=1``, first at the earlier reduced sizes (LQ 16, SQ 12), where
+the whole block had 212,281 cells, and then with smaller queues. The last
+column comes from the synthesis step of ``make pnr``.
+
+===========  ================  ================  ===============
+Unit         LQ 16, SQ 12      LQ 8, SQ 6        LQ 8, SQ 5
+===========  ================  ================  ===============
+LQ           68,102            33,615            32,971
+SQ           76,686            40,447            34,851
+===========  ================  ================  ===============
+
+Every other unit is far below the limit (the table under Results). An SQ of six
+entries is still past 40,000 cells, and four would be a power of two, which
+makes the range checks on SQ indices constant (Verilator flags them), so the SQ
+has five. The LQ reserve keeps the chip build's quarter of the queue per thread,
+and the SQ reserve is one entry.
+``make pnr-lint`` runs Verilator ``-Wall``, slang ``-Wextra`` and the Yosys
 elaboration checks on the reduced build, and all three are clean.
 
-We found no RTL assumption that breaks at these sizes, but some tests assume the
-chip build's queues. ``fwd_full`` dispatches 16 stores and 48 loads on one
-thread with commit held off, which the reduced queues cannot hold, so it stops
-with no commit for 5,000 cycles. ``csb_order``, ``miss``, ``reset`` and ``random`` (seed 2) pass on
-the reduced RTL.
+The top-level testbench runs at these sizes. Built on the reduced RTL with
+``make tb-build TB_COVERAGE= TB_RTL_ARGS="+define+BLSU_REDUCED -f rtl/blsu.f"``, it passes
+``csb_order``, ``miss`` and ``reset`` (run 1) and ``random`` (run 2). ``fwd_full``
+fills the chip build's queues with commit held off and cannot run on them.
+
+Split
+-----
+
+Each unit instance of ``blsu_top`` is one run, with the parameters that
+``blsu_top`` gives it. The two load pipes are separate runs (``PipeIndex`` 0 and
+1). ``blsu_top`` itself holds no flip-flops. Its own logic, the mux that gives
+cache read port 0 to the atomics unit and the invalidation port's ready, is part
+of the 248 cells that the whole-block synthesis leaves in ``blsu_top`` and is not
+laid out.
+
+=============  ==================  ===================
+Run            Module              Parameters
+=============  ==================  ===================
+lq             ``blsu_lq``
+sq             ``blsu_sq``
+csb            ``blsu_csb``
+issue          ``blsu_issue``
+csr            ``blsu_csr``        ``EventSources`` 5
+atomic         ``blsu_atomic``
+storeset       ``blsu_storeset``
+load_pipe0     ``blsu_load_pipe``  ``PipeIndex`` 0
+load_pipe1     ``blsu_load_pipe``  ``PipeIndex`` 1
+miss           ``blsu_miss``       ``Requesters`` 4
+sta_pipe       ``blsu_sta_pipe``
+alloc          ``blsu_alloc``
+=============  ==================  ===================
+
+A unit's ports take the block's port constraints, so a path that crosses units
+is checked only as far as its share of the cycle at each port (500 ps of
+outside logic on either side). The worst setup path of the whole reduced block
+after synthesis (265.7 ps of slack at WC, ``make gls-synth``) runs from
+``fill_mshr_i`` through the miss table, the CSB and a load pipe into the LQ
+entries' ready flops, across four runs, and is not covered by them.
 
 Flow
 ----
 
-``make pnr`` runs the flow in ``PNR_WORK`` (default ``/tmp/blsu-pnr``) with
-``syn/pnr.mk``, which includes the synthesis configuration, adds the define and
-sets the options below. It then runs ``syn/pnr_report.tcl`` on the routed block
-and ``syn/pnr_check.py`` on its output. Every step runs on two cores
-(``PNR_CORES``).
+``make pnr`` runs the flow once per unit in ``PNR_WORK/RUN`` (default
+``/tmp/blsu-pnr``), three runs at a time (``PNR_PARALLEL``) on two cores each
+(``PNR_CORES``). Every run uses ``syn/pnr.mk``, which includes the synthesis
+configuration, adds the define and names the unit. ``make pnr-report`` then runs
+``syn/pnr_report.tcl`` on every routed unit and ``syn/pnr_check.py`` on all of
+them.
 
 * Synthesis as in ``make synth`` (slang front end, hierarchical, SS corner).
 * Floorplan at 45 % core utilization with a first setup repair, then global
   placement at a target density of 0.55, resizing and detailed placement.
-* Clock tree synthesis with setup and hold repair over both corners.
+* Clock tree synthesis with setup and hold repair over both corners, with a
+  hold margin of 10 ps.
 * Global routing with repair, then detailed routing.
 
-To shorten a run, global placement is not timing driven, repair skips
-its last-gasp round, and the stages write no metrics reports.
+To shorten a run, global placement is not timing driven, repair skips its
+last-gasp round, and the stages write no metrics reports. Hold is repaired on
+estimated wires, so the margin covers the difference to the extracted ones.
 
 The report script extracts parasitics with OpenRCX, counts every signal net with
 two or more pins that has no wire, runs the flow's own routed-design check, and
 reports the worst setup and hold slack at both corners with propagated clocks.
-The checker fails when a net is unrouted, when the router's last violation count
-is not zero, when a slack is negative, or when any of these figures is missing
-from the reports.
+The checker fails a run when it has 40,000 cells or more after synthesis, when a
+net is unrouted, when the router's last violation count is not zero, when a
+slack is negative, or when any of these figures is missing from the reports.
 
 =======  ==============  ===============
 Corner   Libraries       Conditions
@@ -71,10 +122,17 @@ WC       ASAP7 RVT, SS   0.63 V, 100 C
 BC       ASAP7 RVT, FF   0.77 V, 25 C
 =======  ==============  ===============
 
+``make synth-unit UNIT=MODULE`` synthesizes one unit alone with the same
+configuration and constraints, at the chip build's sizes unless ``REDUCED=1`` is
+given, and ``make timing-unit`` gives its setup report as ``make timing`` does
+for the block.
+
 Constraints
 -----------
 
-``syn/constraint.sdc`` serves both synthesis and layout.
+``syn/constraint.sdc`` serves synthesis and layout, of the block and of every
+unit, since each unit's clock and reset ports are ``clk_i`` and ``rst_ni`` as
+the block's are.
 
 ==================  ===========  ==============================================
 Item                Value        Reason
@@ -85,24 +143,39 @@ Input delay, min    50 ps        the fastest outside path, one register's
                                  clock-to-output or a short wire
 Output delay, max   500 ps       as for inputs
 Output delay, min   50 ps        as for inputs
+Port reference      clock pin    port delays count from the clock's arrival
+                    of a         at one of our own registers, since the
+                    register     registers outside sit on the same clock tree
 ``rst_ni``          false path   asserted asynchronously, released on a clock
                                  edge outside the block
 ==================  ===========  ==============================================
 
+Before the clock tree is built the reference changes nothing. The first layout
+runs counted port delays from the ideal clock edge instead. With propagated
+clocks every input-to-register path then had to make up the whole insertion
+delay as hold margin. The LQ started its hold repair at -218 ps over 2,459
+endpoints and stopped at the resizer's buffer limit (7,308 hold buffers, -166 ps
+left), and the CSB and SQ needed 2,210 and 6,983 hold buffers, about 5 % and
+12 % of their area.
+
 Gate-level checks
 -----------------
 
-Both checks read the netlist that synthesis writes for the reduced build
-(``1_2_yosys.v`` in the flow's results).
+Both checks read a netlist of the whole block at the reduced sizes, which
+``make gls-synth`` writes with the synthesis settings of the layout runs
+(``GLS_WORK``, default ``/tmp/blsu-gls``).
 
 ``make gls-test`` builds the top-level testbench against the netlist under
 Verilator, with the ASAP7 library's combinational models and flip-flop models of
 our own in ``dv/gls/asap7_seq_verilator.v``. Verilator ignores the library's
 timing checks, and the library's flip-flops take their inputs through the delayed
-signals of those checks, so they cannot run there. The run is ``csb_order`` with
-seed 36 (``GLS_TEST``). The ``BLSU_GLS`` define makes the fair-share test fail at
-once, since it reads the issue unit's eligible vector, which the netlist does not
-keep.
+signals of those checks, so they cannot run there. The generated C++ is compiled
+at ``-O0`` with ``GLS_JOBS`` parallel jobs. The run is ``csb_order`` with seed 36
+(``GLS_TEST``), checked by the reference model as in ``make test``. Some
+tests read the issue unit's internal state, which the netlist does not keep.
+The ``BLSU_GLS`` define makes ``fairness`` fail at once, and the build takes a
+copy of the testbench's top in which ``dv/gls/gls_fair.svh`` stands in for the
+fair-share tests and fails every one of them.
 
 ``make gls-reset`` generates a small Icarus testbench from the netlist's ports.
 Icarus starts every register at X and runs the library's own models, UDP tables
@@ -116,40 +189,61 @@ unknown outputs, which shows that the check can fail.
 Results
 -------
 
-The figures below come from one run of the flow and of the gate-level checks on
-the present RTL.
+The whole reduced block has 129,292 cells (15,800 um2) after ``make gls-synth``,
+against 212,281 at the earlier sizes, with 265.7 ps of setup slack at WC before
+placement (``make timing-unit`` on its netlist, ideal clocks). Its units, as
+kept by that synthesis, and the runs of ``make pnr``:
+
+==========  ======================  =====================  ============================
+Run         Cells in the block      Cells alone            Furthest stage reached
+            (``make gls-synth``)    (``make pnr``)         (``make pnr``)
+==========  ======================  =====================  ============================
+lq          33,272                  32,971                 global routing (second run)
+sq          34,628                  34,851                 global routing
+csb         25,318                  24,671                 detailed routing
+issue       2,543                   not run                not run
+csr         8,208                   not run                not run
+atomic      5,946                   not run                not run
+storeset    4,015                   not run                not run
+load_pipe0  4,218                   not run                not run
+load_pipe1  4,330                   not run                not run
+miss        4,300                   not run                not run
+sta_pipe    1,149                   not run                not run
+alloc       1,117 (its two queues)  not run                not run
+==========  ======================  =====================  ============================
+
+The whole-block synthesis keeps the allocation unit's own logic in
+``blsu_top``, which has 248 cells of its own there. Alone, at the earlier
+reduced sizes, the allocation unit had 2,674 cells, the issue unit 9,233 and
+the miss table 4,346 (``make synth-unit REDUCED=1``).
+
+We ran ``make pnr`` on a shared machine, where each run got about a third of a
+core per thread. What was run:
+
+* The CSB and SQ runs were started with the earlier port constraints (delays
+  from the ideal clock edge). Clock tree synthesis repaired their hold with
+  2,210 and 6,983 buffers and left no setup or hold violation at either corner
+  on estimated wires.
+* The LQ's first run, with the same constraints, stopped in clock tree
+  synthesis at the resizer's buffer limit with -166 ps of hold slack (see
+  Constraints). Its second run took the first run's floorplan and placement,
+  which the port constraints do not steer (placement is not timing driven),
+  and went on from clock tree synthesis with the present constraints. Clock
+  tree synthesis found no setup or hold violation to repair.
+* The CSB's global routing took about 50 minutes, and its repair after global
+  routing found no setup or hold violation on the global routes. Its detailed
+  routing had started at the last reading.
+* The other nine runs had not started, so the routed figures of ``make
+  pnr-report`` are known for no run yet.
+
+The gate-level checks ran on the netlist of ``make gls-synth``. Verilator was
+still reading the 129,292-cell netlist with the testbench after 45 minutes, so
+``make gls-test`` has no result.
 
 ===========================================  ==============================
-Figure                                       Reduced build
+Check                                        Result
 ===========================================  ==============================
-Cells after synthesis                        212,281
-Cell area after synthesis                    25,511 um2
-Flip-flops                                   16,734
-Setup slack at WC after synthesis            -238 ps (ideal clocks, no wires)
-Hold slack after synthesis (WC, BC)          31 ps, 31 ps
-Setup slack at WC after the floorplan        -74 ps (before placement)
 ``make gls-reset``                           passes, 13 control outputs known
 ``make gls-reset`` without reset             204 unknown output reports
+``make gls-test`` (``csb_order``, seed 36)   no result, build not finished
 ===========================================  ==============================
-
-The worst path after synthesis runs from load pipe 0 into an LQ entry's ready
-flop, as at full size.
-
-What was not run to the end:
-
-* Routing. On two cores of a shared machine, synthesis took 35 minutes, the
-  floorplan 7 minutes and placement about an hour (25,385 um2 at 46 %
-  utilization). Clock tree synthesis was running when the run was stopped. Its
-  setup repair started from -1,394 ps of worst slack at WC with 1,216 failing
-  endpoints, the worst at ``load_wb_valid_o[0]``. The routed figures (unrouted
-  nets, router violations, and setup and hold slack at WC and BC after routing)
-  are therefore not known.
-* The top-level test on the netlist. Verilator took about 80 minutes to read the
-  212,000-cell netlist with the testbench, and 13 of its 155 C++ files were
-  compiled when the build was stopped, so ``make gls-test`` has no result.
-
-The report script and the checker were run on the synthesized netlist, where
-they fail as they should on unrouted nets and negative setup slack. They were
-also run end to end on the flow's ``gcd`` example for ASAP7 with the same two
-corners. There they found 494 routed signal nets, no unrouted net and no router
-violation, and failed on that example's negative setup slack at its own clock.

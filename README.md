@@ -108,9 +108,8 @@ its runs, so a listed run does not fail `make test`. In short:
   atomics (C-4) and fills that make the partner's reads busy (C-7).
 - A load whose PC hits the SSIT takes six cycles from operand to value.
 - Timing is not met and the present RTL has not been timed (see Timing).
-- Place and route has not reached routing, the reduced build is past 40,000
-  cells, and the top-level test on the netlist has no result (see Place and
-  route).
+- Place and route has no routed figures yet, paths between units are checked
+  only against port budgets, and the top-level test on the netlist has no result (see Place and route).
 - Four cover points of the test plan are never hit by the test list.
 
 ## Measured results
@@ -239,20 +238,33 @@ block takes about three hours on the shared build machine.
 
 ## Place and route
 
-`make pnr` takes the block through the OpenROAD flow scripts for ASAP7 at
-reduced sizes (LQ 16, SQ 12, CSB 2 lines per thread, 4 MSHRs, SSIT 16, 8 store
-sets), selected by the define `BLSU_REDUCED`, from `syn/pnr.mk` and the same
-`syn/constraint.sdc` as synthesis. It fails unless every net is routed, the
-router ends with no violation and setup and hold slack are not negative at the
-WC and BC corners. The reduced build has 212,281 cells (25,511 um2) after
-synthesis, with -238 ps of setup slack at WC before placement. The one run
-made so far was stopped in clock tree synthesis on two cores of a shared
-machine, with -1,394 ps of setup slack at WC before repair, so routing and its
-figures are still open. `make gls-reset` passes on the reduced
-netlist: started from X in Icarus, every control output is known after reset.
-The top-level test on the netlist (`make gls-test`) has no result yet, because
-its Verilator build did not finish. `doc/pnr.rst` gives the sizes, constraints
-and what was run.
+`make pnr` lays the block out unit by unit with the OpenROAD flow scripts for
+ASAP7, one run per unit instance (twelve runs, the two load pipes apart), from
+`syn/pnr.mk` and the same `syn/constraint.sdc` as synthesis. The runs use
+reduced sizes (LQ 8, SQ 5, CSB 2 lines per thread, 4 MSHRs, SSIT 16, 8 store
+sets), selected by the define `BLSU_REDUCED`, at which every unit has fewer
+than 40,000 cells after synthesis. `make pnr-report` fails unless every run is
+under that size, every net is routed, the router ends with no violation and
+setup and hold slack are not negative at the WC and BC corners with propagated
+clocks. Paths that cross units are checked only against the port budgets of
+the SDC, whose port delays count from the clock's arrival at one of the unit's
+own registers.
+
+The whole reduced block has 129,292 cells after synthesis (`make gls-synth`),
+and the largest runs are the SQ (34,851 cells), the LQ (32,971) and the CSB
+(24,671), as synthesized by `make pnr`. No run has reached its routed figures
+yet. The CSB and SQ runs, started with port delays from the ideal clock edge,
+and the LQ's second run passed clock tree synthesis with no setup or hold
+violation left on estimated wires. The CSB passed global routing the same way
+and was in detailed routing at the last reading. The other nine runs had not
+started.
+
+`make gls-synth` synthesizes the whole reduced block for the gate-level checks.
+`make gls-reset` passes on that netlist: started from X in Icarus, every
+control output is known after reset. The top-level test on the netlist (`make
+gls-test`, `csb_order`) has no result, because Verilator was still reading the
+netlist with the testbench after 45 minutes. `doc/pnr.rst` gives the sizes, the split, the constraints and every run's
+figures.
 
 ## Documents
 
@@ -293,10 +305,11 @@ make lint elab test mutants formal coverage
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
 | `make synth-unit UNIT=blsu_issue` | one unit synthesized alone with the block's settings and constraints in `UNIT_WORK` (default `/tmp/blsu-unit-UNIT`), then `make timing-unit`. `REDUCED=1` adds `BLSU_REDUCED`, and `UNIT_PARAMS="PipeIndex 1"` picks another instance (outside CI) |
 | `make timing-unit` | the setup report of `make timing` for the unit's netlist |
-| `make pnr` | placement and routing of the reduced build in `PNR_WORK` (default `/tmp/blsu-pnr`), then `make pnr-report` (outside CI) |
-| `make pnr-report` | routed nets, router violations and setup and hold slack at both corners, failing on any figure that is not clean |
+| `make pnr` | placement and routing of every unit of the reduced build, one run each in `PNR_WORK` (default `/tmp/blsu-pnr`), three at a time (`PNR_PARALLEL`), then `make pnr-report` (outside CI) |
+| `make pnr-report` | cells after synthesis, routed nets, router violations and setup and hold slack at both corners of every run, failing on any figure that is missing or not clean |
 | `make pnr-lint` | lint and elaboration checks of the reduced build |
-| `make gls` | `make gls-reset` and `make gls-test` on the reduced build's synthesized netlist (outside CI) |
+| `make gls-synth` | synthesis of the whole reduced block in `GLS_WORK` (default `/tmp/blsu-gls`) for the gate-level checks (outside CI) |
+| `make gls` | `make gls-reset` and `make gls-test` on that netlist (outside CI) |
 
 The top-level testbench is built with coverage, and `make test` gives each of
 its runs its own data file in `build/tb/coverage`. A run started by hand
