@@ -273,19 +273,31 @@ Cycle  Stage    Work
 t      capture  operand written to the LQ entry, VA = base + immediate, entry ready
 t+1    P0       pick, LQ read
 t+2    P1       TLB request
-t+3    P2       TLB answer, cache read with the physical address, fault capture
-t+4    P3       SQ and CSB search, byte merge, align, sign-extend, writeback or wait
+t+3    P2       TLB answer, cache read with the physical address, fault capture, SQ
+                address compare
+t+4    P3       SQ select, CSB search, byte merge, align, sign-extend, writeback or wait
 =====  =======  =====================================================================
 
 The value is on the writeback port in t+4 on a hit and on a full forward.
 
-The SQ and CSB searches read the queues in P3 with the physical address
-registered at the end of P2, rather than in P2 as first planned. The search then
-sees one consistent snapshot of the SQ and CSB in the same cycle as the cache
-data, including a store that moved from the SQ to the CSB at the end of P2, and
-it does not start from the TLB input. The path in P3 is the SQ CAM, the
-youngest-older select, the data select and the merge with the cache data, which
-arrive after the input delay.
+The SQ search is split over P2 and P3. In P2 the SQ compares the load's read
+address and byte mask with the address of every entry as it will stand in P3:
+an entry whose address the store-address pipe writes at the end of P2 is
+compared with the value being written. The word match, the second-half match
+and the covers bit of each entry are registered in the SQ. In P3 the SQ ANDs the
+registered matches with the entry's live, translated and thread bits and the
+load's older-store mask, and makes the youngest-older select and the data
+select. P3 therefore sees one consistent snapshot of the SQ, including a store
+that resolved or moved to the CSB at the end of P2, and no address compare is
+left on the P3 path. In strict mode the compare is made in the hold stage, from
+the held address. The CSB search reads the CSB in P3 with the physical address
+registered at the end of P2. The path in P3 is the youngest-older select, the
+data select and the merge with the cache data, which arrive after the input
+delay.
+
+An earlier build made the whole SQ search in P3. Its worst path at 400 MHz ran
+from P3's physical address through the 48-entry address compare and the select
+into the LQ entries' ready flops.
 
 The miss-table lookup is also made in P3, against the table as it stands in that
 cycle, so an entry allocated by the other pipe one cycle earlier is found.
@@ -325,11 +337,11 @@ physical address, whether the load was written back without an exception,
 whether its data came from an SQ store, and that store's ROB ID.
 
 We reviewed P3 for work that could move earlier without adding a cycle. The SQ
-and CSB searches need the registered physical address, and the miss-table
-lookup and the merge need the cache answer, so all of them stay in P3. The miss
-request already ignores the forwarding result and the flush. The wait state
-written back into the LQ feeds the entry's state and ready flops and is not on
-the pick path.
+address compare moved to P2 as above. The CSB search needs the registered
+physical address, and the miss-table lookup and the merge need the cache
+answer, so they stay in P3. The miss request already ignores the forwarding
+result and the flush. The wait state written back into the LQ feeds the entry's
+state and ready flops and is not on the pick path.
 
 Store-set wait
 --------------
@@ -1281,9 +1293,14 @@ ps out. The paths we expect to be longest are:
   and PC into the request flops.
 * P2 read address: the TLB answer through the strict-mode select to the cache
   read port, an input-to-output path.
-* P3: SQ CAM on a registered address, youngest-older select, data select, merge
-  with the cache data arriving after the input delay, align and sign-extend to
-  the writeback port, within about 1500 ps between the input and output delays.
+* P2 SQ compare: the TLB answer and, for the entry being written, the
+  store-address pipe's S2 address, through the 45-bit word compare and byte
+  overlap of 48 entries into the SQ's match flops.
+* P3: registered SQ matches, youngest-older select, data select, merge with the
+  cache data arriving after the input delay, align and sign-extend to the
+  writeback port, within about 1500 ps between the input and output delays.
+* P3 into the LQ: the same select and the outcome, through the LQ's result
+  decode and the same-cycle wake into the entry's state and ready flops.
 * Capture: the late-operand tag decode, the immediate read and a 64-bit add.
 * Allocation: the flush kill vector, the next free vector and the find-first of
   the next credits.

@@ -39,6 +39,7 @@ module blsu_load_pipe
     /* verilator lint_off UNUSEDSIGNAL */  // writable matters only to need-writable reads
     input  cache_rd_resp_t                  cache_rd_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output sq_probe_t                       sq_probe_o,
     output sq_search_t                      sq_search_o,
     input  sq_found_t                       sq_found_i,
     output csb_search_t                     csb_search_o,
@@ -253,6 +254,12 @@ module blsu_load_pipe
       hold_op_q.thread, hold_op_q.rob_id
   );
   assign read_snoop = strict_i ? hold_snoop : p2_snoop;
+
+  // SQ PROBE
+  // The SQ compares the read address with its entries one cycle ahead of the P3 search, so
+  // the search starts from its registered matches.
+  assign sq_probe_o.word = cache_rd_o.pa[PaW-1:WordOffW];
+  assign sq_probe_o.mask = strict_i ? hold_mask_q : p2_mask_q;
 
   // P3 SEARCH
   logic       p3_translated;

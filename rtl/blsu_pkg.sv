@@ -374,6 +374,12 @@ package blsu_pkg;
     sq_vec_t              older_stores;
   } sq_search_t;
 
+  // Address of the forwarding search, one cycle ahead of it
+  typedef struct packed {
+    word_addr_t           word;
+    byte_mask_t           mask;
+  } sq_probe_t;
+
   typedef struct packed {
     logic                 hit;  // an older store overlaps
     logic                 covers;  // it holds every byte of the load

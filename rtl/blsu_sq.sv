@@ -25,6 +25,7 @@ module blsu_sq
     input  sta_write_t                                          sta_write_i,
     input  sq_pick_t                                            sta_done_i,
     input  walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i,
+    input  sq_probe_t    [   LoadPipes-1:0]                     probe_i,
     input  sq_search_t   [   LoadPipes-1:0]                     search_i,
     output sq_found_t    [   LoadPipes-1:0]                     found_o,
     output csb_xfer_t    [  NumThreads-1:0]                     xfer_o,
@@ -74,6 +75,10 @@ module blsu_sq
   sq_vec_t                               fault_high;
   pa_t        [ SqEntries-1:0]           pa_high;
   byte_mask_t [ SqEntries-1:0]           mask_high;
+  pa_t        [ SqEntries-1:0]           pa_next;
+  byte_mask_t [ SqEntries-1:0]           mask_next;
+  pa_t        [ SqEntries-1:0]           pa_high_next;
+  byte_mask_t [ SqEntries-1:0]           mask_high_next;
   sq_vec_t                               first_moved;
   sq_vec_t                               searched;
   sq_vec_t                               completed;
@@ -303,6 +308,10 @@ module blsu_sq
         .fault_high_o  (fault_high[entry]),
         .pa_high_o     (pa_high[entry]),
         .mask_high_o   (mask_high[entry]),
+        .pa_next_o     (pa_next[entry]),
+        .mask_next_o   (mask_next[entry]),
+        .pa_high_next_o(pa_high_next[entry]),
+        .mask_high_next_o(mask_high_next[entry]),
         .first_moved_o (first_moved[entry]),
         .searched_o    (searched[entry]),
         .completed_o   (completed[entry]),
@@ -354,16 +363,18 @@ module blsu_sq
     blsu_sq_forward u_forward (
         .clk_i,
         .rst_ni,
+        .probe_i     (probe_i[pipe]),
         .search_i    (search_i[pipe]),
         .source_ok_i (source_ok),
         .thread_i    (thread),
         .rob_id_i    (rob_id),
         .committed_i (committed),
         .pa_i        (pa),
-        .mask_i      (mask),
         .split_i     (split),
-        .pa_high_i   (pa_high),
-        .mask_high_i (mask_high),
+        .pa_next_i   (pa_next),
+        .mask_next_i (mask_next),
+        .pa_high_next_i(pa_high_next),
+        .mask_high_next_i(mask_high_next),
         .data_valid_i(data_valid),
         .atomic_i    (atomic),
         .data_i      (data),

@@ -61,6 +61,10 @@ module blsu_sq_entry
     output logic                  fault_high_o,
     output pa_t                   pa_high_o,
     output byte_mask_t            mask_high_o,
+    output pa_t                   pa_next_o,  // address as the next cycle sees it
+    output byte_mask_t            mask_next_o,
+    output pa_t                   pa_high_next_o,
+    output byte_mask_t            mask_high_next_o,
     output logic                  first_moved_o,
     output logic                  searched_o,
     output logic                  completed_o,
@@ -106,6 +110,12 @@ module blsu_sq_entry
   walk_tag_t             walk_tag_q;
   pa_t                   pa_high_q;
   byte_mask_t            mask_high_q;
+
+  // NEXT ADDRESS
+  pa_t                   pa_d;
+  byte_mask_t            mask_d;
+  pa_t                   pa_high_d;
+  byte_mask_t            mask_high_d;
 
   // The sign, ordering bits and AMO function matter to loads and atomics only, and the
   // store-address write is decoded by the queue.
@@ -279,6 +289,33 @@ module blsu_sq_entry
     end
   end
 
+  // ADDRESS WRITE
+  // The load pipes compare against these next-cycle values one cycle before their search
+  always_comb begin
+    pa_d        = pa_q;
+    mask_d      = mask_q;
+    pa_high_d   = pa_high_q;
+    mask_high_d = mask_high_q;
+    if (!alloc_i && sta_write_i) begin
+      case (sta_result_i.outcome)
+        StaTranslated: begin
+          if (first_done_q) begin
+            pa_high_d   = sta_result_i.pa;
+            mask_high_d = split_high_mask(size_q, va_q[WordOffW-1:0]);
+          end else begin
+            pa_d   = sta_result_i.pa;
+            mask_d = size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
+          end
+        end
+        StaFirstHalf: begin
+          pa_d   = sta_result_i.pa;
+          mask_d = size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // PAYLOAD REGISTERS
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
@@ -301,25 +338,16 @@ module blsu_sq_entry
       end
       if (sta_write_i) begin
         case (sta_result_i.outcome)
-          StaTranslated: begin
-            if (first_done_q) begin
-              pa_high_q   <= sta_result_i.pa;
-              mask_high_q <= split_high_mask(size_q, va_q[WordOffW-1:0]);
-            end else begin
-              pa_q   <= sta_result_i.pa;
-              mask_q <= size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
-            end
-          end
-          StaFirstHalf: begin
-            pa_q   <= sta_result_i.pa;
-            mask_q <= size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
-          end
           StaFault: cause_q <= sta_result_i.cause;
           StaTlbMiss: walk_tag_q <= sta_result_i.walk_tag;
           default: ;
         endcase
       end
     end
+    pa_q        <= pa_d;
+    mask_q      <= mask_d;
+    pa_high_q   <= pa_high_d;
+    mask_high_q <= mask_high_d;
   end
 
   // OUTPUTS
@@ -347,6 +375,10 @@ module blsu_sq_entry
   assign fault_high_o = fault_high_q;
   assign pa_high_o = pa_high_q;
   assign mask_high_o = mask_high_q;
+  assign pa_next_o = pa_d;
+  assign mask_next_o = mask_d;
+  assign pa_high_next_o = pa_high_d;
+  assign mask_high_next_o = mask_high_d;
   assign first_moved_o = first_moved_q;
   assign searched_o = searched_q;
   assign completed_o = completed_q;

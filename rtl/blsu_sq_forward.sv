@@ -2,18 +2,20 @@
 module blsu_sq_forward
   import blsu_pkg::*;
 (
-    input  logic                                      clk_i,         // assertions only
+    input  logic                                      clk_i,
     input  logic                                      rst_ni,        // assertions only
-    input  sq_search_t                                search_i,
+    input  sq_probe_t                                 probe_i,       // P2, or the strict hold
+    input  sq_search_t                                search_i,      // P3
     input  sq_vec_t                                   source_ok_i,   // live, translated, no fault
     input  sq_vec_t                                   thread_i,
     input  rob_id_t    [SqEntries-1:0]                rob_id_i,
     input  sq_vec_t                                   committed_i,
     input  pa_t        [SqEntries-1:0]                pa_i,
-    input  byte_mask_t [SqEntries-1:0]                mask_i,
     input  sq_vec_t                                   split_i,       // second half below
-    input  pa_t        [SqEntries-1:0]                pa_high_i,
-    input  byte_mask_t [SqEntries-1:0]                mask_high_i,
+    input  pa_t        [SqEntries-1:0]                pa_next_i,
+    input  byte_mask_t [SqEntries-1:0]                mask_next_i,
+    input  pa_t        [SqEntries-1:0]                pa_high_next_i,
+    input  byte_mask_t [SqEntries-1:0]                mask_high_next_i,
     input  sq_vec_t                                   data_valid_i,
     input  sq_vec_t                                   atomic_i,
     input  xdata_t     [SqEntries-1:0]                data_i,
@@ -23,25 +25,44 @@ module blsu_sq_forward
 
   `include "blsu_assert.svh"
 
-  // CANDIDATES
-  // A split store shows its two halves, and a load half overlaps at most one of them
-  sq_vec_t                                candidate;
+  // ADDRESS COMPARE, ONE CYCLE AHEAD
+  // The probe is compared with each entry's address as the search cycle will see it, so a
+  // store that writes its address at the end of the probe cycle is found, and the search
+  // cycle starts from flops. A split store shows its two halves, and a load half overlaps at
+  // most one of them.
   sq_vec_t                                low_hit;
-  sq_vec_t                                on_high;  // the overlap is the second half
-  sq_vec_t                                covers;
+  sq_vec_t                                high_hit;
+  sq_vec_t                                covers_next;
   byte_mask_t [SqEntries-1:0]             match_mask;
+  sq_vec_t                                overlap_q;
+  sq_vec_t                                on_high_q;  // the overlap is the second half
+  sq_vec_t                                covers_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      low_hit[entry] = pa_next_i[entry][PaW-1:WordOffW] == probe_i.word &&
+          |(mask_next_i[entry] & probe_i.mask);
+      high_hit[entry] = split_i[entry] && pa_high_next_i[entry][PaW-1:WordOffW] == probe_i.word
+          && |(mask_high_next_i[entry] & probe_i.mask);
+      match_mask[entry] = high_hit[entry] ? mask_high_next_i[entry] : mask_next_i[entry];
+      covers_next[entry] = (match_mask[entry] & probe_i.mask) == probe_i.mask;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    overlap_q <= low_hit | high_hit;
+    on_high_q <= high_hit;
+    covers_q  <= covers_next;
+  end
+
+  // CANDIDATES
+  sq_vec_t                                candidate;
   logic    [SqEntries-1:0][SqEntries-1:0] younger;  // [i][j]: i allocated after j
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
-      low_hit[entry] = pa_i[entry][PaW-1:WordOffW] == search_i.word &&
-          |(mask_i[entry] & search_i.mask);
-      on_high[entry] = split_i[entry] && pa_high_i[entry][PaW-1:WordOffW] == search_i.word &&
-          |(mask_high_i[entry] & search_i.mask);
       candidate[entry] = search_i.valid && source_ok_i[entry] && search_i.older_stores[entry] &&
-          thread_i[entry] == search_i.thread && (low_hit[entry] || on_high[entry]);
-      match_mask[entry] = on_high[entry] ? mask_high_i[entry] : mask_i[entry];
-      covers[entry] = (match_mask[entry] & search_i.mask) == search_i.mask;
+          thread_i[entry] == search_i.thread && overlap_q[entry];
     end
   end
 
@@ -89,14 +110,14 @@ module blsu_sq_forward
   end
 
   assign found_o.hit = hit;
-  assign found_o.covers = |(source & covers);
+  assign found_o.covers = |(source & covers_q);
   assign found_o.data_valid = |(source & data_valid_i);
   assign found_o.atomic = |(source & atomic_i);
   assign found_o.index = source_index;
   assign found_o.rob_id = source_rob_id;
   assign found_o.committed = |(source & committed_i);
   assign wide_data = {{XlenW{1'b0}}, source_data} << {source_offset, 3'b000};
-  assign found_o.data = |(source & on_high) ? wide_data[2*XlenW-1:XlenW] : wide_data[XlenW-1:0];
+  assign found_o.data = |(source & on_high_q) ? wide_data[2*XlenW-1:XlenW] : wide_data[XlenW-1:0];
 
   // ASSERTIONS
   // The assertions are disabled by the asynchronous reset, which Verilator reports as a
@@ -106,6 +127,17 @@ module blsu_sq_forward
   `BLSU_ASSERT(a_same_thread, hit |-> thread_i[source_index] == search_i.thread)
   `BLSU_ASSERT(a_source_older, hit |-> search_i.older_stores[source_index])
   `BLSU_ASSERT(a_search_mask, search_i.valid |-> search_i.mask != '0)
-  `BLSU_COVER(c_forward_second_half, hit && |(source & on_high))
+
+`ifndef SYNTHESIS
+  sq_probe_t probe_q;
+
+  always_ff @(posedge clk_i) begin
+    probe_q <= probe_i;
+  end
+
+  `BLSU_ASSERT(a_probe_ahead, search_i.valid |-> search_i.word == probe_q.word
+                              && search_i.mask == probe_q.mask)
+`endif
+  `BLSU_COVER(c_forward_second_half, hit && |(source & on_high_q))
 
 endmodule

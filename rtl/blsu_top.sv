@@ -132,6 +132,7 @@ module blsu_top
   lq_idx_t      [LoadPipes-1:0]                         p1_index;
   lq_read_t     [LoadPipes-1:0]                         p1_op;
   load_half_t   [LoadPipes-1:0]                         load_half;
+  sq_probe_t    [LoadPipes-1:0]                         sq_probe;
   sq_search_t   [LoadPipes-1:0]                         sq_search;
   sq_found_t    [LoadPipes-1:0]                         sq_found;
   csb_search_t  [LoadPipes-1:0]                         csb_search;
@@ -347,6 +348,7 @@ module blsu_top
     .sta_write_i      (sta_write),
     .sta_done_i       (sta_done),
     .tlb_wake_i,
+    .probe_i          (sq_probe),
     .search_i         (sq_search),
     .found_o          (sq_found),
     .xfer_o           (csb_xfer),
@@ -402,6 +404,7 @@ module blsu_top
       .cache_rd_valid_o (pipe_rd_valid[pipe]),
       .cache_rd_o      (pipe_rd[pipe]),
       .cache_rd_resp_i (cache_rd_resp_i[pipe]),
+      .sq_probe_o      (sq_probe[pipe]),
       .sq_search_o     (sq_search[pipe]),
       .sq_found_i      (sq_found[pipe]),
       .csb_search_o    (csb_search[pipe]),

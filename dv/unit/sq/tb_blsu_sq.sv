@@ -38,6 +38,7 @@ module tb_blsu_sq;
   sta_write_t                                          sta_write_i;
   sq_pick_t                                            sta_done_i;
   walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i;
+  sq_probe_t    [   LoadPipes-1:0]                     probe_i;
   sq_search_t   [   LoadPipes-1:0]                     search_i;
   sq_found_t    [   LoadPipes-1:0]                     found_o;
   csb_xfer_t    [  NumThreads-1:0]                     xfer_o;
@@ -79,6 +80,7 @@ module tb_blsu_sq;
       .sta_write_i,
       .sta_done_i,
       .tlb_wake_i,
+      .probe_i,
       .search_i,
       .found_o,
       .xfer_o,
@@ -271,6 +273,9 @@ module tb_blsu_sq;
   dispatch_req_t            directed_dispatch[         $];
   operand_req_t             directed_operand [         $];
   search_req_t              directed_search  [         $];
+  bit                       pending_valid    [ LoadPipes];  // probed, searched next cycle
+  bit                       pending_random   [ LoadPipes];  // older stores drawn at the search
+  search_req_t              pending_search   [ LoadPipes];
   bit                       directed_flush   [NumThreads];
   rob_id_t                  directed_flush_id[NumThreads];
   walk_mask_t               directed_wake    [NumThreads];
@@ -419,6 +424,7 @@ module tb_blsu_sq;
     sta_write_i      = '0;
     sta_done_i       = '0;
     tlb_wake_i       = '0;
+    probe_i          = '0;
     search_i         = '0;
     xfer_ready_i     = '0;
     csb_empty_i      = '0;
@@ -426,6 +432,7 @@ module tb_blsu_sq;
   endtask
 
   task automatic reset_model();
+    for (int pipe = 0; pipe < LoadPipes; pipe++) pending_valid[pipe] = 1'b0;
     for (int j = 0; j < SqEntries; j++) begin
       m[j]              = empty_entry();
       allocatable[j]    = 1'b1;
@@ -911,11 +918,33 @@ module tb_blsu_sq;
   endtask
 
   // ENVIRONMENT: SEARCHES
+  // The SQ compares the address one cycle ahead of the search, so each search is probed in
+  // the cycle before with its word and mask.
   task automatic drive_searches();
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (!pending_valid[pipe]) continue;
+      search_i[pipe].valid = 1'b1;
+      search_i[pipe].thread = pending_search[pipe].thread;
+      search_i[pipe].word = pending_search[pipe].word;
+      search_i[pipe].mask = pending_search[pipe].mask;
+      search_i[pipe].older_stores = pending_search[pipe].older;
+      if (pending_random[pipe]) begin
+        int order[$];
+        int cut;
+        for (int j = 0; j < SqEntries; j++) begin
+          if (live(j) && m[j].thread == pending_search[pipe].thread) order.push_back(j);
+        end
+        order.sort() with (seq_of[item]);
+        cut = $urandom_range(order.size());
+        search_i[pipe].older_stores = '0;
+        for (int k = 0; k < cut; k++) search_i[pipe].older_stores[order[k]] = 1'b1;
+      end
+      pending_valid[pipe] = 1'b0;
+    end
+
     if (random_mode) begin
       for (int pipe = 0; pipe < LoadPipes; pipe++) begin
         int              order  [$];
-        int              cut;
         bit              t;
         mem_size_e       size;
         logic      [2:0] offset;
@@ -923,32 +952,33 @@ module tb_blsu_sq;
         if ($urandom_range(99) >= p_search) continue;
         t = 1'($urandom);
         for (int j = 0; j < SqEntries; j++) if (live(j) && m[j].thread == t) order.push_back(j);
-        order.sort() with (seq_of[item]);
-        cut = $urandom_range(order.size());
-        search_i[pipe].valid = 1'b1;
-        search_i[pipe].thread = t;
-        search_i[pipe].older_stores = '0;
-        for (int k = 0; k < cut; k++) search_i[pipe].older_stores[order[k]] = 1'b1;
         pa = random_word_pa();
-        if (cut != 0 && $urandom_range(99) < 70) begin
+        if (order.size() != 0 && $urandom_range(99) < 70) begin
           int source;
-          source = order[$urandom_range(cut-1)];
+          source = order[$urandom_range(order.size() - 1)];
           if (m[source].translated && !m[source].fault) pa = m[source].pa;
         end
         size = mem_size_e'($urandom_range(3));
         offset = 3'($urandom) & ~3'((1 << size) - 1);
-        search_i[pipe].word = word_of(pa);
-        search_i[pipe].mask = mask_of(size, offset);
+        pending_valid[pipe] = 1'b1;
+        pending_random[pipe] = 1'b1;
+        pending_search[pipe] = '{pipe: pipe, thread: t, word: word_of(pa),
+                                 mask: mask_of(size, offset), older: '0};
       end
     end else begin
       while (directed_search.size() != 0) begin
         search_req_t request;
         request = directed_search.pop_front();
-        search_i[request.pipe].valid = 1'b1;
-        search_i[request.pipe].thread = request.thread;
-        search_i[request.pipe].word = request.word;
-        search_i[request.pipe].mask = request.mask;
-        search_i[request.pipe].older_stores = request.older;
+        pending_valid[request.pipe] = 1'b1;
+        pending_random[request.pipe] = 1'b0;
+        pending_search[request.pipe] = request;
+      end
+    end
+
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      if (pending_valid[pipe]) begin
+        probe_i[pipe].word = pending_search[pipe].word;
+        probe_i[pipe].mask = pending_search[pipe].mask;
       end
     end
   endtask
@@ -1594,40 +1624,41 @@ module tb_blsu_sq;
     // a store covering bytes 3 to 6 of a younger 8-byte load is a partial source
     search(0, 1'b0, Word, 8'hff, bits(0, 1));
     search(1, 1'b0, Word, 8'h30, bits(0, 1));
-    step();
+    step(2);
     expect_found(0, 1'b1, 1, 1'b0, 1'b1, data_b << 24, "partial bytes 3 to 6");
     expect_found(1, 1'b1, 1, 1'b1, 1'b1, data_b << 24, "half inside bytes 3 to 6");
 
     search(0, 1'b0, Word, 8'hff, bits(0));
     search(1, 1'b0, Word, 8'h80, bits(0, 1));
-    step();
+    step(2);
     expect_found(0, 1'b1, 0, 1'b1, 1'b1, data_a, "older mask excludes the younger store");
     expect_found(1, 1'b1, 0, 1'b1, 1'b1, data_a, "byte 7 skips the non-overlapping store");
 
     search(0, 1'b0, Word, 8'hff, bits(0, 1, 3, 4, 5));
     search(1, 1'b0, Word, 8'hc0, bits(0, 1, 3));
-    step();
+    step(2);
     expect_found(0, 1'b1, 3, 1'b0, 1'b0, '0, "fault and unresolved stores are skipped");
     expect_found(1, 1'b1, 3, 1'b1, 1'b0, '0, "covering source without data");
 
     search(0, 1'b1, Word, 8'hff, bits(2));
     search(1, 1'b1, Word, 8'hff, bits(0, 1));
-    step();
+    step(2);
     expect_found(0, 1'b1, 2, 1'b1, 1'b1, data_c, "thread 1 source");
     expect_found(1, 1'b0, 0, 1'b0, 1'b0, '0, "no source from the other thread");
 
     search(0, 1'b0, Word + 8, 8'hff, bits(0, 1));
     search(1, 1'b0, Word, 8'h04, bits(0, 1));
-    step();
+    step(2);
     expect_found(0, 1'b0, 0, 1'b0, 1'b0, '0, "other word");
     expect_found(1, 1'b1, 0, 1'b1, 1'b1, data_a, "byte 2 below the partial store");
 
-    operand(3, OperandData, 64'h0000_0000_0000_beef);
     search(0, 1'b0, Word, 8'hc0, bits(0, 1, 3));
+    step();
+    operand(3, OperandData, 64'h0000_0000_0000_beef);
     step();
     expect_found(0, 1'b1, 3, 1'b1, 1'b0, '0, "data arriving this cycle is not yet forwarded");
     search(0, 1'b0, Word, 8'hc0, bits(0, 1, 3));
-    step();
+    step(2);
     expect_found(0, 1'b1, 3, 1'b1, 1'b1, 64'hbeef << 48, "data forwarded after arrival");
 
     // drain everything
@@ -1655,7 +1686,7 @@ module tb_blsu_sq;
     translate(6, Word + 5);
     step(6);
     search(0, 1'b0, Word, 8'he0, bits(6));
-    step();
+    step(2);
     expect_found(0, 1'b0, 0, 1'b0, 1'b0, '0, "first half alone is no source");
     translate(6, LineB);
     translate(7, Word + 6);
@@ -1664,16 +1695,16 @@ module tb_blsu_sq;
 
     search(0, 1'b0, LineB, 8'h1f, bits(6));
     search(1, 1'b0, Word, 8'he0, bits(6));
-    step();
+    step(2);
     expect_found(0, 1'b1, 6, 1'b1, 1'b1, data_a >> 24, "second half forwards from byte 0");
     expect_found(1, 1'b1, 6, 1'b1, 1'b1, data_a << 40, "first half forwards from byte 5");
     search(0, 1'b0, LineB, 8'h30, bits(6));
     search(1, 1'b0, LineB, 8'h20, bits(6));
-    step();
+    step(2);
     expect_found(0, 1'b1, 6, 1'b0, 1'b1, data_a >> 24, "load past the second half is partial");
     expect_found(1, 1'b0, 0, 1'b0, 1'b0, '0, "byte 5 of the next word is not written");
     search(0, 1'b0, Word, 8'hff, bits(6, 7));
-    step();
+    step(2);
     expect_found(0, 1'b1, 6, 1'b0, 1'b1, data_a << 40, "store faulting on its second half is skipped");
 
     p_commit = 100;
