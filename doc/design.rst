@@ -346,26 +346,40 @@ state and ready flops and is not on the pick path.
 Store-set wait
 --------------
 
-The predictor reads its SSIT in the dispatch cycle t. For a load lane whose PC
-hits, the entry allocated by that lane is held not ready in t+1 and t+2. In t+1
-the predictor presents the prediction for that lane (LQ index, and the SQ index
-when the load's set names a store still in the SQ), and the LQ registers it.
-In t+2 the entry takes the registered prediction. It waits when the named store
-is in its older-store mask and its address is still unresolved. It keeps the SQ
-index and becomes ready once the SQ's registered address-ready bit for that
-index is set or the SQ entry is freed. Otherwise it is ready from t+3.
+The predictor reads its SSIT in the dispatch cycle t. A load whose PC hits is
+ready and picked like any other load. In t+1 the predictor presents the
+prediction for its lane (LQ index, and the SQ index when the load's set names a
+store still in the SQ), and the LQ registers it. In t+2 the entry takes the
+registered prediction. It waits when the named store is in its older-store mask
+and the SQ's registered address-ready bit for that index is clear. The entry
+keeps the SQ index, drops out of the ready vector, and becomes ready again once
+the address-ready bit is set or the SQ entry is freed.
+
+A load picked before its wait starts is caught in the pipe. P2 reads the wait
+flop of the load's entry (in t+3 for a load picked in t+1), and a load that
+finds it set does not write back in P3. Its P3 outcome becomes a wait with the
+reason store-set, which moves the entry back to ready, and the wait flop keeps
+it from the pickers until the store resolves. A fault is still written back,
+and every other wait keeps its own reason. A store that resolves between the
+take and P2 clears the flop first, so the load writes back as usual.
+
+A load whose PC hits the SSIT therefore has the four-cycle load-to-use when its
+set names no store, or names a store whose S3 comes before the load's P2. When
+the named store resolves later, the load is picked again from the cycle after
+its S3 and writes back no earlier than four cycles after it.
 
 A store released in t+1 has left the load's older-store mask by t+2, so the
 load does not wait on it. A flush that kills the entry in t+1 or t+2 makes the
 prediction void, and so does a prediction for an entry that is not live.
 
-A load whose PC hits the SSIT is therefore picked two cycles later than a load
-that misses, and its value is on the writeback port in t+6 rather than the t+5
-given in the interface specification (Timing at the ports). This is the known
-issue ``ssit-load-to-use``. We pay the cycle
-because the LFST read and the entry's store check together do not fit in one
-cycle at 400 MHz. The bit that ends the wait passes through the entry's ready
-flop, so it is never the SQ's address write of the same cycle.
+The LFST read and the entry's store check are kept in different cycles because
+together they do not fit in one cycle at 400 MHz. An earlier build held every
+load that hit the SSIT out of the ready vector in t+1 and t+2 for the
+prediction, which cost two cycles of load-to-use whether or not a store was
+named. The P2 read is a 64-to-1 select from flops on a registered index, and
+in P3 the wait bit only gates the writeback and the outcome. The bit that ends
+the wait passes through the entry's ready flop, so it is never the SQ's address
+write of the same cycle.
 
 Each load that starts a wait sets a flag in its entry for one cycle. The LQ
 keeps the predictions taken in the cycle before and counts the flags of their

@@ -479,7 +479,7 @@ Load base presented (dispatch or late port)       cycle t
 Load value on ``load_wb_o``, cache hit            t+4
 Load value on ``load_wb_o``, full forward         t+4
 Split load value, both halves hit                 t+4
-Load value, PC hit in the SSIT, no store to wait  t+5
+Load value, PC hit in the SSIT, no store to wait  t+4
 TLB request of that load                          t+2
 Cache read of that load                           t+3
 Cache read of that load, strict mode              t+4
@@ -496,12 +496,13 @@ Register read data                                cycle after the read
 
 The four-cycle load-to-use counts from the cycle the address operand is
 presented to the cycle the value is on the writeback port. It holds when the
-load is picked at once, which needs its PC to miss the store-set predictor's
-SSIT, the pipe free of older ready loads, and the thread below its replay cap.
-Unresolved older store addresses do not delay it. A load whose PC hits the SSIT
-takes one more cycle. When its set names an older store whose address is
-unresolved, its value is on the writeback port no earlier than four cycles
-after that store's S3 cycle.
+load is picked at once, which needs the pipe free of older ready loads and the
+thread below its replay cap. Unresolved older store addresses do not delay it.
+A load whose PC hits the store-set predictor's SSIT has the same timing when
+its set names no store, or names an older store whose S3 cycle comes before the
+load's P2 cycle (t+3 for a load picked at once). When the named store's S3 comes
+in the load's P2 cycle or later, the load waits, and its value is on the
+writeback port no earlier than four cycles after that store's S3 cycle.
 
 In strict mode the load-to-use is five cycles, because the load reads the cache
 two cycles after its TLB request (see Partition modes). It needs in addition

@@ -13,6 +13,7 @@ module blsu_load_pipe
     input  logic                            strict_i,
     input  lq_pick_t                        pick_i,
     input  lq_read_t                        read_i,
+    input  lq_vec_t                         store_wait_i,      // LQ entries' store-set wait
     input  logic                            high_i,            // second half of the other pipe's pick
     output lq_idx_t                         p1_index_o,
     output lq_read_t                        p1_op_o,
@@ -85,6 +86,7 @@ module blsu_load_pipe
   logic                        p3_paired_q;
   logic                        p3_high_q;
   logic                        p3_pair_hit_q;  // the other half translated too
+  logic                        p3_store_wait_q;  // store-set wait seen in P2
 
   // Strict mode holds the TLB answer here for one cycle and reads the cache from it
   logic                        hold_valid_q;
@@ -100,6 +102,7 @@ module blsu_load_pipe
   logic                        hold_paired_q;
   logic                        hold_high_q;
   logic                        hold_pair_hit_q;
+  logic                        hold_store_wait_q;
 
   events_t    [NumThreads-1:0] events_d;
   events_t    [NumThreads-1:0] events_q;
@@ -209,6 +212,11 @@ module blsu_load_pipe
   end
 
   assign p2_wake_seen = tlb_wake_i[p2_op_q.thread][tlb_resp_i.walk_tag];
+
+  // A load picked before its store-set prediction was taken finds the wait here
+  logic p2_store_wait;
+
+  assign p2_store_wait = store_wait_i[p2_index_q];
 
   // A half reads the cache only when both halves hit in the TLB, so a load that faults on
   // either half makes no cache access
@@ -462,14 +470,20 @@ module blsu_load_pipe
   end
 
   // WRITEBACK AND RESULT
-  // The second half of a split load writes back nothing of its own
+  // The second half of a split load writes back nothing of its own. A load whose predicted
+  // store was unresolved in P2 waits instead of writing back, and its entry's wait flop keeps
+  // it from the pickers until the store resolves.
   logic p3_cancel;
+  logic p3_stall;
   logic p3_report;
+  logic p3_wb;
 
   assign p3_cancel = load_done && !load_fault && load_snoop;
+  assign p3_stall = load_done && !load_fault && p3_store_wait_q;
   assign p3_report = p3_live && !p3_high_q;
+  assign p3_wb = load_done && !p3_cancel && !p3_stall;
 
-  assign load_wb_valid_o = p3_report && load_done && !p3_cancel;
+  assign load_wb_valid_o = p3_report && p3_wb;
   assign load_wb_o.thread = p3_op_q.thread;
   assign load_wb_o.rob_id = p3_op_q.rob_id;
   assign load_wb_o.lq_index = p3_index_q;
@@ -479,8 +493,8 @@ module blsu_load_pipe
 
   assign result_o.valid = p3_report;
   assign result_o.index = p3_index_q;
-  assign result_o.outcome = (load_done && !p3_cancel) ? LoadDone : LoadWait;
-  assign result_o.reason = p3_cancel ? WaitSnoop : load_reason;
+  assign result_o.outcome = p3_wb ? LoadDone : LoadWait;
+  assign result_o.reason = p3_cancel ? WaitSnoop : p3_stall ? WaitStoreSet : load_reason;
   assign result_o.wake_tag = load_wake_tag;
   assign result_o.wake_seen = load_wake_seen;
   assign result_o.pa = p3_translated ? p3_pa_q : '0;
@@ -499,9 +513,9 @@ module blsu_load_pipe
   always_comb begin
     events_d = '0;
     if (p3_report) begin
-      events_d[p3_op_q.thread].loads = 2'(load_done && !p3_cancel && !load_fault);
-      events_d[p3_op_q.thread].forwards = 2'(load_done && !load_fault
-                                             && (load_from_sq || load_from_csb) && !p3_cancel);
+      events_d[p3_op_q.thread].loads = 2'(p3_wb && !load_fault);
+      events_d[p3_op_q.thread].forwards = 2'(p3_wb && !load_fault
+                                             && (load_from_sq || load_from_csb));
       events_d[p3_op_q.thread].replay_tlb = 2'(!load_done && load_reason == WaitTlb);
       events_d[p3_op_q.thread].replay_miss = 2'(!load_done && load_reason == WaitMiss);
       events_d[p3_op_q.thread].replay_no_mshr = 2'(!load_done && load_reason == WaitNoMshr);
@@ -566,6 +580,7 @@ module blsu_load_pipe
       hold_paired_q <= p2_paired_q;
       hold_high_q <= p2_high_q;
       hold_pair_hit_q <= p2_pair_hit;
+      hold_store_wait_q <= p2_store_wait;
     end
 
     if (strict_i) begin
@@ -581,6 +596,7 @@ module blsu_load_pipe
       p3_paired_q <= hold_paired_q;
       p3_high_q <= hold_high_q;
       p3_pair_hit_q <= hold_pair_hit_q;
+      p3_store_wait_q <= hold_store_wait_q;
     end else begin
       p3_index_q <= p2_index_q;
       p3_op_q <= p2_op_q;
@@ -594,6 +610,7 @@ module blsu_load_pipe
       p3_paired_q <= p2_paired_q;
       p3_high_q <= p2_high_q;
       p3_pair_hit_q <= p2_pair_hit;
+      p3_store_wait_q <= p2_store_wait;
     end
   end
 
@@ -687,6 +704,7 @@ module blsu_load_pipe
   `BLSU_COVER(c_split_wait_second, result_o.valid && merge && result_o.outcome == LoadWait
               && p3_done && !p3_fault && !p3_tlb_miss_q)
   `BLSU_COVER(c_forward_sq, load_wb_valid_o && p3_from_sq)
+  `BLSU_COVER(c_storeset_stall, result_o.valid && p3_stall && !p3_cancel)
   `BLSU_COVER(c_forward_csb, load_wb_valid_o && p3_from_csb)
   `BLSU_COVER(c_wait_fwd_data, result_o.valid && result_o.reason == WaitFwdData)
   `BLSU_COVER(c_wait_partial, result_o.valid && result_o.reason == WaitPartial)

@@ -33,6 +33,7 @@ module blsu_lq
     output lq_vec_t                                               lq_split_o,
     output lq_vec_t                                               lq_pending_o,
     output lq_vec_t                                               lq_capped_o,
+    output lq_vec_t                                               lq_store_wait_o,
     output logic           [  NumThreads-1:0]                     miss_waiting_o,
     input  lq_pick_t       [   LoadPipes-1:0]                     pick_i,
     output lq_read_t       [   LoadPipes-1:0]                     read_o,
@@ -118,6 +119,7 @@ module blsu_lq
   lq_vec_t                              entry_done;
   lq_vec_t                              entry_miss_wait;
   lq_vec_t                              entry_storeset_wait;
+  lq_vec_t                              entry_store_wait;
   lq_vec_t                              entry_violation;
   lq_vec_t                              entry_commit;
   va_t       [ LqEntries-1:0]           entry_pc;
@@ -222,8 +224,8 @@ module blsu_lq
 
   // STORE-SET PREDICTION
   // The prediction is registered before the entries take it, to keep the predictor's LFST
-  // read and the entry's store check in different cycles. The entries hold an SSIT hit one
-  // cycle longer for it. The predictions taken are kept one more cycle for the event count.
+  // read and the entry's store check in different cycles. The predictions taken are kept one
+  // more cycle for the event count.
   ss_pred_t [NumThreads-1:0][LanesPerThread-1:0] pred_q;
   logic     [NumThreads-1:0][LanesPerThread-1:0] pred_past_valid_q;
   lq_idx_t  [NumThreads-1:0][LanesPerThread-1:0] pred_past_index_q;
@@ -452,6 +454,7 @@ module blsu_lq
         .done_o            (entry_done[i]),
         .miss_wait_o       (entry_miss_wait[i]),
         .storeset_wait_o   (entry_storeset_wait[i]),
+        .store_wait_o      (entry_store_wait[i]),
         .violation_o       (entry_violation[i]),
         .release_o         (entry_release[i])
     );
@@ -473,6 +476,7 @@ module blsu_lq
   assign lq_replay_o  = entry_replay;
   assign lq_pending_o = entry_pending;
   assign lq_capped_o  = entry_capped;
+  assign lq_store_wait_o = entry_store_wait;
 
   // READ PORTS
   // Bits of SQ entries freed this cycle are cleared on the way out, so the pipe never holds
@@ -753,7 +757,7 @@ module blsu_lq
     `BLSU_ASSERT(a_result_reason,
                  result_i[p].valid && result_i[p].outcome == LoadWait |->
                  result_i[p].reason inside {WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial,
-                                            WaitAtomic, WaitBusy, WaitSnoop})
+                                            WaitAtomic, WaitBusy, WaitSnoop, WaitStoreSet})
     `BLSU_ASSERT_KNOWN(a_read_known, pick_i[p].valid ? read_o[p] : '0)
     `BLSU_COVER(c_wake_at_result,
                 result_i[p].valid && result_i[p].outcome == LoadWait && result_i[p].reason != WaitBusy

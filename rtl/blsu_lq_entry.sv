@@ -93,6 +93,7 @@ module blsu_lq_entry
     output logic done_o,
     output logic miss_wait_o,
     output logic storeset_wait_o,
+    output logic store_wait_o,
     output logic violation_o,
     output logic release_o
 );
@@ -115,7 +116,7 @@ module blsu_lq_entry
   logic mark_q;  // picked in the previous cycle
   logic ready_q, ready_d;
   logic hold_q, hold_d;  // SSIT hit, prediction on its way
-  logic pred_due_q, pred_due_d;  // registered prediction present
+  logic pred_due_q, pred_due_d;  // registered prediction due
   logic store_wait_q, store_wait_d;  // predicted store unresolved
   logic wait_start_q;  // store-set wait started in the previous cycle
   entry_state_e state_q, state_d;
@@ -168,10 +169,12 @@ module blsu_lq_entry
   );
 
   // STORE-SET WAIT
-  // Both checks read the SQ's registered address-ready vector into the ready flop, so a store
-  // that writes its address in S2 lets the load be picked from the cycle after S3. The
-  // prediction comes from the LQ's register two cycles after the allocation, and a store
-  // released in between has already left the older-store mask.
+  // The entry stays pickable while its prediction is on its way. The prediction comes from the
+  // LQ's register two cycles after the allocation, and a store released in between has already
+  // left the older-store mask. A load picked before the wait starts reads the wait flop in P2
+  // and waits from its P3 result instead of writing back. Both checks read the SQ's registered
+  // address-ready vector, so a store that writes its address in S2 lets the load be picked
+  // from the cycle after S3.
   logic store_resolved;
   logic pred_take;
 
@@ -244,8 +247,7 @@ module blsu_lq_entry
   end
 
   // The pick only clears the ready flop and sets the mark, which moves the state next cycle.
-  assign ready_d = valid_d && !killed_d && state_d == StateReady && !hold_d && !pred_due_d
-      && !store_wait_d && !pick_i;
+  assign ready_d = valid_d && !killed_d && state_d == StateReady && !store_wait_d && !pick_i;
 
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -372,6 +374,7 @@ module blsu_lq_entry
   assign done_o = live && state_q == StateDone;
   assign miss_wait_o = waiting_o && reason_q inside {WaitMiss, WaitNoMshr};
   assign storeset_wait_o = wait_start_q;
+  assign store_wait_o = store_wait_q;
 
   // ASSERTIONS
   // The assertions are disabled by the asynchronous reset, which Verilator reports as a
@@ -389,7 +392,7 @@ module blsu_lq_entry
   `BLSU_ASSERT(a_mark_not_ready, mark_q |-> !ready_o)
   `BLSU_ASSERT(a_mark_state, mark_q && live |-> state_q == StateReady)
   `BLSU_ASSERT(a_ready_state,
-               ready_o |-> live && state_q == StateReady && !hold_q && !pred_due_q && !store_wait_q)
+               ready_o |-> live && state_q == StateReady && !store_wait_q)
   `BLSU_ASSERT(a_alloc_unmarked, alloc_i |-> !mark_q)
   `BLSU_ASSERT(a_pred_index, pred_take |-> pred_sq_index_i < sq_idx_t'(SqEntries))
   `BLSU_ASSERT(a_violation_clean, violation_o |-> !$isunknown({pa_q, forwarded_q, source_q}))

@@ -111,6 +111,7 @@ module blsu_top
   lq_vec_t                                              lq_split;
   lq_vec_t                                              lq_pending;
   lq_vec_t                                              lq_capped;
+  lq_vec_t                                              lq_store_wait;
   logic [NumThreads-1:0]                                miss_waiting;
   logic [NumThreads-1:0]                                fair_yield;
   logic [LqEntries-1:0][LqEntries-1:0]                  lq_older;
@@ -296,6 +297,7 @@ module blsu_top
     .lq_split_o       (lq_split),
     .lq_pending_o     (lq_pending),
     .lq_capped_o      (lq_capped),
+    .lq_store_wait_o  (lq_store_wait),
     .miss_waiting_o   (miss_waiting),
     .pick_i           (load_pick),
     .read_o           (load_read),
@@ -380,6 +382,7 @@ module blsu_top
       .strict_i        (config_q.strict),
       .pick_i          (load_pick[pipe]),
       .read_i          (load_read[pipe]),
+      .store_wait_i    (lq_store_wait),
       .high_i          (pipe == 1 && load_split),
       .p1_index_o      (p1_index[pipe]),
       .p1_op_o         (p1_op[pipe]),

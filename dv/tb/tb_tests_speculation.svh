@@ -914,6 +914,100 @@ task automatic test_predictor_counters();
   pass();
 endtask
 
+// A load whose PC hits the SSIT, trained by a store and load pair, in three cases
+// each round: no store of its set in the SQ, the named store resolved and held
+// uncommitted, and the named store still without its address. The first two are
+// written back four cycles after the base, the last no earlier than four cycles
+// after the store's S3, and only the last counts a store-set wait.
+task automatic test_ssit_load_to_use();
+  localparam longint unsigned StorePc = 64'h8000_3000;
+  localparam longint unsigned LoadPc = 64'h8000_3008;
+  localparam int Rounds = 8;
+  int no_store[$];
+  int resolved[$];
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  env.standard_pages(2, 0, 0);
+  env.warm_everything();
+  env.core.keep_flights = 1;
+  start_with_predictor(1);
+
+  // training: each store resolves after its younger overlapping load executed
+  for (int step = 0; step < 4; step++) begin
+    longint unsigned word;
+    word = env.normal_pages[0][0] + longint'(step) * LineBytes;
+    env.add(0, with_operands(with_hold(env.store(word, SizeWord, rng.next()), HoldOlderIdle, 1), 10,
+                             OperandWithDispatch));
+    env.core.threads[0].ops[$].pc = StorePc;
+    env.add(0, with_operands(env.load(word, SizeDouble), OperandWithDispatch, 0));
+    env.core.threads[0].ops[$].pc = LoadPc;
+  end
+  run_programs();
+  wait_cycles(10);
+  if (violation_requests[0] == 0) fail("no violation trained the predictor");
+  csr_write('h100 + StoreSetWaitCounter, 0);
+
+  for (int round = 0; round < Rounds; round++) begin
+    longint unsigned line;
+    int first;
+    tb_flight load;
+    tb_flight store;
+    line = env.normal_pages[0][1] + longint'(round * 3 % LinesPerPage) * LineBytes;
+
+    // no store of the set in the SQ
+    first = program_size(0);
+    env.add(0, with_hold(with_operands(env.load(line, SizeDouble), OperandWithDispatch, 0), HoldOlderIdle, 4));
+    env.core.threads[0].ops[$].pc = LoadPc;
+    run_programs();
+    load = flight_of(0, first);
+    no_store.push_back(int'(load.done_cycle - load.base_cycle));
+
+    // the named store resolved, kept in the SQ by holding commit
+    env.core.threads[0].commit_enable = 0;
+    first = program_size(0);
+    env.add(0, with_hold(with_operands(env.store(line + 16, SizeDouble, rng.next()), OperandWithDispatch,
+                                       OperandWithDispatch), HoldOlderIdle, 4));
+    env.core.threads[0].ops[$].pc = StorePc;
+    env.add(0, with_hold(with_operands(env.load(line + 32, SizeDouble), OperandWithDispatch, 0), HoldOlderDone, 3));
+    env.core.threads[0].ops[$].pc = LoadPc;
+    while (!env.core.threads[0].incarnation.exists(first + 1) ||
+           env.core.threads[0].incarnation[first + 1].done_cycle < 0) @(cycle_done);
+    env.core.threads[0].commit_enable = 1;
+    run_programs();
+    load = flight_of(0, first + 1);
+    resolved.push_back(int'(load.done_cycle - load.base_cycle));
+
+    // the named store without its address
+    first = program_size(0);
+    env.add(0, with_operands(with_hold(env.store(line + 48, SizeDouble, rng.next()), HoldOlderIdle, 4), 10,
+                             OperandWithDispatch));
+    env.core.threads[0].ops[$].pc = StorePc;
+    env.add(0, with_operands(env.load(line + 56, SizeDouble), OperandWithDispatch, 0));
+    env.core.threads[0].ops[$].pc = LoadPc;
+    run_programs();
+    store = flight_of(0, first);
+    load = flight_of(0, first + 1);
+    if (store.resolve_cycle < 0) begin
+      fail($sformatf("no single S3 seen for %0s", store.text()));
+    end else if (load.done_cycle < store.resolve_cycle + 4) begin
+      fail($sformatf("%0s written back in cycle %0d, less than four cycles after the S3 of its predicted %0s in cycle %0d",
+                     load.text(), load.done_cycle, store.text(), store.resolve_cycle));
+    end
+  end
+  expect_counter(0, StoreSetWaitCounter, Rounds, "store-set wait");
+
+  no_store.sort();
+  resolved.sort();
+  note($sformatf("SSIT hit load to use: no store %p, resolved store %p", no_store, resolved));
+  measure("ssit_load_to_use_no_store", real'(no_store[no_store.size() / 2]), 4.0, 0);
+  measure("ssit_load_to_use_resolved_store", real'(resolved[resolved.size() / 2]), 4.0, 0);
+  if (no_store[$] != 4 || resolved[$] != 4) begin
+    fail($sformatf("SSIT hit load to use above four cycles: no store %p, resolved store %p", no_store, resolved));
+  end
+  finish_checks();
+  pass();
+endtask
+
 // DR-2: commits as early as the interface allows, checked by the port monitor
 // on every store completion and violation request.
 task automatic test_dr2_store_commit();
@@ -1147,7 +1241,7 @@ task automatic run_speculation_test(string name, output bit found);
   case (name)
     "violation_corner", "violation_overlap", "violation_oldest", "violation_back_to_back",
         "violation_flush", "violation_source", "r1_pointer_chase", "predictor_counters",
-        "dr2_store_commit", "dr9_strict_alias", "random_speculation": begin
+        "dr2_store_commit", "dr9_strict_alias", "random_speculation", "ssit_load_to_use": begin
       fork
         watch_speculation();
       join_none
@@ -1168,6 +1262,7 @@ task automatic run_speculation_test(string name, output bit found);
     "predictor_counters": test_predictor_counters();
     "dr2_store_commit": test_dr2_store_commit();
     "dr9_strict_alias": test_dr9_strict_alias();
+    "ssit_load_to_use": test_ssit_load_to_use();
     default: test_random_speculation();
   endcase
 endtask

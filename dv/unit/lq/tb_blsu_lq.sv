@@ -34,6 +34,7 @@ module tb_blsu_lq;
   logic           [   LqEntries-1:0][         BankW-1:0] lq_bank;
   lq_vec_t                                               lq_pending;
   lq_vec_t                                               lq_capped;
+  lq_vec_t                                               lq_store_wait;
   logic           [  NumThreads-1:0]                     miss_waiting;
   lq_pick_t       [   LoadPipes-1:0]                     pick;
   lq_read_t       [   LoadPipes-1:0]                     read;
@@ -91,6 +92,7 @@ module tb_blsu_lq;
       .lq_split_o      (lq_split),
       .lq_pending_o    (lq_pending),
       .lq_capped_o     (lq_capped),
+      .lq_store_wait_o (lq_store_wait),
       .miss_waiting_o  (miss_waiting),
       .pick_i          (pick),
       .read_o          (read),
@@ -281,9 +283,10 @@ module tb_blsu_lq;
     return m_live(i) && flush_valid[mthread[i]] && !m_older(mrob[i], flush_rob_id[mthread[i]]);
   endfunction
 
-  // Ready is registered, so it reflects the store-set state left by the previous cycle.
+  // Ready is registered, so it reflects the store-set state left by the previous cycle. An
+  // SSIT hit does not hold the entry while its prediction is on its way.
   function automatic bit m_ready(int i);
-    return ms[i] == MReady && !mhold[i] && !mpred_due[i] && !mswait[i];
+    return ms[i] == MReady && !mswait[i];
   endfunction
 
   // Byte ranges of the load and the store overlap on one 8-byte word
@@ -718,6 +721,11 @@ module tb_blsu_lq;
     check(lq_replay === exp_replay, $sformatf("replay %h expected %h", lq_replay, exp_replay));
     check(lq_pending === exp_pending, $sformatf("pending %h expected %h", lq_pending, exp_pending));
     check(lq_capped === exp_capped, $sformatf("capped %h expected %h", lq_capped, exp_capped));
+    for (int i = 0; i < LqEntries; i++) begin
+      if (m_live(i)) begin
+        check(lq_store_wait[i] === mswait[i], $sformatf("store wait of entry %0d", i));
+      end
+    end
     check(miss_waiting === exp_miss, $sformatf("miss_waiting %b expected %b", miss_waiting, exp_miss
           ));
     for (int i = 0; i < LqEntries; i++) begin
@@ -1671,13 +1679,13 @@ module tb_blsu_lq;
     put_load(0, 1, 21, 8'd41, 1'b1, 64'h3008, 12'h0);
     ssit_hit[0][0] = 1'b1;
     tick();
-    check(!lq_ready[20] && lq_ready[21], "SSIT hit holds the load");
+    check(lq_ready[20] && lq_ready[21], "SSIT hit leaves the load ready");
     clear_inputs();
     put_pred(0, 0, 20, 1'b1, 4);
     tick();
-    check(!lq_ready[20], "held while the registered prediction is taken");
+    check(lq_ready[20] && !lq_store_wait[20], "ready while the registered prediction is taken");
     idle(1);
-    check(!lq_ready[20], "waits on the predicted store");
+    check(!lq_ready[20] && lq_store_wait[20], "waits on the predicted store");
     check(events[0].storeset_wait == 2'd0, "wait counted from a register");
     idle(1);
     check(events[0].storeset_wait == 2'd1, "one store-set wait counted");
@@ -1722,15 +1730,16 @@ module tb_blsu_lq;
     ssit_hit = '1;
     ssit_hit[1][1] = 1'b0;
     tick();
-    check(!lq_ready[23] && !lq_ready[24] && !lq_ready[25], "three loads held");
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "three loads ready at once");
     clear_inputs();
     put_pred(0, 0, 23, 1'b0, 0);
     put_pred(0, 1, 24, 1'b1, 8);
     put_pred(1, 0, 25, 1'b1, 6);
     tick();
-    check(!lq_ready[23] && !lq_ready[24] && !lq_ready[25], "held a second cycle");
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "ready as the predictions are taken");
     idle(1);
-    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "ready two cycles late without a wait");
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25] && lq_store_wait[25:23] == '0,
+          "still ready without a wait");
     idle(1);
     check(events[0].storeset_wait == 2'd0 && events[1].storeset_wait == 2'd0,
           "nothing counted without a wait");
@@ -1776,7 +1785,7 @@ module tb_blsu_lq;
     sq_release[6] = 1'b1;
     tick();
     sq_valid[6] = 1'b0;
-    check(!lq_ready[30], "held while the prediction is taken");
+    check(lq_ready[30], "ready while the prediction is taken");
     idle(1);
     check(lq_ready[30], "released store is not waited on");
     idle(1);
