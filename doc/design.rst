@@ -475,11 +475,12 @@ Violation search
 
 The store-address pipe presents the resolving store in its S3 cycle, when the
 store was translated without a fault and is live: thread, SQ index, ROB ID,
-8-byte word, byte mask and PC. In that cycle the LQ looks for loads of the same
+8-byte word, byte mask and PC fold. In that cycle the LQ looks for loads of the same
 thread that are younger than the store, overlap it in bytes on the same word,
 and are done with data and no exception.
 
-The load's own SQ search in P3 reads the SQ as it stands in that cycle. The
+The load's own SQ search in P3 sees the SQ as it stands in that cycle, because
+its P2 compare uses the address each entry will hold in P3. The
 store's address is written at the end of S2, so a load whose P3 is in S3 or
 later sees it and forwards or waits, and a load whose P3 is in S2 or earlier
 does not. The loads of the second group are exactly the entries that are done
@@ -492,7 +493,8 @@ store, or from the CSB, or read the cache is one.
 
 The oldest violating load, by the LQ age matrix, is registered and presented
 on the thread's replay port in s+1 with reason violation. The same cycle
-carries the predictor training (thread, the load's PC, the store's PC) and the
+carries the predictor training (thread and the PC folds of the load and the
+store) and the
 count of the thread's violations. One store resolves per cycle, so each
 resolving store gets its own request and none is lost. A flush that kills the
 named load in s or s+1 drops the request. The store completes in s+1 at the
@@ -645,7 +647,7 @@ Store-address pipeline
 
 S0 picks the oldest ready store and reads it. S1 sends the TLB request. S2
 receives the physical address and writes it, a fault or a TLB wait into the SQ
-entry. S3 registers the word, byte mask, ROB ID and PC and presents them to the
+entry. S3 registers the word, byte mask, ROB ID and PC fold and presents them to the
 LQ's violation search, and the store may complete from the cycle after S3. A
 store that crosses its 8-byte word takes two passes (see Split accesses). Store
 data is written into the SQ whenever it arrives.
@@ -924,6 +926,9 @@ should wait for. It holds two tables, both built from flops:
   owning thread and a 6-bit store-set ID. PCs are 2-byte aligned, so the index
   is PC bits 63:1 folded into 8 bits with XOR. In strict mode the top index bit
   is replaced by the thread, which gives each thread half of the table.
+  Every LQ and SQ entry keeps the 8-bit fold of its op's PC, made at dispatch,
+  instead of the 64-bit PC, which saves about 6,700 flops at full size with the
+request registers and the store-address pipe's stages.
 * The last-fetched-store table (LFST) has one entry per thread and set (2 by
   64), with a valid bit, the SQ index and the ROB ID of the last dispatched
   store of that set.
@@ -998,7 +1003,9 @@ Training
 ~~~~~~~~
 
 ``train_i`` is registered, and the SSIT is read and written in the next cycle.
-The load PC and the store PC join one set. An entry counts as a member only
+The PC folds of the load and the store join one set. Each fold becomes an SSIT
+index in the training cycle, with the top bit replaced by the thread in strict
+mode. An entry counts as a member only
 when it is valid and tagged with the training thread.
 
 =========================  ==================================================
@@ -1304,7 +1311,7 @@ ps out. The paths we expect to be longest are:
   LQ read mux and the pick mark.
 * S3: the violation search over 64 entries (word compare, byte overlap, two
   ROB-ID compares), the oldest select and the read of the named load's ROB ID
-  and PC into the request flops.
+  and PC fold into the request flops.
 * P2 read address: the TLB answer through the strict-mode select to the cache
   read port, an input-to-output path.
 * P2 SQ compare: the TLB answer and, for the entry being written, the

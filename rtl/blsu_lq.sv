@@ -122,7 +122,7 @@ module blsu_lq
   lq_vec_t                              entry_store_wait;
   lq_vec_t                              entry_violation;
   lq_vec_t                              entry_commit;
-  va_t       [ LqEntries-1:0]           entry_pc;
+  pc_hash_t  [ LqEntries-1:0]           entry_pc_hash;
   lq_vec_t                              entry_release;
 
   // STORE QUEUE VIEW
@@ -140,6 +140,7 @@ module blsu_lq
   logic    [NumThreads-1:0][LanesPerThread-1:0] lane_lq;
   lq_idx_t [NumThreads-1:0][LanesPerThread-1:0] lane_index;
   va_t     [NumThreads-1:0][LanesPerThread-1:0] lane_va;
+  pc_hash_t [NumThreads-1:0][LanesPerThread-1:0] lane_pc_hash;
   sq_vec_t [NumThreads-1:0][LanesPerThread-1:0] lane_older;
 
   // Stores of the same thread in earlier lanes of this cycle are older than the load.
@@ -149,6 +150,7 @@ module blsu_lq
         lane_lq[t][l]    = lane_alloc_i[t][l].valid && !lane_alloc_i[t][l].tag.sq;
         lane_index[t][l] = lane_alloc_i[t][l].tag.index[LqIdxW-1:0];
         lane_va[t][l]    = va_add(dispatch_op_i[t][l].base, dispatch_op_i[t][l].imm);
+        lane_pc_hash[t][l] = fold_pc(dispatch_op_i[t][l].pc);
         lane_older[t][l] = sq_own[t];
         for (int unsigned k = 0; k < l; k++) begin
           if (lane_alloc_i[t][k].valid && lane_alloc_i[t][k].tag.sq) begin
@@ -261,7 +263,7 @@ module blsu_lq
     mem_size_e                                    alloc_size;
     logic                                         alloc_sign;
     logic         [                     ImmW-1:0] alloc_imm;
-    va_t                                          alloc_pc;
+    pc_hash_t                                     alloc_pc_hash;
     logic                                         alloc_base_valid;
     va_t                                          alloc_va;
     sq_vec_t                                      alloc_older;
@@ -292,7 +294,7 @@ module blsu_lq
       alloc_size       = SizeByte;
       alloc_sign       = 1'b0;
       alloc_imm        = '0;
-      alloc_pc         = '0;
+      alloc_pc_hash    = '0;
       alloc_base_valid = 1'b0;
       alloc_va         = '0;
       alloc_older      = '0;
@@ -307,7 +309,7 @@ module blsu_lq
             alloc_size                      = dispatch_op_i[t][l].size;
             alloc_sign                      = dispatch_op_i[t][l].sign;
             alloc_imm                       = dispatch_op_i[t][l].imm;
-            alloc_pc                        = dispatch_op_i[t][l].pc;
+            alloc_pc_hash                   = lane_pc_hash[t][l];
             alloc_base_valid                = dispatch_op_i[t][l].base_valid;
             alloc_va                        = lane_va[t][l];
             alloc_older                     = lane_older[t][l];
@@ -394,7 +396,7 @@ module blsu_lq
         .alloc_size_i      (alloc_size),
         .alloc_sign_i      (alloc_sign),
         .alloc_imm_i       (alloc_imm),
-        .alloc_pc_i        (alloc_pc),
+        .alloc_pc_hash_i   (alloc_pc_hash),
         .alloc_base_valid_i(alloc_base_valid),
         .alloc_va_i        (alloc_va),
         .alloc_older_i     (alloc_older),
@@ -439,7 +441,7 @@ module blsu_lq
         .sign_o            (entry_sign[i]),
         .imm_o             (entry_imm[i]),
         .va_o              (entry_va[i]),
-        .pc_o              (entry_pc[i]),
+        .pc_hash_o         (entry_pc_hash[i]),
         .older_o           (entry_older[i]),
         .line_o            (entry_line[i]),
         .split_o           (entry_split[i]),
@@ -642,8 +644,8 @@ module blsu_lq
   thread_t request_thread_q;
   rob_id_t request_rob_id_q;
   lq_idx_t request_index_q;
-  va_t     request_load_pc_q;
-  va_t     request_store_pc_q;
+  pc_hash_t request_load_hash_q;
+  pc_hash_t request_store_hash_q;
   rob_id_t request_store_rob_id_q;
   logic    request_live;
 
@@ -659,8 +661,8 @@ module blsu_lq
     request_thread_q       <= resolve_i.thread;
     request_rob_id_q       <= entry_rob_id[found_index];
     request_index_q        <= found_index;
-    request_load_pc_q      <= entry_pc[found_index];
-    request_store_pc_q     <= resolve_i.pc;
+    request_load_hash_q    <= entry_pc_hash[found_index];
+    request_store_hash_q   <= resolve_i.pc_hash;
     request_store_rob_id_q <= resolve_i.rob_id;
   end
 
@@ -686,8 +688,8 @@ module blsu_lq
 
   assign train_o.valid    = request_live && !snoop_first[request_thread_q];
   assign train_o.thread   = request_thread_q;
-  assign train_o.load_pc  = request_load_pc_q;
-  assign train_o.store_pc = request_store_pc_q;
+  assign train_o.load_pc_hash  = request_load_hash_q;
+  assign train_o.store_pc_hash = request_store_hash_q;
 
   // RELEASE AND EVENTS
   lq_vec_t                  release_q;

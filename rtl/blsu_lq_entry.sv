@@ -13,7 +13,7 @@ module blsu_lq_entry
     input mem_size_e            alloc_size_i,
     input logic                 alloc_sign_i,
     input logic      [ImmW-1:0] alloc_imm_i,
-    input va_t                  alloc_pc_i,
+    input pc_hash_t             alloc_pc_hash_i,
     input logic                 alloc_base_valid_i,
     input va_t                  alloc_va_i,
     input sq_vec_t              alloc_older_i,
@@ -74,7 +74,7 @@ module blsu_lq_entry
     output logic                 sign_o,
     output logic      [ImmW-1:0] imm_o,
     output va_t                  va_o,
-    output va_t                  pc_o,
+    output pc_hash_t             pc_hash_o,
     output sq_vec_t              older_o,
 
     // SNOOP VIEW
@@ -130,7 +130,7 @@ module blsu_lq_entry
   logic                         sign_q;
   logic         [     ImmW-1:0] imm_q;
   va_t                          va_q;
-  va_t                          pc_q;
+  pc_hash_t                     pc_hash_q;
   sq_vec_t                      older_q;
   sq_idx_t                      store_index_q;
   wait_reason_e                 reason_q;
@@ -289,7 +289,7 @@ module blsu_lq_entry
       size_q   <= alloc_size_i;
       sign_q   <= alloc_sign_i;
       imm_q    <= alloc_imm_i;
-      pc_q     <= alloc_pc_i;
+      pc_hash_q <= alloc_pc_hash_i;
       va_q     <= alloc_va_i;
       older_q  <= alloc_older_i;
     end else begin
@@ -358,7 +358,7 @@ module blsu_lq_entry
   assign sign_o = sign_q;
   assign imm_o = imm_q;
   assign va_o = va_q;
-  assign pc_o = pc_q;
+  assign pc_hash_o = pc_hash_q;
   assign older_o = older_q;
   assign line_o = pa_q[PaW-1:LineOffW];
   assign split_o = split_q;

@@ -78,6 +78,7 @@ package blsu_pkg;
   typedef logic [RobIdW-1:0] rob_id_t;
   typedef logic [LqIdxW-1:0] lq_idx_t;
   typedef logic [SqIdxW-1:0] sq_idx_t;
+  typedef logic [SsitIdxW-1:0] pc_hash_t;  // folded PC, the SSIT index before the thread bit
   typedef logic [CsbIdxW-1:0] csb_idx_t;
   typedef logic [MshrIdxW-1:0] mshr_idx_t;
   typedef logic [WalkTagW-1:0] walk_tag_t;
@@ -346,7 +347,7 @@ package blsu_pkg;
     op_class_e            op;
     va_t                  va;
     mem_size_e            size;
-    va_t                  pc;  // for predictor training
+    pc_hash_t             pc_hash;  // for predictor training
   } sq_read_t;
 
   typedef enum logic [1:0] {
@@ -429,7 +430,7 @@ package blsu_pkg;
     rob_id_t              rob_id;
     word_addr_t           word;
     byte_mask_t           mask;
-    va_t                  pc;
+    pc_hash_t             pc_hash;
   } store_resolve_t;
 
   // SPLIT ACCESSES
@@ -477,8 +478,8 @@ package blsu_pkg;
   typedef struct packed {
     logic                 valid;
     thread_t              thread;
-    va_t                  load_pc;
-    va_t                  store_pc;
+    pc_hash_t             load_pc_hash;
+    pc_hash_t             store_pc_hash;
   } ss_train_t;
 
   // Predicted store of a load allocated in the previous cycle
@@ -578,6 +579,19 @@ package blsu_pkg;
   // AGE AND ADDRESS HELPERS
 
   // Wrap-bit compare, valid while both IDs are less than half the ID space apart
+  // PCs are 2-byte aligned, so bit 0 is dropped and the rest is folded with XOR. The queues
+  // keep this fold of an op's PC for training, not the PC.
+  localparam int unsigned PcHashChunks = (VaW - 1 + SsitIdxW - 1) / SsitIdxW;
+
+  function automatic pc_hash_t fold_pc(va_t pc);
+    pc_hash_t folded;
+    folded = '0;
+    for (int unsigned chunk = 0; chunk < PcHashChunks; chunk++) begin
+      folded ^= SsitIdxW'(pc >> (1 + chunk * SsitIdxW));
+    end
+    return folded;
+  endfunction
+
   function automatic logic rob_older(rob_id_t a, rob_id_t b);
     logic [RobIdW-2:0] index_a;
     logic [RobIdW-2:0] index_b;

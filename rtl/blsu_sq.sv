@@ -62,7 +62,7 @@ module blsu_sq
   logic       [ SqEntries-1:0][ImmW-1:0] imm;
   sq_vec_t                               base_valid;
   va_t        [ SqEntries-1:0]           va;
-  va_t        [ SqEntries-1:0]           pc;
+  pc_hash_t   [ SqEntries-1:0]           pc_hash;
   sq_vec_t                               data_valid;
   xdata_t     [ SqEntries-1:0]           data;
   sq_vec_t                               translated;
@@ -105,12 +105,15 @@ module blsu_sq
   dispatch_op_t [ SqEntries-1:0]                     alloc_op;
   va_t          [ SqEntries-1:0]                     alloc_va;
   va_t          [NumThreads-1:0][LanesPerThread-1:0] lane_va;
+  pc_hash_t     [NumThreads-1:0][LanesPerThread-1:0] lane_pc_hash;
+  pc_hash_t     [ SqEntries-1:0]                     alloc_pc_hash;
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned l = 0; l < LanesPerThread; l++) begin
         lane_va[t][l] = dispatch_op_i[t][l].base +
             {{(VaW - ImmW) {dispatch_op_i[t][l].imm[ImmW-1]}}, dispatch_op_i[t][l].imm};
+        lane_pc_hash[t][l] = fold_pc(dispatch_op_i[t][l].pc);
       end
     end
   end
@@ -122,6 +125,7 @@ module blsu_sq
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
       alloc_op[entry] = '0;
       alloc_va[entry] = '0;
+      alloc_pc_hash[entry] = '0;
     end
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned l = 0; l < LanesPerThread; l++) begin
@@ -133,6 +137,7 @@ module blsu_sq
             alloc_gen[entry]    = lane_alloc_i[t][l].tag.gen;
             alloc_op[entry]     = dispatch_op_i[t][l];
             alloc_va[entry]     = lane_va[t][l];
+            alloc_pc_hash[entry] = lane_pc_hash[t][l];
           end
         end
       end
@@ -268,6 +273,7 @@ module blsu_sq
         .alloc_gen_i   (alloc_gen[entry]),
         .alloc_op_i    (alloc_op[entry]),
         .alloc_va_i    (alloc_va[entry]),
+        .alloc_pc_hash_i(alloc_pc_hash[entry]),
         .base_write_i  (base_write[entry]),
         .base_va_i     (base_va[entry]),
         .data_write_i  (data_write[entry]),
@@ -295,7 +301,7 @@ module blsu_sq
         .imm_o         (imm[entry]),
         .base_valid_o  (base_valid[entry]),
         .va_o          (va[entry]),
-        .pc_o          (pc[entry]),
+        .pc_hash_o     (pc_hash[entry]),
         .data_valid_o  (data_valid[entry]),
         .data_o        (data[entry]),
         .translated_o  (translated[entry]),
@@ -332,7 +338,7 @@ module blsu_sq
         sta_read_o.op     = op[entry];
         sta_read_o.va     = va[entry];
         sta_read_o.size   = size[entry];
-        sta_read_o.pc     = pc[entry];
+        sta_read_o.pc_hash = pc_hash[entry];
       end
     end
   end

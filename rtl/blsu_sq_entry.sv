@@ -11,6 +11,7 @@ module blsu_sq_entry
     input logic         alloc_gen_i,
     input dispatch_op_t alloc_op_i,
     input va_t          alloc_va_i,
+    input pc_hash_t     alloc_pc_hash_i,
 
     // LATE OPERANDS
     input logic   base_write_i,
@@ -48,7 +49,7 @@ module blsu_sq_entry
     output logic       [ImmW-1:0] imm_o,
     output logic                  base_valid_o,
     output va_t                   va_o,
-    output va_t                   pc_o,
+    output pc_hash_t              pc_hash_o,
     output logic                  data_valid_o,
     output xdata_t                data_o,
     output logic                  translated_o,
@@ -102,7 +103,7 @@ module blsu_sq_entry
   logic       [ImmW-1:0] imm_q;
   logic                  fence_drain_q;  // FENCE ordering W before R
   va_t                   va_q;
-  va_t                   pc_q;
+  pc_hash_t              pc_hash_q;
   xdata_t                data_q;
   pa_t                   pa_q;
   byte_mask_t            mask_q;
@@ -121,7 +122,7 @@ module blsu_sq_entry
   // store-address write is decoded by the queue.
   logic                  unused_alloc_fields;
   assign unused_alloc_fields = ^{alloc_op_i.amo_func, alloc_op_i.fence_pred, alloc_op_i.fence_succ,
-                                 alloc_op_i.sign, alloc_op_i.aq, alloc_op_i.rl, alloc_op_i.base, sta_result_i.valid, sta_result_i.index};
+                                 alloc_op_i.sign, alloc_op_i.aq, alloc_op_i.rl, alloc_op_i.base, alloc_op_i.pc, sta_result_i.valid, sta_result_i.index};
 
   // KILL AND WAKE
   logic live;
@@ -326,7 +327,7 @@ module blsu_sq_entry
       fence_drain_q <= alloc_op_i.op == OpFence && alloc_op_i.fence_pred[FenceW] &&
           alloc_op_i.fence_succ[FenceR];
       va_q <= alloc_va_i;
-      pc_q <= alloc_op_i.pc;
+      pc_hash_q <= alloc_pc_hash_i;
       data_q <= alloc_op_i.data;
       cause_q <= ExcNone;
     end else begin
@@ -362,7 +363,7 @@ module blsu_sq_entry
   assign imm_o = imm_q;
   assign base_valid_o = base_valid_q;
   assign va_o = va_q;
-  assign pc_o = pc_q;
+  assign pc_hash_o = pc_hash_q;
   assign data_valid_o = data_valid_q;
   assign data_o = data_q;
   assign translated_o = translated_q;

@@ -30,7 +30,7 @@ module blsu_sta_pipe
   rob_id_t    s1_rob_id_q;
   va_t        s1_va_q;
   mem_size_e  s1_size_q;
-  va_t        s1_pc_q;
+  pc_hash_t   s1_pc_hash_q;
   op_class_e  s1_op_q;
   logic       s1_second_q;  // second pass of a crossing store
   word_addr_t s1_first_word_q;
@@ -40,7 +40,7 @@ module blsu_sta_pipe
   thread_t    s2_thread_q;
   rob_id_t    s2_rob_id_q;
   mem_size_e  s2_size_q;
-  va_t        s2_pc_q;
+  pc_hash_t   s2_pc_hash_q;
   op_class_e  s2_op_q;
   logic       s2_misaligned_q;  // atomic not aligned to its size
   logic       s2_crossing_q;
@@ -55,7 +55,7 @@ module blsu_sta_pipe
   logic       s3_translated_q;  // no fault
   word_addr_t s3_word_q;
   byte_mask_t s3_mask_q;
-  va_t        s3_pc_q;
+  pc_hash_t   s3_pc_hash_q;
   logic       s3_lr_q;  // no violation search
   logic       s3_split_q;
   word_addr_t s3_word_high_q;
@@ -151,7 +151,7 @@ module blsu_sta_pipe
   assign resolve_o.rob_id = s3_rob_id_q;
   assign resolve_o.word = s3_word_q;
   assign resolve_o.mask = s3_mask_q;
-  assign resolve_o.pc = s3_pc_q;
+  assign resolve_o.pc_hash = s3_pc_hash_q;
 
   assign resolve_high_o.valid = resolve_o.valid && s3_split_q;
   assign resolve_high_o.word = s3_word_high_q;
@@ -177,7 +177,7 @@ module blsu_sta_pipe
     s1_rob_id_q <= read_i.rob_id;
     s1_va_q <= read_i.va;
     s1_size_q <= read_i.size;
-    s1_pc_q <= read_i.pc;
+    s1_pc_hash_q <= read_i.pc_hash;
     s1_op_q <= read_i.op;
     s1_second_q <= split_i.second;
     s1_first_word_q <= split_i.first_word;
@@ -186,7 +186,7 @@ module blsu_sta_pipe
     s2_thread_q <= s1_thread_q;
     s2_rob_id_q <= s1_rob_id_q;
     s2_size_q <= s1_size_q;
-    s2_pc_q <= s1_pc_q;
+    s2_pc_hash_q <= s1_pc_hash_q;
     s2_op_q <= s1_op_q;
     s2_misaligned_q <= s1_misaligned;
     s2_crossing_q <= s1_crossing;
@@ -198,7 +198,7 @@ module blsu_sta_pipe
     s3_thread_q <= s2_thread_q;
     s3_rob_id_q <= s2_rob_id_q;
     s3_translated_q <= s2_outcome == StaTranslated;
-    s3_pc_q <= s2_pc_q;
+    s3_pc_hash_q <= s2_pc_hash_q;
     s3_lr_q <= s2_lr;
     s3_split_q <= s2_crossing_q;
     s3_word_high_q <= tlb_resp_i.pa[PaW-1:WordOffW];

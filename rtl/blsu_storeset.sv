@@ -29,7 +29,6 @@ module blsu_storeset
   // synchronous use of it.
   /* verilator lint_off SYNCASYNCNET */
 
-  localparam int unsigned HashChunks = (VaW - 1 + SsitIdxW - 1) / SsitIdxW;
   localparam int unsigned HalfSetW = StoreSetW - ThreadW;
   localparam logic [CounterW-1:0] IntervalStart = 1;
 
@@ -54,20 +53,10 @@ module blsu_storeset
     rob_id_t              rob_id;
   } lookup_t;
 
-  // PCs are 2-byte aligned, so bit 0 is dropped and the rest is folded with XOR.
-  function automatic ssit_idx_t pc_hash(va_t pc);
-    ssit_idx_t folded;
-    folded = '0;
-    for (int unsigned chunk = 0; chunk < HashChunks; chunk++) begin
-      folded ^= SsitIdxW'(pc >> (1 + chunk * SsitIdxW));
-    end
-    return folded;
-  endfunction
-
   // In strict mode the thread replaces the top hash bit, so each thread owns half the table.
-  function automatic ssit_idx_t ssit_index(va_t pc, thread_t thread, logic strict);
+  function automatic ssit_idx_t ssit_index(pc_hash_t hash, thread_t thread, logic strict);
     ssit_idx_t index;
-    index = pc_hash(pc);
+    index = hash;
     if (strict) begin
       index[SsitIdxW-1-:ThreadW] = thread;
     end
@@ -91,8 +80,8 @@ module blsu_storeset
   lookup_t     [ NumThreads-1:0][LanesPerThread-1:0] lookup_d;
   logic                                              train_valid_q;
   thread_t                                           train_thread_q;
-  va_t                                               train_load_pc_q;
-  va_t                                               train_store_pc_q;
+  pc_hash_t                                          train_load_hash_q;
+  pc_hash_t                                          train_store_hash_q;
   store_set_t                                        shared_next_q;
   store_set_t                                        shared_next_d;
   half_set_t   [ NumThreads-1:0]                     half_next_q;
@@ -128,7 +117,8 @@ module blsu_storeset
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       for (int unsigned lane = 0; lane < LanesPerThread; lane++) begin
         ssit_idx_t index;
-        index = ssit_index(dispatch_op_i[thread][lane].pc, thread_t'(thread), config_i.strict);
+        index = ssit_index(fold_pc(dispatch_op_i[thread][lane].pc), thread_t'(thread),
+                           config_i.strict);
         lane_entry[thread][lane] = ssit_q[index];
         lane_entry_valid[thread][lane] = ssit_valid_q[index];
         lane_member[thread][lane] = ssit_valid_q[index]
@@ -271,8 +261,8 @@ module blsu_storeset
     thread_t thread;
     thread = train_thread_q;
 
-    train_load_index = ssit_index(train_load_pc_q, thread, config_i.strict);
-    train_store_index = ssit_index(train_store_pc_q, thread, config_i.strict);
+    train_load_index = ssit_index(train_load_hash_q, thread, config_i.strict);
+    train_store_index = ssit_index(train_store_hash_q, thread, config_i.strict);
     train_load_member  = ssit_valid_q[train_load_index]
         && (ssit_q[train_load_index].thread == thread);
     train_store_member = ssit_valid_q[train_store_index]
@@ -350,8 +340,8 @@ module blsu_storeset
   always_ff @(posedge clk_i) begin
     lookup_q         <= lookup_d;
     train_thread_q   <= train_i.thread;
-    train_load_pc_q  <= train_i.load_pc;
-    train_store_pc_q <= train_i.store_pc;
+    train_load_hash_q  <= train_i.load_pc_hash;
+    train_store_hash_q <= train_i.store_pc_hash;
     for (int unsigned entry = 0; entry < SsitEntries; entry++) begin
       if (ssit_write[entry]) begin
         ssit_q[entry].thread <= train_thread_q;

@@ -212,7 +212,7 @@ module tb_blsu_lq;
   int                  mreq_thread;
   rob_id_t             mreq_rob;
   va_t                 mreq_load_pc;
-  va_t                 mreq_store_pc;
+  pc_hash_t            mreq_store_hash;
 
   // Coverage of the rules exercised
   int                  cov_kill                                [         7];
@@ -490,7 +490,7 @@ module tb_blsu_lq;
           mreq_thread = mthread[found];
           mreq_rob = mrob[found];
           mreq_load_pc = mpc[found];
-          mreq_store_pc = resolve.pc;
+          mreq_store_hash = resolve.pc_hash;
         end
       end
     end
@@ -798,8 +798,8 @@ module tb_blsu_lq;
       check(train.valid === |exp_violation, "train valid with the violation request");
       if (|exp_violation) begin
         check(
-            int'(train.thread) == mreq_thread && train.load_pc == mreq_load_pc
-              && train.store_pc == mreq_store_pc,
+            int'(train.thread) == mreq_thread && train.load_pc_hash == fold_pc(mreq_load_pc)
+              && train.store_pc_hash == mreq_store_hash,
             "train content");
       end
       for (int t = 0; t < NumThreads; t++) begin
@@ -987,7 +987,7 @@ module tb_blsu_lq;
     resolve.rob_id = rob;
     resolve.word = word;
     resolve.mask = byte_mask_t'(((1 << (1 << int'(size))) - 1) << offset);
-    resolve.pc = pc;
+    resolve.pc_hash = fold_pc(pc);
   endtask
 
   task automatic put_pred(int t, int l, int index, bit wait_store, int sq_index);
@@ -1434,8 +1434,9 @@ module tb_blsu_lq;
                        ));
         if (hit) begin
           check(
-              train.valid && train.thread == 1'b0 && train.load_pc == 64'h8000_0000 + 64'((30 + k) * 4)
-                && train.store_pc == 64'h7000 + 64'(n),
+              train.valid && train.thread == 1'b0
+                && train.load_pc_hash == fold_pc(64'h8000_0000 + 64'((30 + k) * 4))
+                && train.store_pc_hash == fold_pc(64'h7000 + 64'(n)),
               "training with the load and store PCs");
         end
         seen_hits += int'(replay_valid[0]);

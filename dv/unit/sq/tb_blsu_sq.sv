@@ -1092,7 +1092,7 @@ module tb_blsu_sq;
       check(
           sta_read_o.thread == m[j].thread && sta_read_o.rob_id == m[j].rob &&
             sta_read_o.op == m[j].op && sta_read_o.va == m[j].va && sta_read_o.size == m[j].size
-            && sta_read_o.pc == m[j].pc,
+            && sta_read_o.pc_hash == fold_pc(m[j].pc),
           $sformatf("sta_read of entry %0d", j));
       check(sta_split_read_o.second == m[j].first_done && (!m[j].first_done
             || sta_split_read_o.first_word == word_of(m[j].pa)), $sformatf(

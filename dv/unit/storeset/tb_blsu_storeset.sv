@@ -108,22 +108,29 @@ module tb_blsu_storeset;
   stage_t         m_stage          [ NumThreads] [LanesPerThread];
   bit             m_train_valid;
   int             m_train_thread;
-  va_t            m_train_load_pc;
-  va_t            m_train_store_pc;
+  int             m_train_load_hash;
+  int             m_train_store_hash;
   int             m_shared_next;
   int             m_half_next      [ NumThreads];
   bit      [31:0] m_count;
   bit             m_strict_last;
 
   // The table index folds PC bits 1 and up, so bit k lands on index bit (k - 1) mod 8.
-  function automatic int model_index(va_t pc, int thread, bit strict);
-    int index;
-    index = 0;
+  function automatic int model_hash(va_t pc);
+    int hash;
+    hash = 0;
     for (int k = 1; k < VaW; k++) begin
-      if (pc[k]) index = index ^ (1 << ((k - 1) % SsitIdxW));
+      if (pc[k]) hash = hash ^ (1 << ((k - 1) % SsitIdxW));
     end
-    if (strict) index = (index % HalfEntries) + thread * HalfEntries;
-    return index;
+    return hash;
+  endfunction
+
+  function automatic int model_hash_index(int hash, int thread, bit strict);
+    return strict ? (hash % HalfEntries) + thread * HalfEntries : hash;
+  endfunction
+
+  function automatic int model_index(va_t pc, int thread, bit strict);
+    return model_hash_index(model_hash(pc), thread, strict);
   endfunction
 
   // An op dies when its ROB ID is the flush ID or up to half the ID space after it.
@@ -156,8 +163,8 @@ module tb_blsu_storeset;
     end
     m_train_valid    = 1'b0;
     m_train_thread   = 0;
-    m_train_load_pc  = '0;
-    m_train_store_pc = '0;
+    m_train_load_hash  = 0;
+    m_train_store_hash = 0;
     m_shared_next    = 0;
     m_count          = 32'd1;
     m_strict_last    = 1'b0;
@@ -299,8 +306,8 @@ module tb_blsu_storeset;
       bit load_member;
       bit store_member;
       int set;
-      load_index   = model_index(m_train_load_pc, m_train_thread, strict);
-      store_index  = model_index(m_train_store_pc, m_train_thread, strict);
+      load_index   = model_hash_index(m_train_load_hash, m_train_thread, strict);
+      store_index  = model_hash_index(m_train_store_hash, m_train_thread, strict);
       load_member  = model_member(load_index, m_train_thread);
       store_member = model_member(store_index, m_train_thread);
       if (!load_member && !store_member) begin
@@ -345,8 +352,8 @@ module tb_blsu_storeset;
     m_strict_last    = strict;
     m_train_valid    = train_i.valid;
     m_train_thread   = int'(train_i.thread);
-    m_train_load_pc  = train_i.load_pc;
-    m_train_store_pc = train_i.store_pc;
+    m_train_load_hash  = int'(train_i.load_pc_hash);
+    m_train_store_hash = int'(train_i.store_pc_hash);
     m_stage          = next_stage;
   endfunction
 
@@ -522,7 +529,8 @@ module tb_blsu_storeset;
   endfunction
 
   function automatic void train(int t, va_t load_pc, va_t store_pc);
-    train_i = '{valid: 1'b1, thread: thread_t'(t), load_pc: load_pc, store_pc: store_pc};
+    train_i = '{valid: 1'b1, thread: thread_t'(t), load_pc_hash: pc_hash_t'(model_hash(load_pc)),
+                store_pc_hash: pc_hash_t'(model_hash(store_pc))};
   endfunction
 
   // Flush a thread. Killed stores leave the SQ within the drain hold, and dispatch restarts
