@@ -391,8 +391,7 @@ module blsu_lq_entry
   `BLSU_ASSERT(a_pick_ready, pick_i |-> ready_o)
   `BLSU_ASSERT(a_mark_not_ready, mark_q |-> !ready_o)
   `BLSU_ASSERT(a_mark_state, mark_q && live |-> state_q == StateReady)
-  `BLSU_ASSERT(a_ready_state,
-               ready_o |-> live && state_q == StateReady && !store_wait_q)
+  `BLSU_ASSERT(a_ready_state, ready_o |-> live && state_q == StateReady && !store_wait_q)
   `BLSU_ASSERT(a_alloc_unmarked, alloc_i |-> !mark_q)
   `BLSU_ASSERT(a_pred_index, pred_take |-> pred_sq_index_i < sq_idx_t'(SqEntries))
   `BLSU_ASSERT(a_violation_clean, violation_o |-> !$isunknown({pa_q, forwarded_q, source_q}))

@@ -62,7 +62,7 @@ module blsu_sq_entry
     output logic                  fault_high_o,
     output pa_t                   pa_high_o,
     output byte_mask_t            mask_high_o,
-    output pa_t                   pa_next_o,  // address as the next cycle sees it
+    output pa_t                   pa_next_o,         // address as the next cycle sees it
     output byte_mask_t            mask_next_o,
     output pa_t                   pa_high_next_o,
     output byte_mask_t            mask_high_next_o,

@@ -30,13 +30,13 @@ module blsu_sq_forward
   // store that writes its address at the end of the probe cycle is found, and the search
   // cycle starts from flops. A split store shows its two halves, and a load half overlaps at
   // most one of them.
-  sq_vec_t                                low_hit;
-  sq_vec_t                                high_hit;
-  sq_vec_t                                covers_next;
-  byte_mask_t [SqEntries-1:0]             match_mask;
-  sq_vec_t                                overlap_q;
-  sq_vec_t                                on_high_q;  // the overlap is the second half
-  sq_vec_t                                covers_q;
+  sq_vec_t                    low_hit;
+  sq_vec_t                    high_hit;
+  sq_vec_t                    covers_next;
+  byte_mask_t [SqEntries-1:0] match_mask;
+  sq_vec_t                    overlap_q;
+  sq_vec_t                    on_high_q;  // the overlap is the second half
+  sq_vec_t                    covers_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
@@ -135,8 +135,8 @@ module blsu_sq_forward
     probe_q <= probe_i;
   end
 
-  `BLSU_ASSERT(a_probe_ahead, search_i.valid |-> search_i.word == probe_q.word
-                              && search_i.mask == probe_q.mask)
+  `BLSU_ASSERT(a_probe_ahead,
+               search_i.valid |-> search_i.word == probe_q.word && search_i.mask == probe_q.mask)
 `endif
   `BLSU_COVER(c_forward_second_half, hit && |(source & on_high_q))
 
