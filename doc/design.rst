@@ -324,6 +324,10 @@ killed load never writes back.
 Wake-ups are not lost in flight. A walk-tag wake-up seen in P2, in the strict-mode
 hold stage or in P3, a fill done for the joined MSHR in P3, store data arriving in P3 and a thread's cache write
 done in P3 all make the wait end at once.
+The SQ reports whether its forwarding source's data is written, or the source
+is freed, in the P3 cycle. It takes both from its one-hot select, and the pipe
+passes them on as a wake already seen, so the LQ decodes no SQ index on its
+result path.
 
 Each LQ entry holds the set of SQ entries that were older than it at dispatch,
 as a 48-bit mask, and a bit is cleared when that SQ entry is freed. The

@@ -319,13 +319,17 @@ module blsu_load_pipe
     end else if (!p3_pair_hit_q) begin
       p3_done = 1'b1;
     end else if (sq_found_i.hit) begin
+      // The source's wake of this cycle comes from the SQ's one-hot select rather than through
+      // the SQ index, which keeps the index decode off the LQ's result path.
       p3_wake_tag = QueueIdxW'(sq_found_i.index);
       if (sq_found_i.atomic) begin
-        p3_reason = WaitAtomic;
+        p3_reason    = WaitAtomic;
+        p3_wake_seen = sq_found_i.freed;
       end else if (!sq_found_i.covers) begin
         p3_reason = WaitPartial;
       end else if (!sq_found_i.data_valid) begin
-        p3_reason = WaitFwdData;
+        p3_reason    = WaitFwdData;
+        p3_wake_seen = sq_found_i.data_arrive || sq_found_i.freed;
       end else begin
         p3_done    = 1'b1;
         p3_from_sq = 1'b1;

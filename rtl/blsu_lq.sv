@@ -195,6 +195,8 @@ module blsu_lq
   end
 
   // SAME-CYCLE WAKE AT THE RESULT
+  // A pipe reports the wake of its SQ source in wake_seen, so the SQ vectors are left out here
+  // to keep the SQ index decode off the path into the ready flops.
   logic [LoadPipes-1:0] result_wake;
   logic [LoadPipes-1:0] result_ready;
   logic [LoadPipes-1:0] result_clean;
@@ -209,8 +211,8 @@ module blsu_lq
         .fill_mshr_i,
         .mshr_freed_i,
         .csb_write_done_i,
-        .sq_data_arrive_i,
-        .sq_release_i,
+        .sq_data_arrive_i('0),
+        .sq_release_i    ('0),
         .wake_o  (result_wake[p])
     );
 

@@ -389,6 +389,8 @@ package blsu_pkg;
     sq_idx_t              index;
     rob_id_t              rob_id;
     logic                 committed;  // its ROB ID may be stale against live ops
+    logic                 data_arrive;  // its data is written in this cycle
+    logic                 freed;  // it is freed in this cycle
     xdata_t               data;  // in byte-lane position
   } sq_found_t;
 

@@ -382,6 +382,8 @@ module blsu_sq
         .pa_high_next_i  (pa_high_next),
         .mask_high_next_i(mask_high_next),
         .data_valid_i    (data_valid),
+        .data_arrive_i   (data_write),
+        .release_i       (release_q),
         .atomic_i        (atomic),
         .data_i          (data),
         .sq_older_i,

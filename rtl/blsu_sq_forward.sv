@@ -17,6 +17,8 @@ module blsu_sq_forward
     input  pa_t        [SqEntries-1:0]                pa_high_next_i,
     input  byte_mask_t [SqEntries-1:0]                mask_high_next_i,
     input  sq_vec_t                                   data_valid_i,
+    input  sq_vec_t                                   data_arrive_i,
+    input  sq_vec_t                                   release_i,
     input  sq_vec_t                                   atomic_i,
     input  xdata_t     [SqEntries-1:0]                data_i,
     input  logic       [SqEntries-1:0][SqEntries-1:0] sq_older_i,
@@ -116,6 +118,8 @@ module blsu_sq_forward
   assign found_o.index = source_index;
   assign found_o.rob_id = source_rob_id;
   assign found_o.committed = |(source & committed_i);
+  assign found_o.data_arrive = |(source & data_arrive_i);
+  assign found_o.freed = |(source & release_i);
   assign wide_data = {{XlenW{1'b0}}, source_data} << {source_offset, 3'b000};
   assign found_o.data = |(source & on_high_q) ? wide_data[2*XlenW-1:XlenW] : wide_data[XlenW-1:0];
 

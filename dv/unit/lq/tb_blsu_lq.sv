@@ -446,6 +446,12 @@ module tb_blsu_lq;
     endcase
   endfunction
 
+  // At the result the pipe reports its SQ source's wake in wake_seen, so the LQ reads no SQ
+  // vector there.
+  function automatic bit m_result_wake(wait_reason_e reason, int tag, int thread);
+    return reason != WaitFwdData && m_wake(reason, tag, thread);
+  endfunction
+
   function automatic logic [63:0] m_va(logic [63:0] base, logic [11:0] imm);
     logic [63:0] offset;
     offset = {{52{imm[11]}}, imm};
@@ -628,7 +634,7 @@ module tb_blsu_lq;
           end else if (result[port].wake_seen) begin
             ms[e] = MReady;
             cov_wake_seen++;
-          end else if (m_wake(result[port].reason, int'(result[port].wake_tag), mthread[e])) begin
+          end else if (m_result_wake(result[port].reason, int'(result[port].wake_tag), mthread[e])) begin
             ms[e] = MReady;
             cov_wake_now[int'(result[port].reason)]++;
           end else begin
@@ -1204,7 +1210,9 @@ module tb_blsu_lq;
       endcase
     end
     tick();
-    if (mode != 0 || reason == WaitBusy) begin
+    // Store data arriving in the result cycle reaches the LQ through wake_seen only, so in
+    // mode 1 a forwarding wait goes on like mode 0.
+    if (mode == 2 || reason == WaitBusy || (mode == 1 && reason != WaitFwdData)) begin
       check(lq_ready[index] && lq_replay[index] && rq_count[t] == 0, $sformatf(
             "%s ready at once (mode %0d)", reason.name(), mode));
     end else begin
@@ -2649,7 +2657,8 @@ module tb_blsu_lq;
       reason = wait_reason_e'(r);
       $display("wake %s: at result %0d, later %0d", reason.name(), cov_wake_now[r],
                cov_wake_later[r]);
-      check(cov_wake_now[r] > 0 && cov_wake_later[r] > 0, $sformatf(
+      // a forwarding wait never ends at its result, whose data arrival comes in wake_seen
+      check((cov_wake_now[r] > 0 || reason == WaitFwdData) && cov_wake_later[r] > 0, $sformatf(
             "coverage: wake %s", reason.name()));
     end
     $display("wake_seen %0d, stale drops on held entries %0d, drops in the flush cycle %0d",

@@ -1129,6 +1129,10 @@ module tb_blsu_sq;
           check(found_o[pipe].data_valid == expected.data_valid, $sformatf(
                 "search %0d data_valid", pipe));
           check(!found_o[pipe].atomic, $sformatf("search %0d atomic", pipe));
+          check(found_o[pipe].data_arrive == data_now[expected.index], $sformatf(
+                "search %0d source data arriving", pipe));
+          check(found_o[pipe].freed == release_now[expected.index], $sformatf(
+                "search %0d source freed", pipe));
           check(found_o[pipe].rob_id == m[expected.index].rob, $sformatf(
                 "search %0d source ROB ID %0d expected %0d",
                 pipe,
