@@ -68,18 +68,42 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(SYNTH_WORK)
 SYNTH_NETLIST = $(SYNTH_WORK)/results/asap7/blsu/base/1_2_yosys.v
 
+# One unit alone, with the settings and constraints of the block and the parameters blsu_top gives it
+UNIT ?= blsu_issue
+UNIT_PARAMS ?=
+UNIT_WORK ?= /tmp/blsu-unit-$(UNIT)
+UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk BLSU_ROOT=$(CURDIR) WORK_HOME=$(UNIT_WORK) \
+  BLSU_UNIT=$(UNIT) BLSU_UNIT_PARAMS="$(UNIT_PARAMS)" $(if $(REDUCED),BLSU_REDUCED=1)
+
+.PHONY: synth-unit timing-unit
+
+# Slow-corner setup report: $(1) work folder, $(2) flow command, $(3) top module, $(4) synthesis target
+define setup_report
+@test -f $(1)/results/asap7/blsu/base/1_2_yosys.v || { echo "$@: no netlist in $(1), run make $(4)" >&2; exit 1; }
+cd $(1) && BLSU_LIBS="$$($(2) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')" \
+  BLSU_NETLIST=$(1)/results/asap7/blsu/base/1_2_yosys.v BLSU_TOP=$(3) BLSU_SDC=$(CURDIR)/syn/constraint.sdc \
+  sta -exit $(CURDIR)/syn/timing.tcl | tee $(1)/timing.rpt
+@grep -q '^worst slack' $(1)/timing.rpt || { echo "$@: no worst slack in $(1)/timing.rpt" >&2; exit 1; }
+@grep -q '^tns' $(1)/timing.rpt || { echo "$@: no total negative slack in $(1)/timing.rpt" >&2; exit 1; }
+@! grep -q '^Error' $(1)/timing.rpt || { echo "$@: OpenSTA reported an error" >&2; exit 1; }
+endef
+
 synth:
 	mkdir -p $(SYNTH_WORK)
 	cd $(SYNTH_WORK) && $(SYNTH_FLOW) NUM_CORES=$(JOBS) synth
 	$(MAKE) --no-print-directory timing
 
-# Slow-corner setup report of the synthesized netlist
 timing:
-	@test -f $(SYNTH_NETLIST) || { echo "timing: no netlist at $(SYNTH_NETLIST), run make synth" >&2; exit 1; }
-	cd $(SYNTH_WORK) && BLSU_LIBS="$$($(SYNTH_FLOW) print-WC_NLDM_LIB_FILES | sed -n 's/^WC_NLDM_LIB_FILES: //p')" \
-	  BLSU_NETLIST=$(SYNTH_NETLIST) BLSU_SDC=$(CURDIR)/syn/constraint.sdc \
-	  sta -exit $(CURDIR)/syn/timing.tcl | tee $(SYNTH_WORK)/timing.rpt
-	@grep -q '^worst slack' $(SYNTH_WORK)/timing.rpt || { echo "timing: no worst slack in the report" >&2; exit 1; }
+	$(call setup_report,$(SYNTH_WORK),$(SYNTH_FLOW),$(TOP),synth)
+
+synth-unit:
+	mkdir -p $(UNIT_WORK)
+	cd $(UNIT_WORK) && $(UNIT_FLOW) NUM_CORES=$(JOBS) synth
+	$(MAKE) --no-print-directory timing-unit
+
+timing-unit:
+	$(call setup_report,$(UNIT_WORK),$(UNIT_FLOW),$(UNIT),synth-unit)
 
 # PLACE AND ROUTE (outside CI), at the reduced sizes of BLSU_REDUCED
 PNR_WORK ?= /tmp/blsu-pnr

@@ -1,6 +1,13 @@
 export PLATFORM = asap7
-export DESIGN_NAME = blsu_top
+export DESIGN_NAME = $(or $(BLSU_UNIT),blsu_top)
 export DESIGN_NICKNAME = blsu
+
+# A unit synthesized alone takes the parameters that blsu_top gives it (MshrRequesters and
+# EventSources there), and BLSU_UNIT_PARAMS picks another instance, such as PipeIndex 1
+BLSU_PARAMS_blsu_miss = Requesters 4
+BLSU_PARAMS_blsu_csr = EventSources 5
+export VERILOG_TOP_PARAMS = $(strip $(BLSU_PARAMS_$(BLSU_UNIT)) $(BLSU_UNIT_PARAMS))
+export VERILOG_DEFINES = $(if $(BLSU_REDUCED),-D BLSU_REDUCED)
 
 export SYNTH_HDL_FRONTEND = slang
 # Resource sharing by SAT does not finish on the flattened queues

@@ -1,5 +1,3 @@
-current_design blsu_top
-
 # 400 MHz, ASAP7 times in picoseconds
 set clk_period 2500
 

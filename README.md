@@ -291,6 +291,8 @@ make lint elab test mutants formal coverage
 | `make formal` | the SymbiYosys proofs of the allocation queue and the CSB, the bounded check of the miss table (depth 8), their cover runs and the random runs of the three harnesses (`doc/formal.rst`) |
 | `make synth` | full-size synthesis with the OpenROAD flow scripts for ASAP7 in `SYNTH_WORK` (default `/tmp/blsu-synth`), then `make timing` (outside CI) |
 | `make timing` | OpenSTA setup report of the synthesized netlist at the slow corner |
+| `make synth-unit UNIT=blsu_issue` | one unit synthesized alone with the block's settings and constraints in `UNIT_WORK` (default `/tmp/blsu-unit-UNIT`), then `make timing-unit`. `REDUCED=1` adds `BLSU_REDUCED`, and `UNIT_PARAMS="PipeIndex 1"` picks another instance (outside CI) |
+| `make timing-unit` | the setup report of `make timing` for the unit's netlist |
 | `make pnr` | placement and routing of the reduced build in `PNR_WORK` (default `/tmp/blsu-pnr`), then `make pnr-report` (outside CI) |
 | `make pnr-report` | routed nets, router violations and setup and hold slack at both corners, failing on any figure that is not clean |
 | `make pnr-lint` | lint and elaboration checks of the reduced build |
