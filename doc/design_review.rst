@@ -16,7 +16,8 @@ snoop replay, with the findings A-9 to A-16. A third reading covered the fair
 share with its count of clean write-backs, the registered store-set prediction,
 the atomics unit and split accesses, with the findings B-1 to B-11. B-1 is
 fixed in the specification, B-2, B-5, B-7 and the atomics part of B-11 in the
-specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL. A fourth
+specification and the RTL, B-4, B-6, B-8 and B-10 in the RTL, and B-9 in
+the specification and the RTL. A fourth
 reading covered the fixes of those findings together with the strict-mode
 invalidation port and cache rules, the one-write split store and the
 re-timed release and fill paths, with the findings C-1 to C-14.
@@ -483,9 +484,15 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - A load whose PC hits the SSIT is written back in t+6 with no store to
        wait for, where the requirements give four cycles for a hit.
      - medium
-     - Not fixed. Pick such loads as usual and turn a P3 outcome into a
-       store-set wait when the named store's address is still unresolved.
-     - Known issue ``ssit-load-to-use``.
+     - Fixed. Such loads are picked as usual. P2 reads the entry's store-set
+       wait flop, and P3 turns the outcome into a store-set wait when it was
+       set, so only a load whose named store resolves in its P2 or later
+       waits.
+     - LQ unit testbench, seeds 1 to 3 (directed cases of the prediction
+       with the entry ready from the allocation, and the wait flop in every
+       cycle). ``ssit_load_to_use`` run 1 (no store named, a resolved store
+       named, an unresolved store named) is written for it and has not been
+       run.
    * - B-10
      - An owed pick of a crossing load takes both pipes, so the thread not on
        misses loses two picks in 16 cycles, more than the guarantee.

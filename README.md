@@ -59,7 +59,8 @@ independent of the other's.
   uncommitted loads through the ROB, with the ROB head exempt. The RVWMO
   checker of the reference model judges every single-LSU and two-LSU run.
 - Load pipes with a four-cycle load-to-use on a hit and on a full forward
-  (five in strict mode, and six for a load whose PC hits the SSIT),
+  (five in strict mode), also for a load whose PC hits the SSIT when its
+  predicted store has resolved its address,
   byte-masked forwarding from the youngest older store of the same thread (SQ,
   then the thread's CSB), partial-overlap and missing-data waits, and precise
   page and access faults.
@@ -106,7 +107,8 @@ its runs, so a listed run does not fail `make test`. In short:
   serialization of both threads' atomics in strict mode (B-3), head-load
   progress under notices (A-16), a partner on the bank of the other thread's
   atomics (C-4) and fills that make the partner's reads busy (C-7).
-- A load whose PC hits the SSIT takes six cycles from operand to value.
+- The four-cycle load-to-use of a load whose PC hits the SSIT has not been
+  measured by a top-level run.
 - Timing is not met and the present RTL has not been timed (see Timing).
 - Place and route has not reached routing, the reduced build is past 40,000
   cells, and the top-level test on the netlist has no result (see Place and
@@ -196,8 +198,9 @@ The third run's worst paths ran from the SQ's registered release vector
 through the LFST's release check and the prediction into the LQ entry's
 store-set wait (-603 ps) and the LQ's event counts (-947 ps). The fourth run
 registers the prediction in the LQ before its entries take it and counts the
-waits from a registered flag, and those paths no longer fail. It costs one
-cycle of load-to-use for a load whose PC hits the SSIT.
+waits from a registered flag, and those paths no longer fail. It cost one
+cycle of load-to-use for a load whose PC hits the SSIT, which the present RTL
+gives back (see below).
 
 The fourth run's failing endpoints, from OpenSTA on its netlist with every
 failing endpoint reported:
@@ -236,6 +239,39 @@ latency:
 
 The fifth run above includes these two changes. A `make synth` of the full
 block takes about three hours on the shared build machine.
+
+Three changes after the fifth run act on its worst path:
+
+- The SQ compares the load's address with every entry in P2 (in strict mode
+  the hold stage), against the address each entry will hold in P3, and
+  registers the matches. P3 starts the youngest-older select from those flops,
+  so the 48-entry address compare is off the path into the LQ.
+- The SQ reports whether its forwarding source's data arrives or the source is
+  freed in the P3 cycle, from its one-hot select, and the LQ's same-cycle wake
+  at the result no longer decodes the SQ index.
+- A load whose PC hits the SSIT is no longer held for its prediction. P2 reads
+  the entry's store-set wait flop, which gates only the writeback and the
+  outcome in P3.
+
+The LQ and SQ entries also keep the 8-bit fold of the op's PC instead of the
+PC, about 6,700 flops fewer at full size.
+
+No full-size run of the present RTL has finished. Each changed unit was
+synthesized alone with `make synth-unit UNIT=...` (the block's settings and
+constraints, ports at 500 ps in and out, slow corner), on the RTL before these
+changes and on the present RTL:
+
+| Unit | Worst slack before | Worst slack now | Flops before | Flops now |
+| --- | --- | --- | --- | --- |
+| `blsu_load_pipe` | 1,015.8 ps | 1,052.0 ps | 701 | 703 |
+| `blsu_storeset` | 823.7 ps | 868.1 ps | 4,233 | 4,123 |
+| `blsu_sq` | not finished | not finished | | |
+| `blsu_lq` | not finished | not finished | | |
+
+A unit alone sees every port at 20 percent of the cycle, so these figures do
+not show the cross-unit path from the load pipe through the SQ into the LQ.
+In the load pipe the path from the SQ's answer to the LQ result port takes
+372 ps now (384 ps before), measured with OpenSTA on the unit netlists.
 
 ## Place and route
 
