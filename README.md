@@ -257,9 +257,12 @@ The LQ and SQ entries also keep the 8-bit fold of the op's PC instead of the
 PC, about 6,700 flops fewer at full size.
 
 No full-size run of the present RTL has finished. Each changed unit was
-synthesized alone with `make synth-unit UNIT=...` (the block's settings and
-constraints, ports at 500 ps in and out, slow corner), on the RTL before these
-changes and on the present RTL:
+synthesized alone with the block's settings and constraints (ports at 500 ps in
+and out, slow corner), on the RTL before these changes and on the present RTL.
+The load pipe figures are from `make synth-unit UNIT=blsu_load_pipe`. The
+predictor's come from the same flow configuration and constraints run by hand
+before that target existed, which gives the same load pipe figures as the
+target. The SQ and LQ runs had not finished when these notes were written.
 
 | Unit | Worst slack before | Worst slack now | Flops before | Flops now |
 | --- | --- | --- | --- | --- |
