@@ -259,10 +259,9 @@ PC, about 6,700 flops fewer at full size.
 No full-size run of the present RTL has finished. Each changed unit was
 synthesized alone with the block's settings and constraints (ports at 500 ps in
 and out, slow corner), on the RTL before these changes and on the present RTL.
-The load pipe figures are from `make synth-unit UNIT=blsu_load_pipe`. The
-predictor's come from the same flow configuration and constraints run by hand
-before that target existed, which gives the same load pipe figures as the
-target. The SQ and LQ runs had not finished when these notes were written.
+The figures are from `make synth-unit UNIT=blsu_load_pipe` and `make
+synth-unit UNIT=blsu_storeset`. The SQ and LQ runs had not finished when these
+notes were written.
 
 | Unit | Worst slack before | Worst slack now | Flops before | Flops now |
 | --- | --- | --- | --- | --- |
