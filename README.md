@@ -260,15 +260,19 @@ No full-size run of the present RTL has finished. Each changed unit was
 synthesized alone with the block's settings and constraints (ports at 500 ps in
 and out, slow corner), on the RTL before these changes and on the present RTL.
 The figures are from `make synth-unit UNIT=blsu_load_pipe` and `make
-synth-unit UNIT=blsu_storeset`. The SQ and LQ runs had not finished when these
-notes were written.
+synth-unit UNIT=blsu_storeset`. The LQ's figure before is from the same flow
+configuration and constraints run by hand before that target existed (it gives
+the target's figures for the other two units), and its worst path runs from
+`commit_tag_i` through the replay select to `replay_o`, the input-to-output
+path of the fourth run, which these changes do not touch. The SQ runs and the
+LQ run of the present RTL had not finished when these notes were written.
 
 | Unit | Worst slack before | Worst slack now | Flops before | Flops now |
 | --- | --- | --- | --- | --- |
 | `blsu_load_pipe` | 1,015.8 ps | 1,052.0 ps | 701 | 703 |
 | `blsu_storeset` | 823.7 ps | 868.1 ps | 4,233 | 4,123 |
 | `blsu_sq` | not finished | not finished | | |
-| `blsu_lq` | not finished | not finished | | |
+| `blsu_lq` | -42.8 ps (TNS -551.5 ps) | not finished | | |
 
 A unit alone sees every port at 20 percent of the cycle, so these figures do
 not show the cross-unit path from the load pipe through the SQ into the LQ.
