@@ -277,7 +277,9 @@ LQ run of the present RTL had not finished when these notes were written.
 A unit alone sees every port at 20 percent of the cycle, so these figures do
 not show the cross-unit path from the load pipe through the SQ into the LQ.
 In the load pipe the path from the SQ's answer to the LQ result port takes
-372 ps now (384 ps before), measured with OpenSTA on the unit netlists.
+372 ps now (384 ps before), and in the LQ before these changes the path from
+the result port into the entries' ready flops took 990 ps, both measured with
+OpenSTA on the unit netlists.
 
 ## Place and route
 
