@@ -13,7 +13,7 @@ module blsu_lq_entry
     input mem_size_e            alloc_size_i,
     input logic                 alloc_sign_i,
     input logic      [ImmW-1:0] alloc_imm_i,
-    input va_t                  alloc_pc_i,
+    input pc_hash_t             alloc_pc_hash_i,
     input logic                 alloc_base_valid_i,
     input va_t                  alloc_va_i,
     input sq_vec_t              alloc_older_i,
@@ -74,7 +74,7 @@ module blsu_lq_entry
     output logic                 sign_o,
     output logic      [ImmW-1:0] imm_o,
     output va_t                  va_o,
-    output va_t                  pc_o,
+    output pc_hash_t             pc_hash_o,
     output sq_vec_t              older_o,
 
     // SNOOP VIEW
@@ -95,6 +95,7 @@ module blsu_lq_entry
     output logic fill_wait_o,  // waits on the MSHR below
     output mshr_idx_t mshr_o,
     output logic storeset_wait_o,
+    output logic store_wait_o,
     output logic violation_o,
     output logic release_o
 );
@@ -117,7 +118,7 @@ module blsu_lq_entry
   logic mark_q;  // picked in the previous cycle
   logic ready_q, ready_d;
   logic hold_q, hold_d;  // SSIT hit, prediction on its way
-  logic pred_due_q, pred_due_d;  // registered prediction present
+  logic pred_due_q, pred_due_d;  // registered prediction due
   logic store_wait_q, store_wait_d;  // predicted store unresolved
   logic wait_start_q;  // store-set wait started in the previous cycle
   entry_state_e state_q, state_d;
@@ -131,7 +132,7 @@ module blsu_lq_entry
   logic                         sign_q;
   logic         [     ImmW-1:0] imm_q;
   va_t                          va_q;
-  va_t                          pc_q;
+  pc_hash_t                     pc_hash_q;
   sq_vec_t                      older_q;
   sq_idx_t                      store_index_q;
   wait_reason_e                 reason_q;
@@ -170,10 +171,12 @@ module blsu_lq_entry
   );
 
   // STORE-SET WAIT
-  // Both checks read the SQ's registered address-ready vector into the ready flop, so a store
-  // that writes its address in S2 lets the load be picked from the cycle after S3. The
-  // prediction comes from the LQ's register two cycles after the allocation, and a store
-  // released in between has already left the older-store mask.
+  // The entry stays pickable while its prediction is on its way. The prediction comes from the
+  // LQ's register two cycles after the allocation, and a store released in between has already
+  // left the older-store mask. A load picked before the wait starts reads the wait flop in P2
+  // and waits from its P3 result instead of writing back. Both checks read the SQ's registered
+  // address-ready vector, so a store that writes its address in S2 lets the load be picked
+  // from the cycle after S3.
   logic store_resolved;
   logic pred_take;
 
@@ -246,8 +249,7 @@ module blsu_lq_entry
   end
 
   // The pick only clears the ready flop and sets the mark, which moves the state next cycle.
-  assign ready_d = valid_d && !killed_d && state_d == StateReady && !hold_d && !pred_due_d
-      && !store_wait_d && !pick_i;
+  assign ready_d = valid_d && !killed_d && state_d == StateReady && !store_wait_d && !pick_i;
 
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,7 +291,7 @@ module blsu_lq_entry
       size_q   <= alloc_size_i;
       sign_q   <= alloc_sign_i;
       imm_q    <= alloc_imm_i;
-      pc_q     <= alloc_pc_i;
+      pc_hash_q <= alloc_pc_hash_i;
       va_q     <= alloc_va_i;
       older_q  <= alloc_older_i;
     end else begin
@@ -358,7 +360,7 @@ module blsu_lq_entry
   assign sign_o = sign_q;
   assign imm_o = imm_q;
   assign va_o = va_q;
-  assign pc_o = pc_q;
+  assign pc_hash_o = pc_hash_q;
   assign older_o = older_q;
   assign line_o = pa_q[PaW-1:LineOffW];
   assign split_o = split_q;
@@ -376,6 +378,7 @@ module blsu_lq_entry
   assign fill_wait_o = waiting_o && reason_q == WaitMiss;
   assign mshr_o = mshr_idx_t'(tag_q);
   assign storeset_wait_o = wait_start_q;
+  assign store_wait_o = store_wait_q;
 
   // ASSERTIONS
   // The assertions are disabled by the asynchronous reset, which Verilator reports as a
@@ -392,8 +395,7 @@ module blsu_lq_entry
   `BLSU_ASSERT(a_pick_ready, pick_i |-> ready_o)
   `BLSU_ASSERT(a_mark_not_ready, mark_q |-> !ready_o)
   `BLSU_ASSERT(a_mark_state, mark_q && live |-> state_q == StateReady)
-  `BLSU_ASSERT(a_ready_state,
-               ready_o |-> live && state_q == StateReady && !hold_q && !pred_due_q && !store_wait_q)
+  `BLSU_ASSERT(a_ready_state, ready_o |-> live && state_q == StateReady && !store_wait_q)
   `BLSU_ASSERT(a_alloc_unmarked, alloc_i |-> !mark_q)
   `BLSU_ASSERT(a_pred_index, pred_take |-> pred_sq_index_i < sq_idx_t'(SqEntries))
   `BLSU_ASSERT(a_violation_clean, violation_o |-> !$isunknown({pa_q, forwarded_q, source_q}))

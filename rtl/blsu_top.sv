@@ -111,6 +111,7 @@ module blsu_top
   lq_vec_t                                              lq_split;
   lq_vec_t                                              lq_pending;
   lq_vec_t                                              lq_capped;
+  lq_vec_t                                              lq_store_wait;
   logic [NumThreads-1:0]                                miss_waiting;
   logic [NumThreads-1:0]                                fair_yield;
   logic [LqEntries-1:0][LqEntries-1:0]                  lq_older;
@@ -132,6 +133,7 @@ module blsu_top
   lq_idx_t      [LoadPipes-1:0]                         p1_index;
   lq_read_t     [LoadPipes-1:0]                         p1_op;
   load_half_t   [LoadPipes-1:0]                         load_half;
+  sq_probe_t    [LoadPipes-1:0]                         sq_probe;
   sq_search_t   [LoadPipes-1:0]                         sq_search;
   sq_found_t    [LoadPipes-1:0]                         sq_found;
   csb_search_t  [LoadPipes-1:0]                         csb_search;
@@ -313,6 +315,7 @@ module blsu_top
     .lq_split_o       (lq_split),
     .lq_pending_o     (lq_pending),
     .lq_capped_o      (lq_capped),
+    .lq_store_wait_o  (lq_store_wait),
     .miss_waiting_o   (miss_waiting),
     .pick_i           (load_pick),
     .read_o           (load_read),
@@ -366,6 +369,7 @@ module blsu_top
     .sta_write_i      (sta_write),
     .sta_done_i       (sta_done),
     .tlb_wake_i,
+    .probe_i          (sq_probe),
     .search_i         (sq_search),
     .found_o          (sq_found),
     .xfer_o           (csb_xfer),
@@ -397,6 +401,7 @@ module blsu_top
       .strict_i        (config_q.strict),
       .pick_i          (load_pick[pipe]),
       .read_i          (load_read[pipe]),
+      .store_wait_i    (lq_store_wait),
       .high_i          (pipe == 1 && load_split),
       .p1_index_o      (p1_index[pipe]),
       .p1_op_o         (p1_op[pipe]),
@@ -421,6 +426,7 @@ module blsu_top
       .cache_rd_valid_o (pipe_rd_valid[pipe]),
       .cache_rd_o      (pipe_rd[pipe]),
       .cache_rd_resp_i (cache_rd_resp_i[pipe]),
+      .sq_probe_o      (sq_probe[pipe]),
       .sq_search_o     (sq_search[pipe]),
       .sq_found_i      (sq_found[pipe]),
       .csb_search_o    (csb_search[pipe]),
