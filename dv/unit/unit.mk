@@ -25,4 +25,4 @@ $(UNIT_BUILD)/%/sim: rtl/blsu_assert.svh dv/unit/$$*/tb_blsu_$$*.sv $$(UNIT_SRC_
 $(UNIT_LIST): dv/unit/unit.mk
 	@mkdir -p $(@D)
 	@printf 'unit %s $(UNIT_BUILD)/%s/sim 1\n' $(foreach name,$(UNIT_NAMES),$(name) $(name)) > $@
-	@printf 'unit atomic $(UNIT_BUILD)/atomic/sim 3\n' >> $@
+	@for seed in 3 4 6 9 10 11 14; do printf 'unit atomic $(UNIT_BUILD)/atomic/sim %s\n' $$seed >> $@; done

@@ -91,6 +91,7 @@ module tb_blsu_atomic;
     SeenScFailInval,
     SeenScFailWrite,
     SeenScFailFlush,
+    SeenScFailMode,
     SeenScPassFlush,
     SeenAmoWord,
     SeenAmoDouble,
@@ -214,6 +215,7 @@ module tb_blsu_atomic;
   int p_unwritable;
   bit random_ops;
   bit threads_on[NumThreads];
+  bit strict_next;  // mode of the next cycle
 
   // RESERVATION MODEL
   bit model_reserved[NumThreads];
@@ -290,9 +292,14 @@ module tb_blsu_atomic;
     bit external_now;
     bit refuse_write;
     bit committed_now;
+    bit mode_switched;
 
     @(negedge clk_i);
     cycle++;
+
+    // The new mode takes effect in this cycle and clears both reservations at its end
+    mode_switched = config_i.strict != strict_next;
+    config_i.strict = strict_next;
 
     // FIRST INPUTS: answers, fills, commits, flushes, requests
     flush_valid_i  = '0;
@@ -718,6 +725,10 @@ module tb_blsu_atomic;
 
     // RESERVATION EVENTS OF THE CYCLE
     for (int t = 0; t < NumThreads; t++) begin
+      if (mode_switched && model_reserved[t]) begin
+        model_clear_cause[t] = SeenScFailMode;
+        model_reserved[t] = 1'b0;
+      end
       if (flush_clear_due[t] == cycle && model_reserved[t]) begin
         model_clear_cause[t] = SeenScFailFlush;
         model_reserved[t] = 1'b0;
@@ -1000,6 +1011,7 @@ module tb_blsu_atomic;
       gap_until[t] = 0;
     end
     config_i = '0;
+    strict_next = 1'b0;
     request_i = '0;
     flush_valid_i = '0;
     flush_rob_id_i = '0;
@@ -1045,9 +1057,12 @@ module tb_blsu_atomic;
     drain(400);
     repeat (4) step();
     check(model_reserved[0], "LR reserved before the mode switch");
-    config_i.strict = 1'b1;
-    step();
-    for (int t = 0; t < NumThreads; t++) model_reserved[t] = 1'b0;
+    // the reserved line sits on the notice port, so the hold is checked in the switch cycle
+    // (held) and the next (released)
+    force_line = 1;
+    strict_next = 1'b1;
+    repeat (2) step();
+    force_line = -1;
     last_sc_data[0] = '1;
     script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'h77));
     drain(400);
