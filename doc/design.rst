@@ -1148,19 +1148,18 @@ Reservations
 Each thread has one reservation, a valid bit and a line. LR sets it with its
 hit answer. It is cleared by an SC of the thread (either outcome), a notice
 accepted on the line, a write of the other thread to the line answered done,
-and a flush that leaves no older op of the thread uncommitted. An SC reads the
-reservation in R+1, which holds every clear up to R, and the window keeps every
-later clear away until the write. A clear wins over a set in the same cycle,
-and it is matched against the line being set, not the one held before.
+and a mode switch. An SC reads the reservation in R+1, which holds every clear
+up to R, and the window keeps every later clear away until the write. A clear
+wins over a set in the same cycle, and it is matched against the line being
+set, not the one held before.
 
-The unit keeps the flushed ID for a cycle and compares it with the next
-cycle's ROB head. No head, or a head at or after the flushed ID, means a trap
-or an interrupt, and the reservation is cleared in that cycle. A head older
-than the flushed ID means a replay or a mispredict, and the reservation stays.
-The late clear is never seen, because an LR or SC of the thread that answers
-in that cycle read in the flush cycle, is still uncommitted and so is an older
-head (assertion ``a_no_answer_on_head_flush``). A flush cannot kill an LR that
-has set the reservation, because the LR is busy from its read to its commit.
+Flushes do not touch the reservation. An earlier version cleared it on a flush
+after which the next cycle's ROB head was missing or not older than the
+flushed ID, to catch traps and interrupts. A replay or a mispredict of the op
+right behind a committed LR looks the same, because the LR has left the ROB,
+and the program replays ``atomic_replay`` 1 and ``iss_replay`` 2 (``lrsc``)
+showed an SC failing where the instruction-set simulator succeeds. The ROB
+head inputs are no longer used by the unit.
 
 An LR hit also starts the thread's LR/SC hold, a flag and a 5-bit count
 (``LrScHoldCycles`` is 32). While the flag is set and the reservation holds,

@@ -438,12 +438,16 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        of a load younger than an SC makes the SC fail where the
        instruction-set simulator succeeds, and a loop can fail every time.
      - high
-     - Fixed. A flush clears the reservation only when it leaves no older op
-       of the thread uncommitted, which the unit reads from the next cycle's
-       ROB head. A replay or mispredict keeps it.
-     - Atomics unit testbench: directed trap, replay with an older op left
-       and interrupt in the LR's commit cycle, and random flushes of both
-       kinds checked against the reservation model.
+     - Fixed. No flush clears the reservation. A first fix cleared it when
+       the next cycle's ROB head showed no older op left, which a replay or
+       mispredict right behind a committed LR also shows, so an SC still
+       failed in ``atomic_replay`` 1 and ``iss_replay`` 2 (``lrsc``).
+     - ``atomic_replay`` 1, ``iss_replay`` 2 (``lrsc``),
+       ``b5_flush_keeps_reservation``, ``b5_flush_clears_reservation``
+       (interrupt rounds now expect success), ``atomic_lrsc``. Atomics unit
+       testbench: directed trap, replay with an older op left and interrupt
+       in the LR's commit cycle, and random flushes with and without an
+       older op left, each SC checked against the reservation model.
    * - B-6
      - A split load whose first half misses in the TLB (and would fault) and
        whose second half faults is written back at once with the second

@@ -569,19 +569,20 @@ it on its line, and these clear it:
 * an SC of the thread, whether it succeeds or fails,
 * a notice accepted on the line, or a write of the other thread to the line
   answered done,
-* a flush that leaves no op of the thread older than the flushed ID
-  uncommitted, which is the case for a trap or an interrupt at the ROB head,
-  also one taken in the cycle of the head's commit, and for a flush of the LR
-  itself,
 * a mode switch, in the cycle the new mode takes effect, for both threads,
   because the cache may drop lines at the switch without a notice.
 
-A flush that leaves an older op of the thread uncommitted, such as the replay
-of a load younger than the LR or a mispredict, keeps the reservation. The block
-sees this from ``rob_head_valid_i`` and ``rob_head_i`` in the cycle after the
-flush. An SC succeeds only when the thread's reservation holds the SC's line at
-its read. It then writes its operand and returns 0. Otherwise it returns 1 and
-writes nothing. A clear wins over a set in the same cycle.
+No flush clears a reservation. A trap, an interrupt, a replay and a mispredict
+all leave it as it was, also when the flushed ops are the only uncommitted ops
+of the thread. The flush port does not tell a trap from a replay, and a replay
+that cleared the reservation could make an LR/SC loop fail on every pass.
+Software that switches context clears the reservation with an SC, as the
+RISC-V privileged architecture expects. A flush cannot kill an LR that has set
+the reservation, because the LR is busy from its read to its commit.
+
+An SC succeeds exactly when the thread's reservation holds the SC's line in
+the cycle after its read. It then writes its operand and returns 0. Otherwise
+it returns 1 and writes nothing. A clear wins over a set in the same cycle.
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then

@@ -657,10 +657,10 @@ r5_atomic_ownership    40 AMOs on one absent line with fills of 10 cycles, each 
                        fill followed by an L2 invalidation of the line. Every AMO must make
                        exactly one ownership request and read again within 4 cycles of its
                        fill
-atomic_lrsc            LR and SC on word and double: success (also with aq and rl), and
-                       failure after an L2 invalidation, an eviction, thread 1's write to the
-                       word, an interrupt flush between them, without an LR, for a second SC
-                       and for an SC to another line. A failed SC writes nothing
+atomic_lrsc            LR and SC on word and double: success (also with aq and rl, and with an
+                       interrupt flush between them), and failure after an L2 invalidation,
+                       an eviction, thread 1's write to the word, without an LR, for a second
+                       SC and for an SC to another line. A failed SC writes nothing
 r2_atomic_interrupt    An AMO, an SC and an LR, each with an interrupt in every cycle from 0
                        to 10 after its completion while its commit is held, and at 1 to 10
                        cycles after its dispatch. The atomic must commit in the interrupt
@@ -757,7 +757,8 @@ b5_flush_clears_reservation     An LR behind a head load whose base is late, kil
                                 flush before it can read. The path after the flush holds the SC in
                                 its place (the SC must fail) or the LR again (the SC must succeed).
                                 Then a committed LR, a head load and an interrupt naming that load
-                                (the SC must fail). A failed SC makes no effective write
+                                (the SC must succeed, since no flush clears a reservation). A
+                                failed SC makes no effective write
 b2_lr_window                    An L2 invalidation of the reserved line presented 1 to 3 cycles
                                 after the LR's read, then an SC, which must fail. Then thread 1's
                                 store to another word of the line, dispatched at offsets from -8 to

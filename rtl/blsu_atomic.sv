@@ -93,8 +93,6 @@ module blsu_atomic
   logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_d;
   logic        [NumThreads-1:0]                lrsc_start;
   logic        [NumThreads-1:0]                lrsc_notice_held;
-  logic        [NumThreads-1:0]                flush_seen_q;
-  rob_id_t     [NumThreads-1:0]                flush_seen_rob_id_q;
 
   logic unused_config;
   assign unused_config = ^{config_i.mode_pending,
@@ -107,6 +105,10 @@ module blsu_atomic
                            config_i.predictor_interval,
                            cache_rd_resp_i.writable,
                            op_q.valid};
+
+  // No flush touches a reservation, so the ROB head is not needed
+  logic unused_rob_head;
+  assign unused_rob_head = ^{rob_head_valid_i, rob_head_i};
 
   // ALU
   function automatic xdata_t amo_alu(amo_func_e func, mem_size_e size, xdata_t old_value,
@@ -387,17 +389,13 @@ module blsu_atomic
 
   // RESERVATIONS
   // LR sets the thread's reservation with its hit, unless a clear falls in the same cycle. An
-  // SC of either outcome, a notice or the other thread's write on the line, and a flush that
-  // leaves no older op of the thread clear it.
-  // The flush is judged a cycle late by the ROB head: a head older than the flushed ID means a
-  // replay or mispredict, which keeps the reservation. No SC or LR of the thread can answer in
-  // that cycle, so the late clear is never seen. A flush of the LR itself needs no term, because
-  // the LR is busy from its read to its commit.
+  // SC of either outcome and a notice or the other thread's write on the line clear it.
+  // Flushes leave it alone. The flush port does not say whether a flush is a trap or a
+  // replay, and the ROB head cannot tell them apart once the older ops have committed.
   // A mode switch clears both reservations, because the cache drops lines at the switch
   // without a notice and a reserved line could leave unseen.
   logic                  strict_q;
   logic                  mode_switch;
-  logic [NumThreads-1:0] head_flush;
   logic [NumThreads-1:0] reserve_set;
   logic [NumThreads-1:0] reserve_clear;
   line_addr_t [NumThreads-1:0] reserve_line;  // line a clear of the cycle is matched against
@@ -406,11 +404,9 @@ module blsu_atomic
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      head_flush[t] = flush_seen_q[t]
-          && !(rob_head_valid_i[t] && rob_older(rob_head_i[t], flush_seen_rob_id_q[t]));
       reserve_set[t] = answer_hit && (op_q.op == OpLr) && (thread_q == thread_t'(t));
       reserve_line[t] = reserve_set[t] ? op_line : reserved_line_q[t];
-      reserve_clear[t] = head_flush[t] || mode_switch
+      reserve_clear[t] = mode_switch
           || (((answer_hit && op_q.op == OpSc) || answer_sc_fail) && (thread_q == thread_t'(t)))
           || (inval_valid_i && (inval_line_i == reserve_line[t]));
       for (int u = 0; u < NumThreads; u++) begin
@@ -463,7 +459,6 @@ module blsu_atomic
       busy_q        <= '0;
       reserved_q    <= '0;
       strict_q      <= 1'b0;
-      flush_seen_q  <= '0;
       lrsc_hold_q   <= '0;
       lrsc_count_q  <= '0;
     end else begin
@@ -482,7 +477,6 @@ module blsu_atomic
       busy_q      <= busy_d;
       reserved_q  <= reserved_d;
       strict_q    <= config_i.strict;
-      flush_seen_q <= flush_valid_i;
       lrsc_hold_q  <= lrsc_hold_d;
       lrsc_count_q <= lrsc_count_d;
     end
@@ -522,9 +516,6 @@ module blsu_atomic
       if (reserve_set[t]) begin
         reserved_line_q[t] <= op_line;
       end
-      if (flush_valid_i[t]) begin
-        flush_seen_rob_id_q[t] <= flush_rob_id_i[t];
-      end
     end
   end
 
@@ -546,8 +537,6 @@ module blsu_atomic
                  (busy_q[t] && flush_valid_i[t]) |-> !rob_killed(busy_rob_id_q[t], flush_rob_id_i[t]))
     `BLSU_ASSERT(a_waiting_thread_idle,
                  (own_q[t] != OwnNone) |-> !((step_q != StepIdle) && (thread_q == thread_t'(t))))
-    `BLSU_ASSERT(a_no_answer_on_head_flush,
-                 head_flush[t] |-> !((step_q == StepAnswer) && (thread_q == thread_t'(t))))
     // the hold of one LR counts every cycle and ends after LrScHoldCycles
     `BLSU_ASSERT(a_lrsc_hold_bound,
                  (lrsc_hold_q[t] && !lrsc_start[t]
@@ -577,7 +566,7 @@ module blsu_atomic
   `BLSU_COVER(c_both_wait_fill, &fill_hold_q)
   `BLSU_COVER(c_both_eligible, &eligible && step_q == StepIdle)
   `BLSU_COVER(c_kill_armed, (step_q == StepArm) && op_killed)
-  `BLSU_COVER(c_flush_keeps_reservation, |(flush_seen_q & reserved_q & ~head_flush))
+  `BLSU_COVER(c_flush_keeps_reservation, |(flush_valid_i & reserved_q))
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule

@@ -321,10 +321,11 @@ task automatic test_r5_atomic_ownership();
 endtask
 
 // LR AND SC
-// A reservation that holds gives success. An L2 invalidation, an eviction,
-// thread 1's write to the word or a flush between the LR and the SC gives
-// failure, and so does an SC without an LR, a second SC and an SC to another
-// line. A failed SC writes nothing (the cache model counts the writes).
+// A reservation that holds gives success, also across an interrupt taken
+// between the LR and the SC. An L2 invalidation, an eviction or thread 1's
+// write to the word between them gives failure, and so does an SC without an
+// LR, a second SC and an SC to another line. A failed SC writes nothing (the
+// cache model counts the writes).
 task automatic test_atomic_lrsc();
   int slot;
   int checks;
@@ -383,7 +384,7 @@ task automatic test_atomic_lrsc();
         end
         4: begin
           int load_index;
-          what = "flush";
+          what = "interrupt";
           env.add(0, env.lr(va, width));
           load_index = program_size(0);
           env.add(0, with_hold(env.load(atomic_slot_va(0, 1, slot), SizeDouble), HoldOlderIdle, 0));
@@ -391,6 +392,7 @@ task automatic test_atomic_lrsc();
           env.core.threads[0].interrupt_plan[load_index] = 2;
           run_thread(0, 500, what);
           if (env.core.threads[0].interrupt_taken < flight_of(0, first).commit_cycle) fail("the flush came before the LR's commit");
+          expected = 0;
         end
         5: begin
           what = "SC without LR";

@@ -272,13 +272,15 @@ task automatic test_b5_flush_keeps_reservation();
   pass();
 endtask
 
-// B-5, FLUSHES THAT CLEAR THE RESERVATION
+// B-5, FLUSHES AROUND THE LR
 // An LR behind a head load whose base comes late is killed by a directed
 // flush before it can read. In the even rounds the path after the flush
-// holds the SC in the LR's place, which must fail, and in the odd rounds it
-// holds the LR again, and the SC must succeed. Then a committed LR, a head
-// load and the SC, with an interrupt that names the head load. That SC must
-// fail. A failed SC writes nothing, which the cache model counts.
+// holds the SC in the LR's place, which must fail because no LR reserved the
+// line, and in the odd rounds it holds the LR again, and the SC must succeed.
+// Then a committed LR, a head load and the SC, with an interrupt that names
+// the head load, so no older op is left. No flush clears a reservation, so
+// that SC must succeed. A failed SC writes nothing, which the cache model
+// counts.
 task automatic test_b5_flush_clears_reservation();
   atomic2_setup();
   start();
@@ -336,7 +338,7 @@ task automatic test_b5_flush_clears_reservation();
         fail($sformatf("%0s: the interrupt in cycle %0d did not fall after the LR's commit in %0d", what,
                        th.interrupt_taken, lr.commit_cycle));
       end
-      expect_sc(0, first + 2, 1, what);
+      expect_sc(0, first + 2, 0, what);
     end
   end
   finish_checks();

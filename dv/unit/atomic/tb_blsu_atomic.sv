@@ -90,9 +90,9 @@ module tb_blsu_atomic;
     SeenScFail,
     SeenScFailInval,
     SeenScFailWrite,
-    SeenScFailFlush,
     SeenScFailMode,
     SeenScPassFlush,
+    SeenScPassTrap,
     SeenAmoWord,
     SeenAmoDouble,
     SeenSignExtend,
@@ -189,7 +189,8 @@ module tb_blsu_atomic;
     longint          done_cycle;
     longint          commit_cycle;
     bit              expect_pass;  // SC
-    bit              flush_kept;  // a flush left the reservation
+    bit              flush_kept;  // a flush with an older op left kept the reservation
+    bit              trap_kept;  // so did a flush with no older op left
     longint unsigned old_value;
     bit              old_known;
     int              fail_cause;  // SeenScFail... of the reservation clear
@@ -222,6 +223,7 @@ module tb_blsu_atomic;
   line_addr_t model_line[NumThreads];
   int model_clear_cause[NumThreads];
   bit model_flush_kept[NumThreads];
+  bit model_trap_kept[NumThreads];
   xdata_t last_sc_data[NumThreads];
 
   // ROB MODEL
@@ -237,7 +239,6 @@ module tb_blsu_atomic;
   longint lrsc_from[NumThreads];  // cycles in which a notice on the reserved line is held
   longint lrsc_to[NumThreads];
   longint last_notice_cycle;
-  longint flush_clear_due[NumThreads];
   bit in_window[NumThreads];
   bit fill_hold[NumThreads];
   bit own_wait[NumThreads];
@@ -408,7 +409,7 @@ module tb_blsu_atomic;
           next_rob[t]++;
           current[t] = '{valid: 1'b1, req: req, present_cycle: cycle, read_seen: 1'b0,
                          read_cycle: -1, done: 1'b0, done_cycle: -1, commit_cycle: -1,
-                         expect_pass: 1'b0, flush_kept: 1'b0, old_value: 0, old_known: 1'b0,
+                         expect_pass: 1'b0, flush_kept: 1'b0, trap_kept: 1'b0, old_value: 0, old_known: 1'b0,
                          fail_cause: -1};
         end
       end
@@ -580,6 +581,7 @@ module tb_blsu_atomic;
         current[t].expect_pass = model_reserved[t] &&
             model_line[t] == current[t].req.pa[PaW-1:LineOffW];
         current[t].flush_kept = model_flush_kept[t];
+        current[t].trap_kept = model_trap_kept[t];
       end
       if (current[t].req.op == OpSc && !current[t].expect_pass) begin
         current[t].fail_cause = model_clear_cause[t];
@@ -593,6 +595,7 @@ module tb_blsu_atomic;
           model_line[t] = current[t].req.pa[PaW-1:LineOffW];
           model_clear_cause[t] = SeenScFail;
           model_flush_kept[t] = 1'b0;
+          model_trap_kept[t] = 1'b0;
           lrsc_from[t] = cycle + 1;
           lrsc_to[t] = cycle + LrScHoldCycles;
           in_window[t] = 1'b0;
@@ -690,6 +693,7 @@ module tb_blsu_atomic;
           if (current[t].expect_pass) begin
             seen[SeenScPass]++;
             if (current[t].flush_kept) seen[SeenScPassFlush]++;
+            if (current[t].trap_kept) seen[SeenScPassTrap]++;
           end
           else begin
             seen[SeenScFail]++;
@@ -729,10 +733,6 @@ module tb_blsu_atomic;
         model_clear_cause[t] = SeenScFailMode;
         model_reserved[t] = 1'b0;
       end
-      if (flush_clear_due[t] == cycle && model_reserved[t]) begin
-        model_clear_cause[t] = SeenScFailFlush;
-        model_reserved[t] = 1'b0;
-      end
       if (flush_valid_i[t]) begin
         bit older_left;
         if (current[t].valid && !current[t].read_seen &&
@@ -741,11 +741,10 @@ module tb_blsu_atomic;
           ops_killed[t]++;
           if (u_dut.step_q != 0) seen[SeenKillArmed]++;
         end
-        // only a flush with no older op left, a trap or an interrupt, clears the reservation,
-        // in the next cycle
+        // no flush clears the reservation, whether or not an older op is left
         older_left = current[t].valid || plain_valid[t];
         if (model_reserved[t] && older_left) model_flush_kept[t] = 1'b1;
-        if (!older_left) flush_clear_due[t] = cycle + 1;
+        if (model_reserved[t] && !older_left) model_trap_kept[t] = 1'b1;
       end
 
       if (inval_valid_i && lr_read_cycle[t] == cycle - 2) seen[SeenNoticeAfterLr]++;
@@ -860,7 +859,7 @@ module tb_blsu_atomic;
   // LR, then a clearing event or a flush, then SC, on thread 0 while thread 1 writes or notices
   // arrive
   task automatic case_reservation();
-    xdata_t sc_expected[9] = '{0, 0, 1, 1, 0, 1, 0, 1, 0};
+    xdata_t sc_expected[9] = '{0, 0, 1, 0, 0, 0, 0, 1, 0};
     int notices_before;
     knobs_quiet();
     foreach (lines[l]) writable[lines[l]] = 1'b1;
@@ -1006,7 +1005,6 @@ module tb_blsu_atomic;
       lr_read_cycle[t] = -1;
       lrsc_from[t] = -1;
       lrsc_to[t] = -1;
-      flush_clear_due[t] = -1;
       threads_on[t] = 1'b0;
       gap_until[t] = 0;
     end
