@@ -1077,20 +1077,22 @@ A faulting atomic completes after S3 like a faulting store.
 
 The SQ offers ``blsu_atomic`` one op per thread, the entry that is the thread's
 ROB head, has passed S3 without a fault, holds its operand and has no older
-live SQ entry of its thread, with the thread's CSB empty. The unit runs one
-access at a time for both threads:
+live SQ entry of its thread, with the thread's CSB empty. In shared mode the
+unit runs one access at a time for both threads, and in strict mode one per
+thread (see Strict mode). An access takes these steps:
 
 =============  ====================================================================
 Step           Work
 =============  ====================================================================
-start          pick a thread, alternating when both are offered
+start          shared mode picks a thread, alternating when both are offered, and
+               strict mode starts each thread in its own slot of the frame
 arm            hold the pipe 0 pick for one cycle, then wait for the read cycle
 read (R)       cache read on port 0 with need-writable, atomic-busy rises
 answer (R+1)   register the word, check the reservation of an SC, miss or busy ends
 ALU (R+2)      compute the new value and the result from registers, LR and a failed
                SC complete here
 write (R+3)    request the write port through the CSB arbiter, wait for the grant
-done           AMO and SC complete on a done answer
+done           AMO and SC complete on a done answer (strict mode a cycle later)
 =============  ====================================================================
 
 The read uses load pipe 0's read port. The held pick is two cycles before R in
@@ -1133,12 +1135,15 @@ A miss (need-writable on a line that is absent or not writable) sends the op to
 an ownership request on the unit's own miss-table port. The request is chosen
 like the CSB's, alternating in shared mode and in the owner's slot in strict
 mode. From the cycle of the fill done it waits on, a thread holds back notices
-of its line until its next read, and notices of other lines pass. The thread may start again in the fill
-cycle, so with the unit free its read comes 3 cycles after the fill in shared
-mode and 4 in strict mode, within the 4 cycles of the CSB head's hold. When the
-other thread's atomic holds the unit, the start and so the hold wait until it
-has finished. Both threads can wait on one fill, and each keeps its hold until
-it has read, so a notice of the line waits until both have tried once. A busy answer or
+of its line until its next read, and notices of other lines pass. In shared
+mode the thread may start again in the fill cycle, so with the unit free its
+read comes 3 cycles after the fill, within the 4 cycles of the CSB head's
+hold. When the other thread's atomic holds the unit, the start and so the hold
+wait until it has finished. In strict mode the read comes in the thread's next
+read slot at least 4 cycles after the fill, so 4 to 11 cycles after it,
+whatever the other thread does. Both threads can wait on one fill, and each
+keeps its hold until it has read, so a notice of the line waits until both
+have tried once. A busy answer or
 a write answered not writable starts the op again from the pick, the latter
 through a new ownership request.
 
@@ -1192,17 +1197,56 @@ commit.
 Strict mode
 ~~~~~~~~~~~
 
-A thread starts only in a cycle it owns, so its held pick lies in the cycle
-before its slot and R is its own slot. The write goes out in an owned slot
-through the CSB arbiter, and the ownership request through the miss table's slot
-rule, so every cache access, write and miss request of the atomic belongs to the
-cycle's owner. The held pick only stops the owner's own loads on pipe 0 and on
-the atomic's bank, because in strict mode the pickers pick for the next cycle's
-owner only. Two couplings between the threads remain: one thread's atomic does
-not start while the other thread's atomic is in the unit (one sequencer serves
-both threads), and a ring write or a notice on the window's line waits for the
-window. The LR/SC hold delays notices of the reserved line for both threads,
-because the port is shared.
+In strict mode each thread has its own sequencer with the steps above, so one
+thread's atomic never waits for the other's. The two sequencers share the
+read port, the write port, the completion port and the ownership request port,
+and their steps are placed so that they never meet there. Slots are counted
+from the first strict cycle as in the specification's Partition modes, and
+eight slots make a frame. Thread 0 runs through the frame as below, and
+thread 1 one slot later.
+
+===========  =============================================================
+Frame slot   Thread 0
+===========  =============================================================
+4            start, when its op is offered and its sequencer is free
+5            held pick
+0            read (R)
+1            answer
+2            ALU, LR and failed SC complete
+3            write request
+4            write granted, the first owned slot after the request
+5            write answer
+6            AMO and SC complete
+===========  =============================================================
+
+The held pick falls three cycles before the read, in a slot of the other
+thread, and the issue unit takes its thread and bank from the read request
+port. With the reads in slots 0 and 1 the held picks fall in slots 5 and 6,
+so a held pick and a read never share a cycle. A read in every owned slot
+would put one thread's held pick on the other thread's read. The write port
+offers the write of the cycle's owner, which is the only write the CSB
+arbiter can grant in strict mode. The window output shows the window of the
+thread that does not own the cycle, because the CSB checks the owner's ring
+head against the other thread's window. A thread completes only in its own
+slots, so an AMO or SC completes two cycles after its write grant, one cycle
+later than in shared mode. The ALU steps of the two threads fall in different
+slots, so one ALU serves both.
+
+Two windows must never overlap on one line, or one thread's write could land
+between the other thread's read and write. A read whose line lies in the other
+thread's open window is therefore answered as if the bank were busy, and the
+thread reads again in its next frame. This is the only way one thread's
+atomic can move the other's, and it needs a line that both use. Threads that
+share a line are coupled through it anyway.
+
+The cost is the wait for the start slot, up to seven cycles, and the fill hold
+of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.
+The write, the ownership request and every cache access of an atomic belong
+to the cycle's owner. The held pick only stops the owner's own loads on pipe 0
+and on the atomic's bank, because in strict mode the pickers pick for the next
+cycle's owner only. A ring write or a notice on a window's line waits for the
+window, and the LR/SC hold delays notices of the reserved line for both
+threads, because the port is shared.
 
 Verification
 ~~~~~~~~~~~~

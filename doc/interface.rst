@@ -339,10 +339,11 @@ other lines are accepted during the CSB's hold. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
 that waits on an ownership fill holds ready low for a notice of its line from
 the cycle of that fill done until it has presented its retried read, and when both threads' atomics
-wait on one fill, until both have. With no other atomic in the block the read
-comes 3 cycles after the fill in shared mode and 4 in strict mode. When the
-other thread's atomic holds the block, the read waits until that atomic has
-finished, so this hold is not bound to 4 cycles. ``atomic_busy_o`` of the
+wait on one fill, until both have. In shared mode the read comes 3 cycles
+after the fill when no other atomic is in the block, and otherwise waits until
+that atomic has finished, so this hold is not bound to 4 cycles. In strict
+mode the read comes 4 to 11 cycles after the fill, in the thread's next read
+slot (see Atomics), whatever the other thread does. ``atomic_busy_o`` of the
 waiting thread is high over the hold.
 
 A notice accepted in cycle c (``inval_valid_i`` and ``inval_ready_o`` high)
@@ -583,6 +584,20 @@ the reservation, because the LR is busy from its read to its commit.
 An SC succeeds exactly when the thread's reservation holds the SC's line in
 the cycle after its read. It then writes its operand and returns 0. Otherwise
 it returns 1 and writes nothing. A clear wins over a set in the same cycle.
+
+In shared mode the block runs one atomic access at a time and alternates
+between the threads when both offer one. In strict mode each thread's atomics
+run apart from the other thread's. An atomic of thread t reads the cache only
+in a slot n with n mod 8 equal to t (slots numbered as in Partition modes). It
+starts four cycles before that slot when its op is at the head and the thread
+has no access in flight, and its held pick lies three cycles before the read.
+An AMO or a successful SC completes two cycles after its write is granted (one
+cycle in shared mode), so a thread's atomics complete only in its own slots.
+A read whose line lies in the other thread's open window is made again in the
+thread's next read slot, so the two threads' windows never overlap on one line.
+Apart from that case, which needs a line that both threads use, a thread's
+atomics start, read, write, complete and hold notices in the same cycles
+whether or not the other thread runs atomics.
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then
@@ -840,7 +855,8 @@ A pick is seen as the load's TLB request on its pipe in the next cycle.
 In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
 slots to thread 1, counted from the cycle after the mode took effect. Every TLB
 request, cache read, cache write and miss request of a cycle belongs to that
-cycle's owner, the accesses of atomics included. The pickers of all three pipes
+cycle's owner, the accesses of atomics included. An atomic reads the cache only
+in every fourth slot of its thread (see Atomics). The pickers of all three pipes
 pick in the cycle before a slot of the picked thread, so that the TLB request
 (P1 of a load, S1 of a store) falls in that slot. A load holds its TLB answer for
 one cycle and reads the cache two cycles after its TLB request, again in its
