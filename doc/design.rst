@@ -1202,30 +1202,33 @@ thread's atomic never waits for the other's. The two sequencers share the
 read port, the write port, the completion port and the ownership request port,
 and their steps are placed so that they never meet there. Slots are counted
 from the first strict cycle as in the specification's Partition modes, and
-eight slots make a frame. Thread 0 runs through the frame as below, and
-thread 1 one slot later.
+eight slots make a frame. An access runs through the frame as below, where
+slot 0 follows slot 7 of the frame before.
 
-===========  =============================================================
-Frame slot   Thread 0
-===========  =============================================================
-4            start, when its op is offered and its sequencer is free
-5            held pick
-0            read (R)
-1            answer
-2            ALU, LR and failed SC complete
-3            write request
-4            write granted, the first owned slot after the request
-5            write answer
-6            AMO and SC complete
-===========  =============================================================
+==========================================  ==========  ==========
+Step                                        Thread 0    Thread 1
+==========================================  ==========  ==========
+start, if the op is offered and the         4           5
+sequencer is free
+held pick                                   5           6
+read (R)                                    0           1
+answer                                      1           2
+ALU, LR and failed SC complete              2           3
+write offered and granted                   4           7
+write answer                                5           0
+AMO and SC complete                         6           1
+==========================================  ==========  ==========
 
 The held pick falls three cycles before the read, in a slot of the other
 thread, and the issue unit takes its thread and bank from the read request
-port. With the reads in slots 0 and 1 the held picks fall in slots 5 and 6,
-so a held pick and a read never share a cycle. A read in every owned slot
-would put one thread's held pick on the other thread's read. The write port
-offers the write of the cycle's owner, which is the only write the CSB
-arbiter can grant in strict mode. The window output shows the window of the
+port. With the reads in slots 0 and 1 the held picks fall in slots 5 and 6, so
+a held pick and a read never share a cycle. A read in every owned slot would
+put one thread's held pick on the other thread's read. The write port offers
+the write of the cycle's owner, which is the only write the CSB arbiter can
+grant in strict mode, and only in the thread's write slot. The CSB takes no
+atomic write in the cycle of an atomic write answer, and writes in slots 4 and
+5 would meet that rule on every frame, so thread 1 writes in slot 7 and its
+window lasts two cycles longer. The window output shows the window of the
 thread that does not own the cycle, because the CSB checks the owner's ring
 head against the other thread's window. A thread completes only in its own
 slots, so an AMO or SC completes two cycles after its write grant, one cycle

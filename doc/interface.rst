@@ -591,8 +591,10 @@ run apart from the other thread's. An atomic of thread t reads the cache only
 in a slot n with n mod 8 equal to t (slots numbered as in Partition modes). It
 starts four cycles before that slot when its op is at the head and the thread
 has no access in flight, and its held pick lies three cycles before the read.
-An AMO or a successful SC completes two cycles after its write is granted (one
-cycle in shared mode), so a thread's atomics complete only in its own slots.
+Its write goes out only in slot 4 of the frame for thread 0 and slot 7 for
+thread 1 (n mod 8). An AMO or a successful SC completes two cycles after its
+write is granted (one cycle in shared mode), so a thread's atomics complete
+only in its own slots.
 A read whose line lies in the other thread's open window is made again in the
 thread's next read slot, so the two threads' windows never overlap on one line.
 Apart from that case, which needs a line that both threads use, a thread's
