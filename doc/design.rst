@@ -1267,9 +1267,18 @@ runs 3,000 ops per thread in shared mode and again in strict mode, with busy
 answers, refused writes, refused MSHRs, flushes before the read, flushes with
 and without an older op left, and notices. It checks in every cycle the read
 address and need-writable, the held pick two (strict three) cycles before the
-read, the read and write slots, serialization, the window and the invalidation
-hold (both exactly), the fill hold, atomic-busy against its own model, every
-write byte against its own ALU and every result. The reservation is kept in a
+read, the read and write slots, serialization in shared mode, the window and
+the invalidation hold (both exactly), the fill hold, atomic-busy against its
+own model, every write byte against its own ALU and every result, and the
+completion cycle (R+2 for an LR or failed SC, one cycle after the write grant
+in shared mode and two in strict mode). In strict mode it numbers the slots
+from the switch and checks that each thread's held pick comes exactly in the
+cycle after its start slot whenever its op is offered, its sequencer is free
+and it waits on no ownership, whatever the other thread does, that reads fall
+in slot t and writes in slot 4 or 7 of the frame, that the window output shows
+the window of the thread that does not own the cycle, and that a read of a
+line in the other thread's window is made again. No atomic write may be
+offered in the cycle of an atomic write answer. The reservation is kept in a
 model and each SC outcome is checked against it. A first run of this testbench
 found that a write answered not writable asked for ownership of the line of an
 earlier miss.

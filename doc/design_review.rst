@@ -347,11 +347,15 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        not start inside the other's read-write window, and the window's hold
        of the invalidation ready for every line, couple the threads.
      - medium
-     - Partly fixed. The window holds the ready only for a notice on its own
-       line. The atomics unit still serializes the atomics of both threads
-       (finding B-3).
-     - Known issue ``strict-atomics``. ``strict_trace`` run 2 shows no
-       difference, but its thread 1 runs no atomics and sees one notice.
+     - Fixed. The window holds the ready only for a notice on its own line,
+       and in strict mode each thread has its own atomic sequencer on fixed
+       slots of an eight-slot frame (finding B-3).
+     - Atomics unit testbench, strict phase: each held pick exactly one
+       cycle after the thread's start slot whenever the thread may start,
+       whatever the other thread does. ``strict_trace`` with atomics on both
+       threads (``+atomic_kind +mix_atomic=250``, seed 112, outside the list):
+       no difference in the three runs whose thread 1 program starts at the
+       same frame slot as alone. Notices were not part of that run.
    * - A-14
      - A load committed in c-1 and still held in c, when a notice arrives in
        c, is marked and named in c+1 instead of a younger marked load, which
@@ -415,13 +419,18 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        holds the invalidation ready for every line, so thread 0's atomics move
        thread 1's atomic starts and notices (as A-13).
      - medium
-     - Partly fixed. The ready is held only for a notice on the window's
-       line. One sequencer per thread in strict mode is not built, so one
-       thread's atomic still waits for the other's.
-     - Known issue ``strict-atomics``. Atomics unit testbench: the hold
-       checked exactly in every cycle, with notices on other lines taken
-       inside windows. ``strict_trace`` run 2 (thread 0 runs atomics) has
-       thread 1 without atomics or notices, so it does not show the case.
+     - Fixed. The ready is held only for a notice on the window's line. In
+       strict mode each thread has its own sequencer. Thread t reads in slot
+       t of an eight-slot frame, writes in slot 4 or 7 and completes in its
+       own slots, so the threads never meet at a port. A read of a line in the
+       other thread's window is made again, which couples the threads only
+       through a line that both use.
+     - Atomics unit testbench seeds 1 to 16: start, read, write and
+       completion slots, the window output and the hold checked exactly in
+       every cycle, with both sequencers busy at once and reads of a line in
+       the other thread's window. Top-level ``strict_*``, ``snoop_*`` and
+       atomics runs pass. ``strict_trace`` with atomics on both threads: see
+       A-13.
    * - B-4
      - Shared mode. The atomic's held pick cycle takes both pipes from the
        other thread, and an ownership-miss AMO stream with 1-cycle fills holds

@@ -1,4 +1,4 @@
-// Atomics unit: AMO, LR and SC of both threads, one access at a time, and the reservations.
+// Atomics unit: AMO, LR and SC with one sequencer per thread, and the reservations.
 module blsu_atomic
   import blsu_pkg::*;
 (
@@ -43,6 +43,15 @@ module blsu_atomic
   localparam int unsigned LeadW = 2;
   localparam int unsigned LrScCountW = $clog2(LrScHoldCycles);
 
+  // Strict-mode frame of eight slots. Thread t starts in slot StartSlot + t and reads in slot t.
+  localparam int unsigned PairW = 2;
+  localparam int unsigned FrameW = PairW + 1;
+  localparam int unsigned StartSlot = 4;
+
+  // Write slots of the frame, three apart. The CSB takes no atomic write in the cycle of an
+  // atomic write answer, and the grants in slots 4 and 5 would fall one after the other.
+  localparam logic [NumThreads-1:0][FrameW-1:0] WriteSlot = {3'd7, 3'd4};
+
   typedef enum logic [2:0] {
     StepIdle        = 3'd0,
     StepArm         = 3'd1,  // load picks held in the first cycle
@@ -50,7 +59,8 @@ module blsu_atomic
     StepAnswer      = 3'd3,
     StepAlu         = 3'd4,
     StepWrite       = 3'd5,  // waiting for the write port
-    StepWriteAnswer = 3'd6
+    StepWriteAnswer = 3'd6,
+    StepDone        = 3'd7   // strict mode, completion in the thread's own slot
   } step_e;
 
   typedef enum logic [1:0] {
@@ -59,40 +69,41 @@ module blsu_atomic
     OwnWaitFill = 2'd2
   } own_state_e;
 
-  // ACCESS IN FLIGHT
-  step_e                         step_q;
-  step_e                         step_d;
-  logic                          arm_first_q;
-  logic        [     LeadW-1:0] lead_q;
-  logic        [     LeadW-1:0] lead_d;
-  thread_t                       thread_q;
-  atomic_req_t                   op_q;
-  logic                          sc_fail_q;
-  xdata_t                        old_q;  // memory word as read
-  xdata_t                        result_q;  // value for the completion port
-  xdata_t                        new_q;  // value to write, not shifted
-  thread_t                       last_thread_q;
+  // SEQUENCERS
+  step_e       [NumThreads-1:0]                 step_q;
+  step_e       [NumThreads-1:0]                 step_d;
+  logic        [NumThreads-1:0]                 arm_first_q;
+  logic        [NumThreads-1:0][     LeadW-1:0] lead_q;
+  logic        [NumThreads-1:0][     LeadW-1:0] lead_d;
+  atomic_req_t [NumThreads-1:0]                 op_q;
+  logic        [NumThreads-1:0]                 sc_fail_q;
+  xdata_t      [NumThreads-1:0]                 old_q;  // memory word as read
+  xdata_t      [NumThreads-1:0]                 result_q;  // value for the completion port
+  xdata_t      [NumThreads-1:0]                 new_q;  // value to write, not shifted
+  thread_t                                      last_thread_q;
+  logic        [     PairW-1:0]                 pair_q;
+  logic        [     PairW-1:0]                 pair_d;
 
-  // PER-THREAD STATE
-  own_state_e  [NumThreads-1:0]                own_q;
-  own_state_e  [NumThreads-1:0]                own_d;
-  mshr_idx_t   [NumThreads-1:0]                mshr_q;
-  line_addr_t  [NumThreads-1:0]                own_line_q;
-  logic        [NumThreads-1:0]                fill_hold_q;
-  logic        [NumThreads-1:0]                fill_hold_d;
-  logic        [NumThreads-1:0]                busy_q;
-  logic        [NumThreads-1:0]                busy_d;
-  sq_idx_t     [NumThreads-1:0]                busy_index_q;
-  rob_id_t     [NumThreads-1:0]                busy_rob_id_q;
-  logic        [NumThreads-1:0]                reserved_q;
-  logic        [NumThreads-1:0]                reserved_d;
-  line_addr_t  [NumThreads-1:0]                reserved_line_q;
-  logic        [NumThreads-1:0]                lrsc_hold_q;
-  logic        [NumThreads-1:0]                lrsc_hold_d;
+  // OWNERSHIP, HOLDS AND RESERVATIONS
+  own_state_e  [NumThreads-1:0]                 own_q;
+  own_state_e  [NumThreads-1:0]                 own_d;
+  mshr_idx_t   [NumThreads-1:0]                 mshr_q;
+  line_addr_t  [NumThreads-1:0]                 own_line_q;
+  logic        [NumThreads-1:0]                 fill_hold_q;
+  logic        [NumThreads-1:0]                 fill_hold_d;
+  logic        [NumThreads-1:0]                 busy_q;
+  logic        [NumThreads-1:0]                 busy_d;
+  sq_idx_t     [NumThreads-1:0]                 busy_index_q;
+  rob_id_t     [NumThreads-1:0]                 busy_rob_id_q;
+  logic        [NumThreads-1:0]                 reserved_q;
+  logic        [NumThreads-1:0]                 reserved_d;
+  line_addr_t  [NumThreads-1:0]                 reserved_line_q;
+  logic        [NumThreads-1:0]                 lrsc_hold_q;
+  logic        [NumThreads-1:0]                 lrsc_hold_d;
   logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_q;
   logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_d;
-  logic        [NumThreads-1:0]                lrsc_start;
-  logic        [NumThreads-1:0]                lrsc_notice_held;
+  logic        [NumThreads-1:0]                 lrsc_start;
+  logic        [NumThreads-1:0]                 lrsc_notice_held;
 
   logic unused_config;
   assign unused_config = ^{config_i.mode_pending,
@@ -103,8 +114,7 @@ module blsu_atomic
                            config_i.predictor_enable,
                            config_i.predictor_clear,
                            config_i.predictor_interval,
-                           cache_rd_resp_i.writable,
-                           op_q.valid};
+                           cache_rd_resp_i.writable};
 
   // No flush touches a reservation, so the ROB head is not needed
   logic unused_rob_head;
@@ -149,16 +159,29 @@ module blsu_atomic
     return (size == SizeWord) ? {{32{half[31]}}, half} : word;
   endfunction
 
+  // FRAME
+  // Slot pairs of strict mode, counted from the first strict cycle, which is thread 0's slot
+  logic [FrameW-1:0] frame_slot;
+
+  assign frame_slot = {pair_q, slot_thread_i};
+  assign pair_d = config_i.strict ? pair_q + PairW'(slot_thread_i) : '0;
+
   // KILL BEFORE THE FIRST ACCESS
   // The ROB may flush the op until atomic_busy_o rises with its read.
-  logic op_killed;
+  logic [NumThreads-1:0] op_killed;
 
-  assign op_killed = flush_valid_i[thread_q] && rob_killed(op_q.rob_id, flush_rob_id_i[thread_q]);
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      op_killed[t] = flush_valid_i[t] && rob_killed(op_q[t].rob_id, flush_rob_id_i[t]);
+    end
+  end
 
   // START
-  // One thread at a time. Shared mode alternates, strict mode starts a thread two cycles ahead
-  // of a slot it owns, so that its read falls in its own slot. A thread may start with the fill
-  // it waits on, which brings its retried read within the 4 cycles of the fill hold.
+  // Shared mode runs one access at a time and alternates between the threads. In strict mode
+  // each thread starts in its own slot of the frame, four cycles before its read slot, and
+  // never looks at the other thread. A thread may start with the fill it waits on, which
+  // brings its retried read within the 4 cycles of the fill hold in shared mode.
+  logic [NumThreads-1:0] idle;
   logic [NumThreads-1:0] eligible;
   logic [NumThreads-1:0] hold_start;
   logic [NumThreads-1:0] start;
@@ -166,123 +189,218 @@ module blsu_atomic
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
+      idle[t] = step_q[t] == StepIdle;
       eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
-          && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]))
-          && (!config_i.strict || (slot_thread_i == thread_t'(t)));
+          && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]));
     end
     start = '0;
-    if (step_q == StepIdle) begin
-      start = thread_grant(config_i.strict, slot_thread_i, eligible, last_thread_q);
+    if (config_i.strict) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        start[t] = eligible[t] && idle[t] && (frame_slot == FrameW'(StartSlot + t));
+      end
+    end else if (&idle) begin
+      start = thread_grant(1'b0, slot_thread_i, eligible, last_thread_q);
     end
     start_thread = thread_t'(start[1]);
   end
 
-  // ANSWER
-  line_addr_t    op_line;
-  logic          reservation_match;
-  logic          answer_hit;
-  logic          answer_miss;
-  logic          answer_sc_fail;
-  logic          write_done;
-  logic          write_refused;
+  // WINDOW
+  // The window runs from the read through the cycle of the write grant, and for an LR or a
+  // failed SC through the answer
+  logic [NumThreads-1:0] window;
 
-  assign op_line = op_q.pa[PaW-1:LineOffW];
-  assign reservation_match = reserved_q[thread_q] && (reserved_line_q[thread_q] == op_line);
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      window[t] = (step_q[t] inside {StepRead, StepAnswer, StepWrite})
+          || ((step_q[t] == StepAlu) && (op_q[t].op != OpLr) && !sc_fail_q[t]);
+    end
+  end
+
+  // ANSWER
+  line_addr_t [NumThreads-1:0] op_line;
+  logic       [NumThreads-1:0] armed;
+  logic       [NumThreads-1:0] reading;
+  logic       [NumThreads-1:0] held;
+  logic       [NumThreads-1:0] answering;
+  logic       [NumThreads-1:0] line_taken;
+  logic       [NumThreads-1:0] line_taken_q;
+  logic       [NumThreads-1:0] reservation_match;
+  logic       [NumThreads-1:0] answer_hit;
+  logic       [NumThreads-1:0] answer_miss;
+  logic       [NumThreads-1:0] answer_sc_fail;
+  logic       [NumThreads-1:0] write_answering;
+  logic       [NumThreads-1:0] write_grant;
+  logic       [NumThreads-1:0] write_done;
+  logic       [NumThreads-1:0] write_refused;
+  thread_t                     write_thread;
 
   // A failed SC needs no line. The clears of the read cycle are already in the reservation,
   // and the window keeps every later one away.
-  assign answer_sc_fail = (step_q == StepAnswer) && (op_q.op == OpSc) && !reservation_match;
-  assign answer_hit = (step_q == StepAnswer) && !answer_sc_fail
-      && (cache_rd_resp_i.status == CacheHit);
-  assign answer_miss = (step_q == StepAnswer) && !answer_sc_fail
-      && (cache_rd_resp_i.status == CacheMiss);
-  assign write_done = (step_q == StepWriteAnswer) && (write_resp_i == WriteDone);
-  assign write_refused = (step_q == StepWriteAnswer) && (write_resp_i == WriteNotWritable);
+  // In strict mode both threads can be in flight. A read of a line that lies in the other
+  // thread's window is answered like a busy bank, so two windows never overlap on one line.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      op_line[t] = op_q[t].pa[PaW-1:LineOffW];
+      armed[t] = step_q[t] == StepArm;
+      reading[t] = step_q[t] == StepRead;
+      held[t] = armed[t] && arm_first_q[t];
+      answering[t] = step_q[t] == StepAnswer;
+      line_taken[t] = reading[t] && window[1-t] && (op_line[1-t] == op_line[t]);
+      reservation_match[t] = reserved_q[t] && (reserved_line_q[t] == op_line[t]);
+      answer_sc_fail[t] = answering[t] && (op_q[t].op == OpSc) && !reservation_match[t];
+      answer_hit[t] = answering[t] && !answer_sc_fail[t] && !line_taken_q[t]
+          && (cache_rd_resp_i.status == CacheHit);
+      answer_miss[t] = answering[t] && !answer_sc_fail[t] && !line_taken_q[t]
+          && (cache_rd_resp_i.status == CacheMiss);
+      write_grant[t] = write_grant_i && (write_thread == thread_t'(t));
+      write_answering[t] = step_q[t] == StepWriteAnswer;
+      write_done[t] = write_answering[t] && (write_resp_i == WriteDone);
+      write_refused[t] = write_answering[t] && (write_resp_i == WriteNotWritable);
+    end
+  end
 
   // STEPS
   always_comb begin
-    step_d = step_q;
-    lead_d = lead_q;
-    case (step_q)
-      StepIdle: begin
-        if (|start) begin
-          step_d = StepArm;
-          lead_d = config_i.strict ? LeadW'(LeadStrict) : LeadW'(LeadShared);
+    for (int t = 0; t < NumThreads; t++) begin
+      step_d[t] = step_q[t];
+      lead_d[t] = lead_q[t];
+      case (step_q[t])
+        StepIdle: begin
+          if (start[t]) begin
+            step_d[t] = StepArm;
+            lead_d[t] = config_i.strict ? LeadW'(LeadStrict) : LeadW'(LeadShared);
+          end
         end
-      end
-      StepArm: begin
-        if (op_killed) begin
-          step_d = StepIdle;
-        end else if (lead_q == '0) begin
-          step_d = StepRead;
-        end else begin
-          lead_d = lead_q - LeadW'(1);
+        StepArm: begin
+          if (op_killed[t]) begin
+            step_d[t] = StepIdle;
+          end else if (lead_q[t] == '0) begin
+            step_d[t] = StepRead;
+          end else begin
+            lead_d[t] = lead_q[t] - LeadW'(1);
+          end
         end
-      end
-      StepRead: step_d = StepAnswer;
-      StepAnswer: begin
-        if (answer_sc_fail || answer_hit) begin
-          step_d = StepAlu;
-        end else begin
-          // miss or busy bank: the read is made again
-          step_d = StepIdle;
+        StepRead: step_d[t] = StepAnswer;
+        StepAnswer: begin
+          if (answer_sc_fail[t] || answer_hit[t]) begin
+            step_d[t] = StepAlu;
+          end else begin
+            // miss or busy bank: the read is made again
+            step_d[t] = StepIdle;
+          end
         end
-      end
-      StepAlu: step_d = (op_q.op == OpLr || sc_fail_q) ? StepIdle : StepWrite;
-      StepWrite: begin
-        if (write_grant_i) begin
-          step_d = StepWriteAnswer;
+        StepAlu: step_d[t] = (op_q[t].op == OpLr || sc_fail_q[t]) ? StepIdle : StepWrite;
+        StepWrite: begin
+          if (write_grant[t]) begin
+            step_d[t] = StepWriteAnswer;
+          end
         end
-      end
-      StepWriteAnswer: step_d = StepIdle;
-      default: step_d = StepIdle;
-    endcase
+        // The write answer falls in the other thread's slot, so strict mode completes a cycle
+        // later, in a slot of its own, and the two threads never meet at the completion port.
+        StepWriteAnswer: step_d[t] = (write_done[t] && config_i.strict) ? StepDone : StepIdle;
+        default: step_d[t] = StepIdle;
+      endcase
+    end
   end
 
   // CACHE READ
-  assign pick_block_o = (step_q == StepArm) && arm_first_q;
+  // The issue unit takes the held pick's thread and bank from the read request. In strict
+  // mode one thread's held pick and the other's read can never share a cycle, because the
+  // held picks fall in slots 5 and 6 of the frame and the reads in slots 0 and 1.
+  thread_t port_thread;
 
-  assign cache_rd_valid_o = step_q == StepRead;
-  assign cache_rd_o.thread = thread_q;
-  assign cache_rd_o.pa = op_q.pa;
+  assign port_thread = (|reading) ? thread_t'(reading[1]) : thread_t'(held[1]);
+  assign pick_block_o = |held;
+
+  assign cache_rd_valid_o = |reading;
+  assign cache_rd_o.thread = port_thread;
+  assign cache_rd_o.pa = op_q[port_thread].pa;
   assign cache_rd_o.need_writable = 1'b1;
 
   // CACHE WRITE
-  xdata_t     write_value;
-  byte_mask_t write_mask;
+  // Strict mode offers the slot owner's write, the only one the port can grant, in the
+  // owner's write slot of the frame
+  logic [NumThreads-1:0] writing;
+  xdata_t                write_value;
+  byte_mask_t            write_mask;
 
-  assign write_value = new_q << {op_q.pa[WordOffW-1:0], 3'b000};
-  assign write_mask = size_mask(op_q.size, op_q.pa[WordOffW-1:0]);
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      writing[t] = step_q[t] == StepWrite;
+    end
+  end
 
-  assign write_o.valid = step_q == StepWrite;
-  assign write_o.thread = thread_q;
-  assign write_o.word = op_q.pa[PaW-1:WordOffW];
+  assign write_thread = config_i.strict ? slot_thread_i : thread_t'(writing[1]);
+  assign write_value = new_q[write_thread] << {op_q[write_thread].pa[WordOffW-1:0], 3'b000};
+  assign write_mask = size_mask(op_q[write_thread].size, op_q[write_thread].pa[WordOffW-1:0]);
+
+  assign write_o.valid = writing[write_thread]
+      && (!config_i.strict || (frame_slot == WriteSlot[write_thread]));
+  assign write_o.thread = write_thread;
+  assign write_o.word = op_q[write_thread].pa[PaW-1:WordOffW];
   assign write_o.mask = write_mask;
   assign write_o.data = write_value;
 
-  // The window runs from the read through the cycle of the write grant, and for an LR or a
-  // failed SC through the answer
-  assign window_o.valid = (step_q inside {StepRead, StepAnswer, StepWrite})
-      || ((step_q == StepAlu) && (op_q.op != OpLr) && !sc_fail_q);
-  assign window_o.thread = thread_q;
-  assign window_o.line = op_line;
+  // WINDOW PORT
+  // Strict mode shows the window of the thread that does not own the cycle, because the CSB grants only the owner's ring and checks it against the
+  // other thread's window.
+  thread_t window_thread;
 
-  // RESULT
-  xdata_t result;
+  assign window_thread = config_i.strict ? ~slot_thread_i : thread_t'(window[1]);
+  assign window_o.valid = window[window_thread];
+  assign window_o.thread = window_thread;
+  assign window_o.line = op_line[window_thread];
+
+  // ALU AND RESULT
+  // The two ALU steps never share a cycle, so one ALU serves both threads
+  logic [NumThreads-1:0] computing;
+  thread_t               alu_thread;
+  atomic_req_t           alu_op;
+  xdata_t                alu_old;
+  xdata_t                alu_value;
+  xdata_t                result;
 
   always_comb begin
-    if (op_q.op == OpSc) begin
-      result = sc_fail_q ? xdata_t'(1) : '0;
+    for (int t = 0; t < NumThreads; t++) begin
+      computing[t] = step_q[t] == StepAlu;
+    end
+  end
+
+  assign alu_thread = thread_t'(computing[1]);
+  assign alu_op = op_q[alu_thread];
+  assign alu_old = old_q[alu_thread];
+
+  logic unused_alu_op;
+  assign unused_alu_op = ^{alu_op.valid, alu_op.index, alu_op.rob_id};
+
+  always_comb begin
+    if (alu_op.op == OpSc) begin
+      alu_value = alu_op.data;
+      result = sc_fail_q[alu_thread] ? xdata_t'(1) : '0;
     end else begin
-      result = extend_old(op_q.size, op_q.pa[WordOffW-1], old_q);
+      alu_value = amo_alu(alu_op.amo_func, alu_op.size,
+                          (alu_op.size == SizeWord && alu_op.pa[WordOffW-1]) ? alu_old >> 32 :
+                          alu_old, alu_op.data);
+      result = extend_old(alu_op.size, alu_op.pa[WordOffW-1], alu_old);
     end
   end
 
   // COMPLETION
-  // LR and a failed SC finish in the ALU step, AMO and SC once the write is done.
-  assign done_o.valid = ((step_q == StepAlu) && (op_q.op == OpLr || sc_fail_q)) || write_done;
-  assign done_o.index = op_q.index;
-  assign done_o.data = (step_q == StepAlu) ? result : result_q;
+  // LR and a failed SC finish in the ALU step, AMO and SC once the write is done
+  logic [NumThreads-1:0] done;
+  thread_t               done_thread;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      done[t] = (computing[t] && (op_q[t].op == OpLr || sc_fail_q[t]))
+          || (config_i.strict ? (step_q[t] == StepDone) : write_done[t]);
+    end
+  end
+
+  assign done_thread = thread_t'(done[1]);
+  assign done_o.valid = |done;
+  assign done_o.index = op_q[done_thread].index;
+  assign done_o.data = computing[done_thread] ? result : result_q[done_thread];
 
   // OWNERSHIP
   logic [NumThreads-1:0] own_req;
@@ -316,7 +434,7 @@ module blsu_atomic
       own_d[t] = own_q[t];
       case (own_q[t])
         OwnNone: begin
-          if ((answer_miss || write_refused) && (thread_q == thread_t'(t))) begin
+          if (answer_miss[t] || write_refused[t]) begin
             own_d[t] = OwnNeed;
           end
         end
@@ -342,23 +460,24 @@ module blsu_atomic
       fill_hold_d[t] = fill_hold_q[t];
       if (hold_start[t]) begin
         fill_hold_d[t] = 1'b1;
-      end else if ((step_q == StepRead) && (thread_q == thread_t'(t))) begin
+      end else if (reading[t]) begin
         fill_hold_d[t] = 1'b0;
       end
     end
   end
 
-  // The window and the fill hold keep back only notices of their own lines
+  // The windows and the fill holds keep back only notices of their own lines
+  logic [NumThreads-1:0] window_notice_held;
   logic [NumThreads-1:0] fill_notice_held;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
+      window_notice_held[t] = window[t] && (inval_line_i == op_line[t]);
       fill_notice_held[t] = (fill_hold_q[t] || hold_start[t]) && (inval_line_i == own_line_q[t]);
     end
   end
 
-  assign inval_hold_o = (window_o.valid && (inval_line_i == op_line)) || (|fill_notice_held)
-      || (|lrsc_notice_held);
+  assign inval_hold_o = (|window_notice_held) || (|fill_notice_held) || (|lrsc_notice_held);
 
   // BUSY UNTIL COMMIT
   logic [NumThreads-1:0] commit_seen;
@@ -373,7 +492,7 @@ module blsu_atomic
         end
       end
       busy_d[t] = busy_q[t];
-      if ((step_q == StepRead) && (thread_q == thread_t'(t))) begin
+      if (reading[t]) begin
         busy_d[t] = 1'b1;
       end else if (commit_seen[t]) begin
         busy_d[t] = 1'b0;
@@ -381,11 +500,7 @@ module blsu_atomic
     end
   end
 
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      atomic_busy_o[t] = busy_q[t] || ((step_q == StepRead) && (thread_q == thread_t'(t)));
-    end
-  end
+  assign atomic_busy_o = busy_q | reading;
 
   // RESERVATIONS
   // LR sets the thread's reservation with its hit, unless a clear falls in the same cycle. An
@@ -404,10 +519,10 @@ module blsu_atomic
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      reserve_set[t] = answer_hit && (op_q.op == OpLr) && (thread_q == thread_t'(t));
-      reserve_line[t] = reserve_set[t] ? op_line : reserved_line_q[t];
-      reserve_clear[t] = mode_switch
-          || (((answer_hit && op_q.op == OpSc) || answer_sc_fail) && (thread_q == thread_t'(t)))
+      reserve_set[t] = answer_hit[t] && (op_q[t].op == OpLr);
+      reserve_line[t] = reserve_set[t] ? op_line[t] : reserved_line_q[t];
+      reserve_clear[t] = mode_switch || (answer_hit[t] && (op_q[t].op == OpSc))
+          || answer_sc_fail[t]
           || (inval_valid_i && (inval_line_i == reserve_line[t]));
       for (int u = 0; u < NumThreads; u++) begin
         if ((u != t) && write_done_i[u] && (write_line_i == reserve_line[t])) begin
@@ -433,7 +548,7 @@ module blsu_atomic
         lrsc_count_d[t] = '0;
       end else if (lrsc_hold_q[t]) begin
         lrsc_count_d[t] = lrsc_count_q[t] + LrScCountW'(1);
-        if (!reserved_q[t] || ((step_q == StepRead) && (thread_q == thread_t'(t)))
+        if (!reserved_q[t] || reading[t]
             || (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1))) begin
           lrsc_hold_d[t] = 1'b0;
         end
@@ -446,15 +561,16 @@ module blsu_atomic
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q        <= StepIdle;
+      for (int t = 0; t < NumThreads; t++) begin
+        step_q[t] <= StepIdle;
+        own_q[t]  <= OwnNone;
+      end
       lead_q        <= '0;
-      arm_first_q   <= 1'b0;
-      thread_q      <= '0;
+      arm_first_q   <= '0;
+      line_taken_q  <= '0;
       last_thread_q <= '0;
       last_own_q    <= '0;
-      for (int t = 0; t < NumThreads; t++) begin
-        own_q[t] <= OwnNone;
-      end
+      pair_q        <= '0;
       fill_hold_q   <= '0;
       busy_q        <= '0;
       reserved_q    <= '0;
@@ -464,57 +580,52 @@ module blsu_atomic
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
-      arm_first_q <= |start;
+      arm_first_q <= start;
+      line_taken_q <= line_taken;
       if (|start) begin
-        thread_q      <= start_thread;
         last_thread_q <= start_thread;
       end
       if (mshr_req_o.valid) begin
         last_own_q <= own_thread;
       end
-      own_q       <= own_d;
-      fill_hold_q <= fill_hold_d;
-      busy_q      <= busy_d;
-      reserved_q  <= reserved_d;
-      strict_q    <= config_i.strict;
+      pair_q       <= pair_d;
+      own_q        <= own_d;
+      fill_hold_q  <= fill_hold_d;
+      busy_q       <= busy_d;
+      reserved_q   <= reserved_d;
+      strict_q     <= config_i.strict;
       lrsc_hold_q  <= lrsc_hold_d;
       lrsc_count_q <= lrsc_count_d;
     end
   end
 
   // PAYLOAD REGISTERS
+  // The ALU works from registers only, a cycle after the read answer
   always_ff @(posedge clk_i) begin
-    if (|start) begin
-      op_q <= request_i[start_thread];
-    end
-    if (step_q == StepAnswer) begin
-      sc_fail_q <= answer_sc_fail;
-      old_q     <= cache_rd_resp_i.data;
-    end
-    // The ALU works from registers only, a cycle after the read answer
-    if (step_q == StepAlu) begin
-      result_q <= result;
-      if (op_q.op == OpSc) begin
-        new_q <= op_q.data;
-      end else begin
-        new_q <= amo_alu(op_q.amo_func, op_q.size,
-                         (op_q.size == SizeWord && op_q.pa[WordOffW-1]) ? old_q >> 32 : old_q,
-                         op_q.data);
-      end
-    end
     for (int t = 0; t < NumThreads; t++) begin
-      if ((answer_miss || write_refused) && (thread_q == thread_t'(t))) begin
-        own_line_q[t] <= op_line;
+      if (start[t]) begin
+        op_q[t] <= request_i[t];
+      end
+      if (answering[t]) begin
+        sc_fail_q[t] <= answer_sc_fail[t];
+        old_q[t]     <= cache_rd_resp_i.data;
+      end
+      if (computing[t]) begin
+        result_q[t] <= result;
+        new_q[t]    <= alu_value;
+      end
+      if (answer_miss[t] || write_refused[t]) begin
+        own_line_q[t] <= op_line[t];
       end
       if (own_grant[t]) begin
         mshr_q[t] <= mshr_resp_i.index;
       end
-      if ((step_q == StepRead) && (thread_q == thread_t'(t))) begin
-        busy_index_q[t]  <= op_q.index;
-        busy_rob_id_q[t] <= op_q.rob_id;
+      if (reading[t]) begin
+        busy_index_q[t]  <= op_q[t].index;
+        busy_rob_id_q[t] <= op_q[t].rob_id;
       end
       if (reserve_set[t]) begin
-        reserved_line_q[t] <= op_line;
+        reserved_line_q[t] <= op_line[t];
       end
     end
   end
@@ -528,15 +639,28 @@ module blsu_atomic
   `BLSU_ASSERT_ONEHOT0(a_one_start, start)
   `BLSU_ASSERT_ONEHOT0(a_one_own_request, own_sel)
 
-  // the op in flight stays the head of its thread, and the ROB never flushes a busy atomic
-  `BLSU_ASSERT(a_op_still_requested,
-               (step_q inside {StepRead, StepAnswer, StepAlu, StepWrite}) |->
-               (request_i[thread_q].valid && (request_i[thread_q].index == op_q.index)))
+  // the threads never meet at a port, and shared mode runs one access at a time
+  `BLSU_ASSERT_ONEHOT0(a_one_read, reading)
+  `BLSU_ASSERT_ONEHOT0(a_one_held, held)
+  `BLSU_ASSERT_ONEHOT0(a_one_answer, answering)
+  `BLSU_ASSERT_ONEHOT0(a_one_alu, computing)
+  `BLSU_ASSERT_ONEHOT0(a_one_done, done)
+  `BLSU_ASSERT(a_read_apart_from_held, !(cache_rd_valid_o && pick_block_o))
+  `BLSU_ASSERT(a_shared_one_access, !config_i.strict |-> $onehot0(~idle))
+  `BLSU_ASSERT(a_grant_of_a_write, write_grant_i |-> write_o.valid)
+
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_assert
+    // the op in flight stays the head of its thread, and the ROB never flushes a busy atomic
+    `BLSU_ASSERT(a_op_still_requested,
+                 (step_q[t] inside {StepRead, StepAnswer, StepAlu, StepWrite}) |->
+                 (request_i[t].valid && (request_i[t].index == op_q[t].index)))
     `BLSU_ASSERT(a_no_flush_when_busy,
                  (busy_q[t] && flush_valid_i[t]) |-> !rob_killed(busy_rob_id_q[t], flush_rob_id_i[t]))
-    `BLSU_ASSERT(a_waiting_thread_idle,
-                 (own_q[t] != OwnNone) |-> !((step_q != StepIdle) && (thread_q == thread_t'(t))))
+    `BLSU_ASSERT(a_waiting_thread_idle, (own_q[t] != OwnNone) |-> idle[t])
+    `BLSU_ASSERT(a_done_once, done[t] |=> !done[t])
+    `BLSU_ASSERT(a_aligned, !(idle[t] || (step_q[t] == StepArm)) |-> !unaligned(
+                 op_q[t].size, op_q[t].pa[WordOffW-1:0]))
+    `BLSU_ASSERT(a_window_holds_inval, (window[t] && (inval_line_i == op_line[t])) |-> inval_hold_o)
     // the hold of one LR counts every cycle and ends after LrScHoldCycles
     `BLSU_ASSERT(a_lrsc_hold_bound,
                  (lrsc_hold_q[t] && !lrsc_start[t]
@@ -546,26 +670,24 @@ module blsu_atomic
                  (!lrsc_hold_q[t] || (lrsc_count_q[t] == $past(lrsc_count_q[t]) + LrScCountW'(1))))
     `BLSU_COVER(c_lrsc_hold_to_bound,
                 lrsc_hold_q[t] && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1)))
+    // strict mode: reads in the thread's frame slot, everything else in its own slots
     `BLSU_ASSERT(a_strict_own_slot, (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
+    `BLSU_ASSERT(a_strict_read_slot,
+                 (config_i.strict && reading[t]) |-> (frame_slot == FrameW'(t)))
+    `BLSU_ASSERT(a_strict_done_slot, (config_i.strict && done[t]) |-> (slot_thread_i == thread_t'(t)))
+    `BLSU_ASSERT(a_strict_write_slot,
+                 (config_i.strict && write_grant[t]) |-> (frame_slot == WriteSlot[t]))
   end
 
-  // aligned ops only, and a read in the owner's slot
-  `BLSU_ASSERT(a_aligned, (step_q != StepIdle) && (step_q != StepArm) |-> !unaligned(
-               op_q.size, op_q.pa[WordOffW-1:0]))
-  `BLSU_ASSERT(a_strict_read_slot,
-               (config_i.strict && cache_rd_valid_o) |-> (slot_thread_i == thread_q))
-  `BLSU_ASSERT(a_read_answer_known,
-               (step_q == StepAnswer) |-> !$isunknown(cache_rd_resp_i.status))
-  `BLSU_ASSERT(a_write_answer_known, (step_q == StepWriteAnswer) |-> !$isunknown(write_resp_i))
-  `BLSU_ASSERT(a_done_once, done_o.valid |=> !done_o.valid)
-  `BLSU_ASSERT(a_window_holds_inval, (window_o.valid && (inval_line_i == op_line)) |-> inval_hold_o)
+  `BLSU_ASSERT(a_read_answer_known, (|answering) |-> !$isunknown(cache_rd_resp_i.status))
+  `BLSU_ASSERT(a_write_answer_known, (|write_answering) |-> !$isunknown(write_resp_i))
 
-  `BLSU_COVER(c_sc_fail, answer_sc_fail)
-  `BLSU_COVER(c_miss_retry, answer_miss)
+  `BLSU_COVER(c_sc_fail, |answer_sc_fail)
+  `BLSU_COVER(c_miss_retry, |answer_miss)
   `BLSU_COVER(c_fill_in_grant_cycle, |fill_now)
   `BLSU_COVER(c_both_wait_fill, &fill_hold_q)
-  `BLSU_COVER(c_both_eligible, &eligible && step_q == StepIdle)
-  `BLSU_COVER(c_kill_armed, (step_q == StepArm) && op_killed)
+  `BLSU_COVER(c_both_eligible, &eligible && &idle)
+  `BLSU_COVER(c_kill_armed, |(armed & op_killed))
   `BLSU_COVER(c_flush_keeps_reservation, |(flush_valid_i & reserved_q))
   /* verilator lint_on SYNCASYNCNET */
 

@@ -107,6 +107,8 @@ module tb_blsu_atomic;
     SeenNoticeAfterLr,
     SeenLrScHeld,
     SeenNoticeBesideWindow,
+    SeenLineTaken,
+    SeenStrictOverlap,
     SeenCount
   } seen_e;
 
@@ -234,7 +236,13 @@ module tb_blsu_atomic;
   longint plain_until[NumThreads];
 
   // ACCESS TRACKING
-  longint pick_block_cycle[$];
+  longint pick_block_at[NumThreads];  // last held pick cycle of each thread
+  longint slot;  // strict-mode slot, 0 in the first strict cycle
+  bit seq_busy[NumThreads];  // the thread's sequencer has started an access
+  bit start_due[NumThreads];  // strict mode: the sequencer must start in this cycle
+  bit read_taken;  // the read's line was in the other thread's window
+  bit answer_taken;
+  longint grant_at[NumThreads];
   longint lr_read_cycle[NumThreads];
   longint lrsc_from[NumThreads];  // cycles in which a notice on the reserved line is held
   longint lrsc_to[NumThreads];
@@ -248,6 +256,10 @@ module tb_blsu_atomic;
   bit read_hit;
   longint unsigned read_data;
   cache_status_e read_status;
+  // the read of this cycle, answered in the next, where strict mode may have a read as well
+  thread_t next_read_thread;
+  longint unsigned next_read_data;
+  cache_status_e next_read_status;
   bit answer_pending;
   thread_t answer_thread;
   bit answer_refused;
@@ -301,6 +313,7 @@ module tb_blsu_atomic;
     // The new mode takes effect in this cycle and clears both reservations at its end
     mode_switched = config_i.strict != strict_next;
     config_i.strict = strict_next;
+    slot = mode_switched ? 0 : slot + 1;
 
     // FIRST INPUTS: answers, fills, commits, flushes, requests
     flush_valid_i  = '0;
@@ -310,7 +323,7 @@ module tb_blsu_atomic;
     write_done_i   = '0;
     write_grant_i  = 1'b0;
     mshr_resp_i    = '0;
-    slot_thread_i  = config_i.strict ? thread_t'(cycle[0]) : thread_t'($urandom);
+    slot_thread_i  = config_i.strict ? thread_t'(slot[0]) : thread_t'($urandom);
 
     for (int t = 0; t < NumThreads; t++) begin
       busy_expected[t] = current[t].valid && current[t].read_seen;
@@ -435,6 +448,7 @@ module tb_blsu_atomic;
         u = 1'b1;
         line = lines[force_line];
       end
+      if (config_i.strict) u = slot_thread_i;
       if (current[u].valid) begin
         // its ring is empty while the atomic runs
       end else if (window_o.valid && window_o.thread != u && window_o.line == line) begin
@@ -491,7 +505,24 @@ module tb_blsu_atomic;
     #1;
 
     // CHECKS OF THE CYCLE
-    if (pick_block_o) pick_block_cycle.push_back(cycle);
+    // A held pick starts an access. In strict mode it comes exactly in the cycle after the
+    // thread's start slot of the frame, whenever the thread's sequencer is free and its op
+    // may start, whatever the other thread does.
+    for (int t = 0; t < NumThreads; t++) begin
+      bit held_now;
+      held_now = pick_block_o && cache_rd_o.thread == thread_t'(t);
+      if (config_i.strict && !mode_switched) begin
+        check(held_now == start_due[t], $sformatf("thread %0d held pick %0b expected %0b", t,
+                                                  held_now, start_due[t]));
+      end
+      if (held_now) begin
+        check(!cache_rd_valid_o, "held pick apart from a read");
+        check(current[t].valid && !current[t].done, "held pick for a presented op");
+        pick_block_at[t] = cycle;
+        seq_busy[t] = 1'b1;
+      end
+    end
+    if (config_i.strict && seq_busy[0] && seq_busy[1]) seen[SeenStrictOverlap]++;
 
     if (cache_rd_valid_o) begin
       thread_t t;
@@ -501,11 +532,17 @@ module tb_blsu_atomic;
       check(current[t].valid && !current[t].done, "read of a presented op");
       check(cache_rd_o.pa == current[t].req.pa, "read address");
       check(cache_rd_o.need_writable, "read needs writable");
-      check(!in_window[~t], "read while the other thread is in its window");
+      read_taken = 1'b0;
+      if (!config_i.strict) begin
+        check(!in_window[~t], "read while the other thread is in its window");
+      end else if (in_window[~t] && current[~t].req.pa[PaW-1:LineOffW] ==
+                   current[t].req.pa[PaW-1:LineOffW]) begin
+        read_taken = 1'b1;
+      end
       check(!own_wait[t], "read while waiting for ownership");
-      check(!config_i.strict || slot_thread_i == t, "strict read slot");
-      check(pick_block_cycle.size() != 0 && pick_block_cycle[$] == cycle - lead,
-            $sformatf("pick block %0d cycles before the read", lead));
+      check(!config_i.strict || slot % 8 == t, $sformatf("strict read in frame slot %0d", slot % 8));
+      check(pick_block_at[t] == cycle - lead, $sformatf("pick block %0d cycles before the read",
+                                                        lead));
       check(atomic_busy_o[t], "busy from the read");
       if (!current[t].read_seen && flush_valid_i[t]) begin
         check(0, "flush presented in the first read cycle");
@@ -516,13 +553,13 @@ module tb_blsu_atomic;
       if (lrsc_to[t] > cycle) lrsc_to[t] = cycle;
       busy_expected[t] = 1'b1;
       in_window[t] = 1'b1;
-      read_thread = t;
-      read_data = read_word(cache_rd_o.pa[PaW-1:WordOffW]);
+      next_read_thread = t;
+      next_read_data = read_word(cache_rd_o.pa[PaW-1:WordOffW]);
       if ($urandom_range(99) < p_busy) begin
-        read_status = CacheBusy;
+        next_read_status = CacheBusy;
         seen[SeenBusyRetry]++;
       end else begin
-        read_status = (writable.exists(cache_rd_o.pa[PaW-1:LineOffW]) &&
+        next_read_status = (writable.exists(cache_rd_o.pa[PaW-1:LineOffW]) &&
                        writable[cache_rd_o.pa[PaW-1:LineOffW]]) ? CacheHit : CacheMiss;
       end
     end
@@ -530,10 +567,13 @@ module tb_blsu_atomic;
     check(atomic_busy_o == busy_expected, $sformatf("atomic_busy %b expected %b", atomic_busy_o,
                                                     busy_expected));
 
+    // strict mode shows the window of the thread that does not own the cycle
     for (int t = 0; t < NumThreads; t++) begin
-      if (in_window[t]) begin
+      if (in_window[t] && (!config_i.strict || slot_thread_i != thread_t'(t))) begin
         check(window_o.valid && window_o.thread == thread_t'(t) &&
               window_o.line == current[t].req.pa[PaW-1:LineOffW], "window names the op");
+      end
+      if (in_window[t]) begin
         if (inval_line_i == current[t].req.pa[PaW-1:LineOffW]) begin
           check(inval_hold_o, "invalidations of the line held in the window");
         end
@@ -567,8 +607,13 @@ module tb_blsu_atomic;
           hold_expected = 1'b1;
         end
       end
-      check(window_o.valid == (in_window[0] || in_window[1]),
-            "window exactly while an op is in it");
+      if (config_i.strict) begin
+        check(window_o.valid == in_window[~slot_thread_i],
+              "window of the other thread exactly while its op is in it");
+      end else begin
+        check(window_o.valid == (in_window[0] || in_window[1]),
+              "window exactly while an op is in it");
+      end
       check(inval_hold_o == hold_expected, $sformatf("invalidation hold %b expected %b",
                                                      inval_hold_o, hold_expected));
     end
@@ -587,6 +632,11 @@ module tb_blsu_atomic;
         current[t].fail_cause = model_clear_cause[t];
         model_reserved[t] = 1'b0;
         in_window[t] = 1'b0;
+      end else if (answer_taken) begin
+        // the other thread's window held the line, so the read is made again
+        in_window[t] = 1'b0;
+        seq_busy[t] = 1'b0;
+        seen[SeenLineTaken]++;
       end else if (read_status == CacheHit) begin
         current[t].old_value = read_data;
         current[t].old_known = 1'b1;
@@ -604,6 +654,7 @@ module tb_blsu_atomic;
         end
       end else begin
         in_window[t] = 1'b0;
+        seq_busy[t] = 1'b0;
         if (read_status == CacheMiss) begin
           own_wait[t] = 1'b1;
           seen[SeenMissRetry]++;
@@ -635,6 +686,9 @@ module tb_blsu_atomic;
     end
     if (own_wait[0] && own_wait[1]) seen[SeenBothWaiting]++;
 
+    // the CSB takes no atomic write in the cycle of an atomic write answer
+    check(!(write_o.valid && answer_pending), "write offered in the cycle of a write answer");
+
     // write
     write_now = write_grant_i;
     if (write_now) begin
@@ -643,7 +697,9 @@ module tb_blsu_atomic;
       t = write_o.thread;
       word = current[t].req.size == SizeWord;
       check(in_window[t] && current[t].old_known, "write inside the window");
-      check(!config_i.strict || slot_thread_i == t, "strict write slot");
+      grant_at[t] = cycle;
+      check(!config_i.strict || slot % 8 == (t == 0 ? 4 : 7),
+            $sformatf("strict write in frame slot %0d", slot % 8));
       check(write_o.word == current[t].req.pa[PaW-1:WordOffW], "write word");
       expected_mask = word ? (current[t].req.pa[2] ? 8'hf0 : 8'h0f) : 8'hff;
       check(write_o.mask == expected_mask, "write mask");
@@ -715,6 +771,14 @@ module tb_blsu_atomic;
                                                         current[t].req.op.name(), done_o.data,
                                                         expected_result));
         check(!in_window[t], "completion after the write");
+        check(!config_i.strict || slot_thread_i == t, "strict completion slot");
+        if (current[t].req.op == OpLr || (current[t].req.op == OpSc && !current[t].expect_pass)) begin
+          check(cycle == current[t].read_cycle + 2, "LR or failed SC done two cycles after the read");
+        end else begin
+          check(cycle == grant_at[t] + (config_i.strict ? 2 : 1),
+                $sformatf("done %0d cycles after the write grant", config_i.strict ? 2 : 1));
+        end
+        seq_busy[t] = 1'b0;
         current[t].done = 1'b1;
         current[t].done_cycle = cycle;
         current[t].commit_cycle = cycle + 1 + $urandom_range(0, 4);
@@ -724,6 +788,7 @@ module tb_blsu_atomic;
     // a refused write sends the op back to ownership
     if (answer_pending && refuse_write) begin
       own_wait[answer_thread] = 1'b1;
+      seq_busy[answer_thread] = 1'b0;
       writable[current[answer_thread].req.pa[PaW-1:LineOffW]] = 1'b0;
     end
 
@@ -739,7 +804,8 @@ module tb_blsu_atomic;
             !rob_older(current[t].req.rob_id, flush_rob_id_i[t])) begin
           current[t].valid = 1'b0;
           ops_killed[t]++;
-          if (u_dut.step_q != 0) seen[SeenKillArmed]++;
+          if (seq_busy[t]) seen[SeenKillArmed]++;
+          seq_busy[t] = 1'b0;
         end
         // no flush clears the reservation, whether or not an older op is left
         older_left = current[t].valid || plain_valid[t];
@@ -776,6 +842,14 @@ module tb_blsu_atomic;
     // the fill hold lasts through the retried read
     if (cache_rd_valid_o) fill_hold[cache_rd_o.thread] = 1'b0;
     read_pending = cache_rd_valid_o;
+    read_thread = next_read_thread;
+    read_data = next_read_data;
+    read_status = next_read_status;
+    answer_taken = cache_rd_valid_o && read_taken;
+    for (int t = 0; t < NumThreads; t++) begin
+      start_due[t] = config_i.strict && slot % 8 == 4 + t && current[t].valid &&
+          !current[t].done && !seq_busy[t] && !own_wait[t];
+    end
     answer_pending = write_grant_i;
     answer_thread = write_o.thread;
     external_pending = external_now;
@@ -1003,6 +1077,10 @@ module tb_blsu_atomic;
       current[t].valid = 1'b0;
       plain_valid[t] = 1'b0;
       lr_read_cycle[t] = -1;
+      pick_block_at[t] = -1;
+      grant_at[t] = -1;
+      seq_busy[t] = 1'b0;
+      start_due[t] = 1'b0;
       lrsc_from[t] = -1;
       lrsc_to[t] = -1;
       threads_on[t] = 1'b0;
