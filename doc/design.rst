@@ -1291,8 +1291,8 @@ matched against the line being set.
 Run                                                 Result
 ==================================================  ==================================
 ``make lint elab``                                  clean
-atomics unit testbench, seeds 1 to 4                about 700,000 checks each, all
-                                                    passed
+atomics unit testbench, seeds 1 to 16, with one     about 1,080,000 checks each, all
+sequencer per thread in strict mode                 passed
 atomics unit testbench against 3 faults put into a  each fails through the
 copy of the RTL (every flush clears the             testbench's own checks
 reservation, LR window through the ALU step,
@@ -1305,9 +1305,10 @@ two-LSU ``mp_litmus`` 134 to 137 (``mp_amo``,       passed, lrsc_counter with 85
 ``sb_amo``, ``corr_amo``, ``lrsc_counter``)         outcomes in 200 iterations
 ==================================================  ==================================
 
-The single-LSU top-level runs were made with a testbench binary built before
-the window was narrowed to its own line, and the litmus runs with the present
-RTL. The other top-level runs (``random`` 1 to 4, ``latency``, ``throughput``,
+The single-LSU top-level runs in the table were made with a testbench binary
+built before the window was narrowed to its own line. The runs on the RTL with
+one sequencer per thread are listed in the verification notes (51 atomics,
+strict and snoop runs and ``mp_litmus`` 134 to 138 pass). The other top-level runs (``random`` 1 to 4, ``latency``, ``throughput``,
 ``violation_*``, ``snoop_*``) were not made again after these changes.
 
 Flush, commit and reset

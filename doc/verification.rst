@@ -810,6 +810,58 @@ atomics committed and 154 final doublewords matching the traces. Seed 3 fails
 at an SC after a violation replay of a younger load while the LR was the ROB
 head, which is again finding B-5. These runs are not in the lists.
 
+SC outcomes and per-thread strict atomics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SC failures of ``atomic_replay`` 1 and ``iss_replay`` 2 (``lrsc``) came
+from a flush of the op right behind a committed LR, in the LR's commit cycle.
+The next cycle's ROB head was empty, which the unit read as a trap and so
+cleared the reservation, while the instruction-set simulator had no flush at
+all. Since the specification now keeps the reservation over every flush, both
+runs pass. The failures of the atomics unit testbench at seeds 3, 4, 10, 11
+and 14 were in its model: the testbench changed the mode between two clock
+edges and cleared its reservation a cycle after the RTL, which clears it in
+the first cycle of the new mode as specified. The mode now changes at the
+start of a cycle, and the reserved line sits on the notice port in the switch
+cycle and the next, so the exact hold check sees the clear.
+
+We ran, on the RTL with one sequencer per thread in strict mode:
+
+=============================================  ==================================
+Run                                            Result
+=============================================  ==================================
+``make lint elab``                             clean
+atomics unit testbench, seeds 1 to 16          1,077,618 to 1,098,300 checks
+                                               each, all passed
+atomics unit testbench against copies of the   each fails through the
+RTL with the strict start held while the       testbench's own checks (held
+other sequencer is busy, and with the retry    pick and window checks)
+of a read in the other thread's window removed
+top-level atomics, strict and snoop runs       51 passed, 0 failed
+(``atomic_*``, ``b1`` ``b2`` ``b5`` ``a14``,
+``r2`` ``r3`` ``r5`` and ``dr1`` atomics runs,
+``strict_*``, ``snoop_*``, ``dr2_snoop_commit``,
+``dr9_strict_alias``, ``mode_switch``,
+``fair_atomics`` 1 and 2, ``random`` 14 and 15,
+units ``atomic`` 1, 3, 4, 6, 9, 10, 11, 14)
+``atomic_replay``, every ``iss_replay``,       33 passed, 0 failed (on the RTL
+``b5_*``, ``atomic_lrsc`` and the other        before the per-thread sequencers)
+atomics runs
+``strict_trace`` with ``+atomic_kind           0 differences in the runs started
++mix_atomic=250``, seed 112 (not in the list)  at the solo run's frame slot
+                                               (misses, passing, atomics), 368
+                                               and 367 in the runs started 6
+                                               and 4 slots off (mixed, flushes)
+=============================================  ==================================
+
+``strict_trace`` aligns each run's start only to the slot pair, so a thread 1
+program with atomics is compared at another frame slot in some runs, and its
+atomics then read up to seven cycles apart from the solo run. The test needs
+to start thread 1 at the same slot modulo 8 before it can show the absence of
+coupling for every kind. The two-LSU litmus runs with atomics (``mp_litmus``
+134 to 138) pass on this RTL, ``lrsc_counter`` with 87 outcomes in 200
+iterations.
+
 Loads passing stores
 ~~~~~~~~~~~~~~~~~~~~
 
