@@ -847,6 +847,12 @@ units ``atomic`` 1, 3, 4, 6, 9, 10, 11, 14)
 ``atomic_replay``, every ``iss_replay``,       33 passed, 0 failed (on the RTL
 ``b5_*``, ``atomic_lrsc`` and the other        before the per-thread sequencers)
 atomics runs
+all 18 ``random`` runs, ``latency``,           35 passed, 0 failed
+``throughput``, ``csb_order``, ``fence``,
+``exceptions``, ``reset``, ``miss``,
+``write_miss``, ``flush_sweep``,
+``dr8_interrupt_sweep``, ``r1_pointer_chase``,
+``random_speculation``
 ``strict_trace`` with ``+atomic_kind           0 differences in the runs started
 +mix_atomic=250``, seed 112 (not in the list)  at the solo run's frame slot
                                                (misses, passing, atomics), 368
