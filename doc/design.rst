@@ -1238,9 +1238,16 @@ slots, so one ALU serves both.
 Two windows must never overlap on one line, or one thread's write could land
 between the other thread's read and write. A read whose line lies in the other
 thread's open window is therefore answered as if the bank were busy, and the
-thread reads again in its next frame. This is the only way one thread's
-atomic can move the other's, and it needs a line that both use. Threads that
-share a line are coupled through it anyway.
+thread reads again in its next frame. A line that both threads use also
+couples them through ownership fills, which move the line between the
+threads' ways with no notice. One thread's fill can take the line out of the
+other thread's ways inside that thread's window, so its write is answered not
+writable and it asks for ownership again. Two AMO streams on one line, or an
+AMO beside the other thread's loads of its line, can then keep taking the line
+from each other without end. A claim of the line from the first read to the
+completion, with the other thread's reads and miss requests for that line held
+back, would remove this. It needs the miss table to hold requests by line, and
+it is not built.
 
 The cost is the wait for the start slot, up to seven cycles, and the fill hold
 of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.

@@ -19,7 +19,9 @@ fixed in the specification, B-2, B-5, B-7 and the atomics part of B-11 in the
 specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL. A fourth
 reading covered the fixes of those findings together with the strict-mode
 invalidation port and cache rules, the one-write split store and the
-re-timed release and fill paths, with the findings C-1 to C-14.
+re-timed release and fill paths, with the findings C-1 to C-14. A fifth
+reading covered the per-thread strict-mode atomics and the reservation rule
+that keeps reservations over flushes, with the findings E-1 to E-6.
 
 .. list-table::
    :header-rows: 1
@@ -347,9 +349,11 @@ re-timed release and fill paths, with the findings C-1 to C-14.
        not start inside the other's read-write window, and the window's hold
        of the invalidation ready for every line, couple the threads.
      - medium
-     - Fixed. The window holds the ready only for a notice on its own line,
-       and in strict mode each thread has its own atomic sequencer on fixed
-       slots of an eight-slot frame (finding B-3).
+     - Fixed for threads that keep to their own lines. The window holds the
+       ready only for a notice on its own line, and in strict mode each
+       thread has its own atomic sequencer on fixed slots of an eight-slot
+       frame (finding B-3). A line that both threads use still couples them
+       and can livelock (finding E-1).
      - Atomics unit testbench, strict phase: each held pick exactly one
        cycle after the thread's start slot whenever the thread may start,
        whatever the other thread does. ``strict_trace`` with atomics on both
@@ -651,3 +655,54 @@ re-timed release and fill paths, with the findings C-1 to C-14.
      - Fixed in the design notes. The keep ends with the register update of
        the second half's transfer, so the entry is never granted in that cycle.
      - ``split_store_one_write``. Assertion ``a_open_not_granted`` in the CSB.
+   * - E-1
+     - Strict mode. AMO streams of both threads on one line livelock. Each
+       thread's ownership fill moves the line out of the other thread's ways
+       inside that thread's window, so every write is answered not writable
+       and the reads that follow miss or meet the other window.
+     - high
+     - Not fixed. The window retry keeps the windows apart but not the line
+       in the reader's ways. The proposed claim of the line from the first
+       read to the completion, with the other thread's reads and miss
+       requests for that line held back, needs the miss table to hold
+       requests by line. A version that held only the other thread's atomic
+       reads hung the atomics unit testbench's strict phase and was withdrawn.
+     - Known issue ``strict-atomics-shared-line``. No test yet.
+   * - E-2
+     - Strict mode. An AMO that releases a lock never completes while the
+       other thread spins on the lock word with loads, whose read fills move
+       the line away before each write. This predates the per-thread
+       sequencers.
+     - high
+     - Not fixed, as E-1.
+     - Known issue ``strict-atomics-shared-line``. No test yet.
+   * - E-3
+     - An SC can read several times, and the text named one read for its
+       outcome and did not say when the SC's own clear takes effect.
+     - low
+     - Fixed in the interface. Every read of the SC checks the reservation,
+       a hit clears it, and an SC whose write is refused fails on its next
+       read.
+     - Atomics unit testbench: each SC outcome against the reservation
+       model, with busy answers, misses and refused writes.
+   * - E-4
+     - The atomics verification notes predated the per-thread sequencers.
+     - medium
+     - Fixed in part. The design notes describe the strict-mode checks of
+       the unit testbench, and the verification notes list the runs on the
+       new RTL. The shared-line cases of E-1 and E-2 have no test.
+     - Verification notes, SC outcomes and per-thread strict atomics.
+   * - E-5
+     - The interface's table of meeting requests has no rows for the
+       meetings of the two threads' atomics on one line.
+     - low
+     - Not fixed. The Atomics section of the interface gives the window
+       retry and the coupling through ownership fills.
+     - None.
+   * - E-6
+     - Slot 0 of the eight-slot frame was defined in three ways.
+     - low
+     - Fixed in the interface. Slot 0 is the first cycle in which
+       ``slot_o.strict`` is high, which the RTL's frame count follows.
+     - Atomics unit testbench, which numbers the slots from the first strict
+       cycle and checks the read, write and completion slots.

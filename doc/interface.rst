@@ -581,14 +581,20 @@ Software that switches context clears the reservation with an SC, as the
 RISC-V privileged architecture expects. A flush cannot kill an LR that has set
 the reservation, because the LR is busy from its read to its commit.
 
-An SC succeeds exactly when the thread's reservation holds the SC's line in
-the cycle after its read. It then writes its operand and returns 0. Otherwise
-it returns 1 and writes nothing. A clear wins over a set in the same cycle.
+An SC can read more than once, after a busy answer, a miss for ownership or a
+write answered not writable. Every one of its reads checks the reservation in
+the cycle after the read. If the reservation does not hold the SC's line, the
+SC fails there, returns 1 and writes nothing. If it does and the read hits,
+the check clears it, and the SC writes its operand and returns 0 once its
+write is answered done. After a busy or miss answer the reservation stays and
+the SC reads again. An SC whose write is answered not writable fails on its
+next read. A clear wins over a set in the same cycle.
 
 In shared mode the block runs one atomic access at a time and alternates
 between the threads when both offer one. In strict mode each thread's atomics
 run apart from the other thread's. An atomic of thread t reads the cache only
-in a slot n with n mod 8 equal to t (slots numbered as in Partition modes). It
+in a slot n with n mod 8 equal to t, where slot 0 is the first cycle in which
+``slot_o.strict`` is high and thread 0 owns the even slots. It
 starts four cycles before that slot when its op is at the head and the thread
 has no access in flight, and its held pick lies three cycles before the read.
 Its write goes out only in slot 4 of the frame for thread 0 and slot 7 for
@@ -597,9 +603,13 @@ write is granted (one cycle in shared mode), so a thread's atomics complete
 only in its own slots.
 A read whose line lies in the other thread's open window is made again in the
 thread's next read slot, so the two threads' windows never overlap on one line.
-Apart from that case, which needs a line that both threads use, a thread's
-atomics start, read, write, complete and hold notices in the same cycles
-whether or not the other thread runs atomics.
+Apart from that case and from ownership fills of the other thread on the line
+(which move it between the threads' ways), both of which need a line that
+both threads use, a thread's atomics start, read, write, complete and hold
+notices in the same cycles whether or not the other thread runs atomics. Two
+threads whose atomics or loads use one line in strict mode can keep taking it
+from each other, so an atomic on that line is not bound to complete (see the
+known issues).
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then
