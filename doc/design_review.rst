@@ -667,7 +667,21 @@ that keeps reservations over flushes, with the findings E-1 to E-6.
        requests for that line held back, needs the miss table to hold
        requests by line. A version that held only the other thread's atomic
        reads hung the atomics unit testbench's strict phase and was withdrawn.
-     - Known issue ``strict-atomics-shared-line``. No test yet.
+       A second version held the other thread's atomic ownership request for
+       the line from the atomic's read until its write answer, the claim
+       ending with a read answered busy or miss. It passed the
+       atomics unit testbench at every seed of the unit list, but a
+       top-level run of both threads' AMO streams on one line, with ownership
+       fills four cycles after the request, failed in the same cycle
+       with and without it, and was withdrawn. In that run no read ever hits.
+       A thread's fill lands in slot 6 and its retried read waits for slot 0
+       of the frame after next, 10 cycles later. The other thread misses in
+       slot 1, and its request and fill move the line back in slot 7, one
+       cycle before that read. A claim that ends at the miss answer
+       therefore never covers the ownership wait. The claim must last from
+       the first read, hit or miss, through the ownership wait to the write
+       answer, as proposed above.
+     - Known issue ``strict-atomics-shared-line``. No test in the list.
    * - E-2
      - Strict mode. An AMO that releases a lock never completes while the
        other thread spins on the lock word with loads, whose read fills move
@@ -696,9 +710,11 @@ that keeps reservations over flushes, with the findings E-1 to E-6.
      - The interface's table of meeting requests has no rows for the
        meetings of the two threads' atomics on one line.
      - low
-     - Not fixed. The Atomics section of the interface gives the window
-       retry and the coupling through ownership fills.
-     - None.
+     - Fixed in the interface. The table has rows for both threads' atomic
+       reads of one line in one frame, an atomic's window beside the other
+       thread's miss request or fill for its line, and a write answered done
+       beside the other thread's reservation.
+     - Reading of the interface.
    * - E-6
      - Slot 0 of the eight-slot frame was defined in three ways.
      - low

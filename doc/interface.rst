@@ -766,6 +766,17 @@ outcome.
    * - An SC and an invalidation of its reserved line accepted before the SC's
        read
      - The SC fails and writes nothing.
+   * - Strict mode, atomic reads of both threads on one line in one frame
+     - Thread 0's read in slot 0 comes first. Thread 1's read in slot 1
+       meets thread 0's window and is made again in its next frame.
+   * - Strict mode, an atomic's window and a miss request or fill of the
+       other thread for the same line
+     - Not held. The fill can move the line out of the atomic's ways, and
+       the atomic's write is then answered not writable and made again. An
+       atomic on such a line is not bound to complete (see Atomics).
+   * - An atomic's write answered done and the other thread's reservation on
+       that line
+     - The reservation is cleared.
    * - Both threads requesting the write port
      - Shared mode: the thread not granted last time wins. Strict mode: the
        owner of the cycle's slot.
