@@ -22,6 +22,9 @@ reading covered the fixes of those findings together with the strict-mode
 invalidation port and cache rules, the one-write split store and the
 re-timed release and fill paths, with the findings C-1 to C-14. A fifth
 reading covered the head-load hold, with the findings D-1 to D-9.
+A sixth
+reading covered the per-thread strict-mode atomics and the reservation rule
+that keeps reservations over flushes, with the findings E-1 to E-6.
 
 .. list-table::
    :header-rows: 1
@@ -350,11 +353,17 @@ reading covered the head-load hold, with the findings D-1 to D-9.
        not start inside the other's read-write window, and the window's hold
        of the invalidation ready for every line, couple the threads.
      - medium
-     - Partly fixed. The window holds the ready only for a notice on its own
-       line. The atomics unit still serializes the atomics of both threads
-       (finding B-3).
-     - Known issue ``strict-atomics``. ``strict_trace`` run 2 shows no
-       difference, but its thread 1 runs no atomics and sees one notice.
+     - Fixed for threads that keep to their own lines. The window holds the
+       ready only for a notice on its own line, and in strict mode each
+       thread has its own atomic sequencer on fixed slots of an eight-slot
+       frame (finding B-3). A line that both threads use still couples them
+       and can livelock (finding E-1).
+     - Atomics unit testbench, strict phase: each held pick exactly one
+       cycle after the thread's start slot whenever the thread may start,
+       whatever the other thread does. ``strict_trace`` with atomics on both
+       threads (``+atomic_kind +mix_atomic=250``, seed 112, outside the list):
+       no difference in the three runs whose thread 1 program starts at the
+       same frame slot as alone. Notices were not part of that run.
    * - A-14
      - A load committed in c-1 and still held in c, when a notice arrives in
        c, is marked and named in c+1 instead of a younger marked load, which
@@ -433,13 +442,18 @@ reading covered the head-load hold, with the findings D-1 to D-9.
        holds the invalidation ready for every line, so thread 0's atomics move
        thread 1's atomic starts and notices (as A-13).
      - medium
-     - Partly fixed. The ready is held only for a notice on the window's
-       line. One sequencer per thread in strict mode is not built, so one
-       thread's atomic still waits for the other's.
-     - Known issue ``strict-atomics``. Atomics unit testbench: the hold
-       checked exactly in every cycle, with notices on other lines taken
-       inside windows. ``strict_trace`` run 2 (thread 0 runs atomics) has
-       thread 1 without atomics or notices, so it does not show the case.
+     - Fixed. The ready is held only for a notice on the window's line. In
+       strict mode each thread has its own sequencer. Thread t reads in slot
+       t of an eight-slot frame, writes in slot 4 or 7 and completes in its
+       own slots, so the threads never meet at a port. A read of a line in the
+       other thread's window is made again, which couples the threads only
+       through a line that both use.
+     - Atomics unit testbench seeds 1 to 16: start, read, write and
+       completion slots, the window output and the hold checked exactly in
+       every cycle, with both sequencers busy at once and reads of a line in
+       the other thread's window. Top-level ``strict_*``, ``snoop_*`` and
+       atomics runs pass. ``strict_trace`` with atomics on both threads: see
+       A-13.
    * - B-4
      - Shared mode. The atomic's held pick cycle takes both pipes from the
        other thread, and an ownership-miss AMO stream with 1-cycle fills holds
@@ -456,16 +470,16 @@ reading covered the head-load hold, with the findings D-1 to D-9.
        of a load younger than an SC makes the SC fail where the
        instruction-set simulator succeeds, and a loop can fail every time.
      - high
-     - Fixed. A flush clears the reservation only when it leaves no older op
-       of the thread uncommitted, which the unit reads from the next cycle's
-       ROB head. A replay or mispredict keeps it.
-     - Atomics unit testbench: directed trap, replay with an older op left
-       and interrupt in the LR's commit cycle, and random flushes of both
-       kinds checked against the reservation model.
-       ``b5_flush_keeps_reservation`` (a violation replay and a flush of the
-       SC between a committed LR and its SC, which must succeed),
-       ``b5_flush_clears_reservation`` (flushes that kill the LR and an
-       interrupt at the head, after which the SC must fail).
+     - Fixed. No flush clears the reservation. A first fix cleared it when
+       the next cycle's ROB head showed no older op left, which a replay or
+       mispredict right behind a committed LR also shows, so an SC still
+       failed in ``atomic_replay`` 1 and ``iss_replay`` 2 (``lrsc``).
+     - ``atomic_replay`` 1, ``iss_replay`` 2 (``lrsc``),
+       ``b5_flush_keeps_reservation``, ``b5_flush_clears_reservation``
+       (interrupt rounds now expect success), ``atomic_lrsc``. Atomics unit
+       testbench: directed trap, replay with an older op left and interrupt
+       in the LR's commit cycle, and random flushes with and without an
+       older op left, each SC checked against the reservation model.
    * - B-6
      - A split load whose first half misses in the TLB (and would fault) and
        whose second half faults is written back at once with the second
@@ -772,3 +786,70 @@ reading covered the head-load hold, with the findings D-1 to D-9.
      - Fixed in the specification. The cache must not derive ``fill_valid_i``
        or ``fill_mshr_i`` from ``inval_ready_o`` of the same cycle.
      - The testbench's cache decides its fill before it samples ready.
+   * - E-1
+     - Strict mode. AMO streams of both threads on one line livelock. Each
+       thread's ownership fill moves the line out of the other thread's ways
+       inside that thread's window, so every write is answered not writable
+       and the reads that follow miss or meet the other window.
+     - high
+     - Not fixed. The window retry keeps the windows apart but not the line
+       in the reader's ways. The proposed claim of the line from the first
+       read to the completion, with the other thread's reads and miss
+       requests for that line held back, needs the miss table to hold
+       requests by line. A version that held only the other thread's atomic
+       reads hung the atomics unit testbench's strict phase and was withdrawn.
+       A second version held the other thread's atomic ownership request for
+       the line from the atomic's read until its write answer, the claim
+       ending with a read answered busy or miss. It passed the
+       atomics unit testbench at every seed of the unit list, but a
+       top-level run of both threads' AMO streams on one line, with ownership
+       fills four cycles after the request, failed in the same cycle
+       with and without it, and was withdrawn. In that run no read ever hits.
+       A thread's fill lands in slot 6 and its retried read waits for slot 0
+       of the frame after next, 10 cycles later. The other thread misses in
+       slot 1, and its request and fill move the line back in slot 7, one
+       cycle before that read. A claim that ends at the miss answer
+       therefore never covers the ownership wait. The claim must last from
+       the first read, hit or miss, through the ownership wait to the write
+       answer, as proposed above.
+     - Known issue ``strict-atomics-shared-line``. No test in the list.
+   * - E-2
+     - Strict mode. An AMO that releases a lock never completes while the
+       other thread spins on the lock word with loads, whose read fills move
+       the line away before each write. This predates the per-thread
+       sequencers.
+     - high
+     - Not fixed, as E-1.
+     - Known issue ``strict-atomics-shared-line``. No test yet.
+   * - E-3
+     - An SC can read several times, and the text named one read for its
+       outcome and did not say when the SC's own clear takes effect.
+     - low
+     - Fixed in the interface. Every read of the SC checks the reservation,
+       a hit clears it, and an SC whose write is refused fails on its next
+       read.
+     - Atomics unit testbench: each SC outcome against the reservation
+       model, with busy answers, misses and refused writes.
+   * - E-4
+     - The atomics verification notes predated the per-thread sequencers.
+     - medium
+     - Fixed in part. The design notes describe the strict-mode checks of
+       the unit testbench, and the verification notes list the runs on the
+       new RTL. The shared-line cases of E-1 and E-2 have no test.
+     - Verification notes, SC outcomes and per-thread strict atomics.
+   * - E-5
+     - The interface's table of meeting requests has no rows for the
+       meetings of the two threads' atomics on one line.
+     - low
+     - Fixed in the interface. The table has rows for both threads' atomic
+       reads of one line in one frame, an atomic's window beside the other
+       thread's miss request or fill for its line, and a write answered done
+       beside the other thread's reservation.
+     - Reading of the interface.
+   * - E-6
+     - Slot 0 of the eight-slot frame was defined in three ways.
+     - low
+     - Fixed in the interface. Slot 0 is the first cycle in which
+       ``slot_o.strict`` is high, which the RTL's frame count follows.
+     - Atomics unit testbench, which numbers the slots from the first strict
+       cycle and checks the read, write and completion slots.

@@ -339,10 +339,11 @@ other lines are accepted during the CSB's hold. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
 that waits on an ownership fill holds ready low for a notice of its line from
 the cycle of that fill done until it has presented its retried read, and when both threads' atomics
-wait on one fill, until both have. With no other atomic in the block the read
-comes 3 cycles after the fill in shared mode and 4 in strict mode. When the
-other thread's atomic holds the block, the read waits until that atomic has
-finished, so this hold is not bound to 4 cycles. ``atomic_busy_o`` of the
+wait on one fill, until both have. In shared mode the read comes 3 cycles
+after the fill when no other atomic is in the block, and otherwise waits until
+that atomic has finished, so this hold is not bound to 4 cycles. In strict
+mode the read comes 4 to 11 cycles after the fill, in the thread's next read
+slot (see Atomics), whatever the other thread does. ``atomic_busy_o`` of the
 waiting thread is high over the hold.
 
 A head load that waits on a fill holds ready low for a notice of its line, and
@@ -608,19 +609,46 @@ it on its line, and these clear it:
 * an SC of the thread, whether it succeeds or fails,
 * a notice accepted on the line, or a write of the other thread to the line
   answered done,
-* a flush that leaves no op of the thread older than the flushed ID
-  uncommitted, which is the case for a trap or an interrupt at the ROB head,
-  also one taken in the cycle of the head's commit, and for a flush of the LR
-  itself,
 * a mode switch, in the cycle the new mode takes effect, for both threads,
   because the cache may drop lines at the switch without a notice.
 
-A flush that leaves an older op of the thread uncommitted, such as the replay
-of a load younger than the LR or a mispredict, keeps the reservation. The block
-sees this from ``rob_head_valid_i`` and ``rob_head_i`` in the cycle after the
-flush. An SC succeeds only when the thread's reservation holds the SC's line at
-its read. It then writes its operand and returns 0. Otherwise it returns 1 and
-writes nothing. A clear wins over a set in the same cycle.
+No flush clears a reservation. A trap, an interrupt, a replay and a mispredict
+all leave it as it was, also when the flushed ops are the only uncommitted ops
+of the thread. The flush port does not tell a trap from a replay, and a replay
+that cleared the reservation could make an LR/SC loop fail on every pass.
+Software that switches context clears the reservation with an SC, as the
+RISC-V privileged architecture expects. A flush cannot kill an LR that has set
+the reservation, because the LR is busy from its read to its commit.
+
+An SC can read more than once, after a busy answer, a miss for ownership or a
+write answered not writable. Every one of its reads checks the reservation in
+the cycle after the read. If the reservation does not hold the SC's line, the
+SC fails there, returns 1 and writes nothing. If it does and the read hits,
+the check clears it, and the SC writes its operand and returns 0 once its
+write is answered done. After a busy or miss answer the reservation stays and
+the SC reads again. An SC whose write is answered not writable fails on its
+next read. A clear wins over a set in the same cycle.
+
+In shared mode the block runs one atomic access at a time and alternates
+between the threads when both offer one. In strict mode each thread's atomics
+run apart from the other thread's. An atomic of thread t reads the cache only
+in a slot n with n mod 8 equal to t, where slot 0 is the first cycle in which
+``slot_o.strict`` is high and thread 0 owns the even slots. It
+starts four cycles before that slot when its op is at the head and the thread
+has no access in flight, and its held pick lies three cycles before the read.
+Its write goes out only in slot 4 of the frame for thread 0 and slot 7 for
+thread 1 (n mod 8). An AMO or a successful SC completes two cycles after its
+write is granted (one cycle in shared mode), so a thread's atomics complete
+only in its own slots.
+A read whose line lies in the other thread's open window is made again in the
+thread's next read slot, so the two threads' windows never overlap on one line.
+Apart from that case and from ownership fills of the other thread on the line
+(which move it between the threads' ways), both of which need a line that
+both threads use, a thread's atomics start, read, write, complete and hold
+notices in the same cycles whether or not the other thread runs atomics. Two
+threads whose atomics or loads use one line in strict mode can keep taking it
+from each other, so an atomic on that line is not bound to complete (see the
+known issues).
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then
@@ -777,6 +805,17 @@ outcome.
    * - An SC and an invalidation of its reserved line accepted before the SC's
        read
      - The SC fails and writes nothing.
+   * - Strict mode, atomic reads of both threads on one line in one frame
+     - Thread 0's read in slot 0 comes first. Thread 1's read in slot 1
+       meets thread 0's window and is made again in its next frame.
+   * - Strict mode, an atomic's window and a miss request or fill of the
+       other thread for the same line
+     - Not held. The fill can move the line out of the atomic's ways, and
+       the atomic's write is then answered not writable and made again. An
+       atomic on such a line is not bound to complete (see Atomics).
+   * - An atomic's write answered done and the other thread's reservation on
+       that line
+     - The reservation is cleared.
    * - Both threads requesting the write port
      - Shared mode: the thread not granted last time wins. Strict mode: the
        owner of the cycle's slot.
@@ -896,7 +935,8 @@ A pick is seen as the load's TLB request on its pipe in the next cycle.
 In strict mode each cycle belongs to one thread: even slots to thread 0 and odd
 slots to thread 1, counted from the cycle after the mode took effect. Every TLB
 request, cache read, cache write and miss request of a cycle belongs to that
-cycle's owner, the accesses of atomics included. The pickers of all three pipes
+cycle's owner, the accesses of atomics included. An atomic reads the cache only
+in every fourth slot of its thread (see Atomics). The pickers of all three pipes
 pick in the cycle before a slot of the picked thread, so that the TLB request
 (P1 of a load, S1 of a store) falls in that slot. A load holds its TLB answer for
 one cycle and reads the cache two cycles after its TLB request, again in its
