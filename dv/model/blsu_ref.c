@@ -44,7 +44,8 @@ typedef struct {
   int space;
   int64_t order;
   int reserved;
-  uint64_t reserved_pa;
+  uint64_t reserved_line;
+  int sc_rule;
 } hart_t;
 
 static page_map_t maps[MAX_HARTS];
@@ -356,12 +357,17 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
       case BLSU_REF_LR:
         *value = extend(read_value(space, physical, bytes), bytes, 1);
         harts[hart].reserved = 1;
-        harts[hart].reserved_pa = physical;
+        harts[hart].reserved_line = physical >> 6;
         break;
       case BLSU_REF_SC:
-        /* Success depends on timing the model cannot see, so the design's answer
-           decides whether memory changes; the expected value is the sequential one. */
-        *value = (harts[hart].reserved && harts[hart].reserved_pa == physical) ? 0 : 1;
+        /* Notices, the other thread's writes and flushes clear a reservation at
+           cycles the model does not see, so the testbench's rule decides the
+           outcome. Memory follows the design's answer, and a wrong answer shows as
+           a value that differs from the expected one. */
+        if (harts[hart].sc_rule == BLSU_REF_SC_SUCCEEDS) *value = 0;
+        else if (harts[hart].sc_rule == BLSU_REF_SC_FAILS) *value = 1;
+        else if (harts[hart].sc_rule == BLSU_REF_SC_OPEN) *value = observed;
+        else *value = (harts[hart].reserved && harts[hart].reserved_line == physical >> 6) ? 0 : 1;
         if (observed == 0) write_value(space, physical, bytes, store_data);
         harts[hart].reserved = 0;
         break;
@@ -399,8 +405,14 @@ int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign
   record->observed = observed;
   record->expected = *value;
   record->cause = cause;
+  record->sc_rule = op == BLSU_REF_SC ? harts[hart].sc_rule : BLSU_REF_SC_NO_RULE;
+  if (op == BLSU_REF_SC) harts[hart].sc_rule = BLSU_REF_SC_NO_RULE;
   epoch->op_end = op_record_count;
   return cause;
+}
+
+void blsu_ref_sc_rule(int hart, int rule) {
+  if (hart >= 0 && hart < MAX_HARTS) harts[hart].sc_rule = rule;
 }
 
 /* RECORDS */

@@ -53,6 +53,14 @@ enum {
 #define BLSU_REF_FUNC_RL 0x20
 #define BLSU_REF_FUNC_AQ 0x40
 
+/* SC outcome that the reservation rule of the specification demands */
+enum {
+  BLSU_REF_SC_NO_RULE = 0,
+  BLSU_REF_SC_SUCCEEDS = 1,
+  BLSU_REF_SC_FAILS = 2,
+  BLSU_REF_SC_OPEN = 3      /* a case the rule leaves open, either outcome */
+};
+
 typedef struct {
   int hart;
   int space;
@@ -71,6 +79,7 @@ typedef struct {
   uint64_t observed;      /* value returned by the design */
   uint64_t expected;      /* sequential value */
   int cause;
+  int sc_rule;            /* SC only, BLSU_REF_SC_NO_RULE unless the testbench gave one */
 } blsu_ref_op_t;
 
 typedef struct {
@@ -111,6 +120,10 @@ void blsu_ref_split_mode(int split_crossing);
 int blsu_ref_execute(int hart, int op, int func, uint64_t va, int size, int sign,
                      uint64_t store_data, int fence_pred, int fence_succ, uint64_t observed,
                      uint64_t *value, uint64_t *tval, uint64_t *pa);
+
+/* Outcome for the hart's next SC, judged by the testbench from the timing of its
+   reservation. Without one the SC follows the model's own LR since the last SC. */
+void blsu_ref_sc_rule(int hart, int rule);
 
 /* RECORDS */
 void blsu_ref_cache_write(int hart, uint64_t line, uint64_t mask, const uint32_t *data);

@@ -924,6 +924,13 @@ static void order_hart(checker_t *c, int hart) {
       continue;
     }
 
+    /* SC outcome against the reservation rule */
+    if (op->op == BLSU_REF_SC && ((op->sc_rule == BLSU_REF_SC_SUCCEEDS && op->observed != 0) ||
+                                  (op->sc_rule == BLSU_REF_SC_FAILS && op->observed == 0))) {
+      violation(c, op->observed ? "SC failed while its reservation held" : "SC succeeded after its reservation was cleared");
+      report_op(c, "sc: ", index);
+    }
+
     /* LR and SC pairs */
     if (op->op == BLSU_REF_SC) {
       int lr = open_lr;
@@ -1306,11 +1313,11 @@ int blsu_rvwmo_write_log(const char *path) {
     }
     for (index = range->op_begin; index < range->op_end; index++) {
       const blsu_ref_op_t *op = blsu_ref_op_record(index);
-      fprintf(file, "op %d %d %lld %lld %d %d %d %d %d %d %llx %llx %llx %llx %llx %llx %d\n", op->hart, op->space,
+      fprintf(file, "op %d %d %lld %lld %d %d %d %d %d %d %llx %llx %llx %llx %llx %llx %d %d\n", op->hart, op->space,
               (long long)op->order, (long long)op->cycle, op->op, op->func, op->size, op->sign, op->fence_pred,
               op->fence_succ, (unsigned long long)op->va, (unsigned long long)op->pa, (unsigned long long)op->pa_high,
               (unsigned long long)op->store_data, (unsigned long long)op->observed, (unsigned long long)op->expected,
-              op->cause);
+              op->cause, op->sc_rule);
     }
     for (index = range->write_begin; index < range->write_end; index++) {
       const blsu_ref_write_t *write = blsu_ref_write_record(index);
@@ -1349,10 +1356,13 @@ static int read_op_record(const char *text, blsu_ref_op_t *op) {
   long long order;
   long long cycle;
   unsigned long long field[6];
-  if (sscanf(text, "op %d %d %lld %lld %d %d %d %d %d %d %llx %llx %llx %llx %llx %llx %d", &op->hart, &op->space,
-             &order, &cycle, &op->op, &op->func, &op->size, &op->sign, &op->fence_pred, &op->fence_succ, &field[0],
-             &field[1], &field[2], &field[3], &field[4], &field[5], &op->cause) != 17)
-    return -1;
+  int fields;
+  /* logs written before the SC rule field have 17 fields */
+  op->sc_rule = BLSU_REF_SC_NO_RULE;
+  fields = sscanf(text, "op %d %d %lld %lld %d %d %d %d %d %d %llx %llx %llx %llx %llx %llx %d %d", &op->hart, &op->space,
+                  &order, &cycle, &op->op, &op->func, &op->size, &op->sign, &op->fence_pred, &op->fence_succ, &field[0],
+                  &field[1], &field[2], &field[3], &field[4], &field[5], &op->cause, &op->sc_rule);
+  if (fields != 17 && fields != 18) return -1;
   op->order = order;
   op->cycle = cycle;
   op->va = field[0];

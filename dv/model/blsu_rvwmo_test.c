@@ -553,6 +553,33 @@ int main(int argc, char **argv) {
   perform(0, X, 1);
   expect("sc succeeds with no lr", ILLEGAL);
 
+  /* SC outcome against the reservation rule the testbench gives */
+  begin();
+  lr(0, X, 0);
+  sc(0, X, 1, 0);
+  ops[op_count - 1].sc_rule = BLSU_REF_SC_SUCCEEDS;
+  expect("sc fails while its reservation held", ILLEGAL);
+
+  begin();
+  lr(0, X, 0);
+  sc(0, X, 1, 1);
+  ops[op_count - 1].sc_rule = BLSU_REF_SC_FAILS;
+  perform(0, X, 1);
+  expect("sc succeeds after its reservation was cleared", ILLEGAL);
+
+  begin();
+  lr(0, X, 0);
+  sc(0, X, 1, 0);
+  ops[op_count - 1].sc_rule = BLSU_REF_SC_OPEN;
+  expect("sc fails where the rule leaves the outcome open", LEGAL);
+
+  begin();
+  lr(0, X, 0);
+  sc(0, X, 1, 1);
+  ops[op_count - 1].sc_rule = BLSU_REF_SC_SUCCEEDS;
+  perform(0, X, 1);
+  expect("sc succeeds while its reservation held", LEGAL);
+
   /* AMO */
   begin();
   amo(0, X, AMO_ADD, 1, 0);
