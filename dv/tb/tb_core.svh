@@ -50,6 +50,22 @@ typedef struct {
   exc_cause_e      cause;
 } tb_done_t;
 
+// An LR's hitting read, or a clear of the thread's reservation.
+typedef struct {
+  longint          cycle;
+  bit              set;
+  longint unsigned line;
+  bit              by_write;  // the other thread's write, answered done in this cycle
+  bit              sure;  // a need-writable read, which only the LR makes
+  tb_flight        lr;  // the LR at the head when the read was made
+} tb_reservation_event_t;
+
+// SC outcomes, the codes of the model
+localparam int ScNoRule = 0;
+localparam int ScSucceeds = 1;
+localparam int ScFails = 2;
+localparam int ScOpen = 3;
+
 // One thread of the core: its program, ROB and counts since the last reset.
 class tb_thread;
   int id;
@@ -140,6 +156,9 @@ class tb_core;
   tb_tlb tlb;  // page maps, to find the word of an atomic
   longint lr_line[NumThreads];  // PA line of the thread's last committed LR, -1 once an SC follows
   int atomic_commits;
+  tb_reservation_event_t reservation_log[NumThreads][$];  // since the thread's last SC or flush of all
+  int sc_judged;
+  int sc_open;  // SCs whose outcome the rule leaves open
 
   // port values
   logic [NumThreads-1:0][LanesPerThread-1:0] dispatch_valid;
@@ -271,9 +290,11 @@ class tb_core;
     int count;
     int limit;
     bit flushed;
+    bit flush_oldest;  // no op older than the flushed one is left uncommitted
     bit commit_first;
 
     flush_from = -1;
+    flush_oldest = 0;
     commit_first = 0;
     restart = -1;
     replay_from = -1;
@@ -329,6 +350,7 @@ class tb_core;
         flush_rob_id[thread.id] = thread.tail_id;
         thread.flushes++;
         flushed = 1;
+        flush_oldest = 1;
       end
     end else if (flush_from != 0 && thread.flush_cycle == cycle) begin
       thread.directed_flushes++;
@@ -344,6 +366,7 @@ class tb_core;
         flush_rob_id[thread.id] = thread.tail_id;
         thread.flushes++;
         flushed = 1;
+        flush_oldest = thread.rob.size() == 0;
       end
     end else if (flush_from < 0 && thread.rob.size() > 0) begin
       if (rng.chance(knobs.flush_interrupt)) flush_from = 0;
@@ -381,10 +404,13 @@ class tb_core;
       thread.hold_met_cycle = -1;
       thread.flushes++;
       flushed = 1;
+      flush_oldest = 1;
     end else if (flush_from >= 0) begin
+      flush_oldest = flush_from - count == 0;
       apply_flush(thread, flush_from - count, restart);
       flushed = 1;
     end
+    if (flushed && flush_oldest && thread.alu_head_until <= cycle) reservation_clear_all(thread.id);
 
     if (!flushed) dispatch(thread, credit);
     else if (rng.chance(knobs.flush_dispatch)) refused_dispatch(thread, credit);
@@ -414,10 +440,16 @@ class tb_core;
     longint unsigned tval;
     longint unsigned pa;
     int cause;
+    int sc_rule;
+    string sc_reason;
 
     commit_valid[thread.id][lane] = 1;
     commit_tag[thread.id][lane] = flight.tag;
     if (verbose > 0) note($sformatf("commit lane %0d %0s", lane, flight.text()));
+    if (flight.op.op == OpSc) begin
+      sc_rule = judge_sc(thread.id, flight, sc_reason);
+      blsu_ref_sc_rule(thread.hart, sc_rule);
+    end
     cause = execute(thread, flight, value, tval, pa);
     if (cause != 0) begin
       fail($sformatf("%0s completed without an exception; the model expects cause %0d tval %h",
@@ -446,6 +478,9 @@ class tb_core;
       end
     end else if (is_atomic_op(flight.op.op)) begin
       flight.pa = pa;
+      if (flight.op.op == OpSc && flight.value != value) begin
+        fail($sformatf("%0s returned %0d where %0s", flight.text(), flight.value, sc_reason));
+      end
       commit_atomic(flight, value);
     end
     flight.commit_cycle = cycle;
@@ -454,10 +489,9 @@ class tb_core;
     last_progress = cycle;
   endfunction
 
-  // The sequential value decides an AMO or LR. An SC may fail where the
-  // model's reservation holds, because the model cannot see invalidations.
-  // Its reservation set may be wider than the LR's bytes, so a success needs
-  // only an LR of the same line since the thread's last SC.
+  // The sequential value decides an AMO or LR. The outcome of an SC comes from
+  // the reservation rule (judge_sc), and a success needs at least an LR of the
+  // same line since the thread's last SC.
   function void commit_atomic(tb_flight flight, longint unsigned expected);
     bit checked;
     checked = check_values && !unchecked_words.exists(flight.pa >> WordOffW);
@@ -1116,6 +1150,140 @@ class tb_core;
     atomic_checks.delete();
   endfunction
 
+  // LR RESERVATION
+  // Each thread's reservation follows the rule of the specification: an LR that
+  // hits sets it on its line at its read, and a notice accepted on the line, the
+  // other thread's write to the line answered done, a flush that leaves no older
+  // op uncommitted, a mode switch and the thread's SC clear it, a clear winning
+  // over a set of the same cycle. A read that hits on the word of an LR at the
+  // ROB head is taken as the LR's read. A plain read can also be a younger
+  // load's, so it is kept as a candidate unless a need-writable read of the LR
+  // hits as well.
+  function void reservation_read(int thread, longint unsigned pa, bit need_writable, longint read_cycle);
+    tb_flight head;
+    tb_reservation_event_t event_item;
+    if (threads[thread].rob.size() == 0) return;
+    head = threads[thread].rob[0];
+    if (head.op.op != OpLr || head.done_cycle >= 0) return;
+    if ((pa_of(thread, head.op.va) >> WordOffW) != (pa >> WordOffW)) return;
+    event_item.cycle = read_cycle;
+    event_item.set = 1;
+    event_item.line = pa >> LineOffW;
+    event_item.by_write = 0;
+    event_item.sure = need_writable;
+    event_item.lr = head;
+    reservation_log[thread].push_back(event_item);
+  endfunction
+
+  // Only clears of the line of an LR that has read or is still to read can matter.
+  // A write's clear is logged a cycle ahead, before the read of that cycle.
+  function void reservation_clear(int thread, longint at, longint unsigned line, bit by_write);
+    tb_reservation_event_t event_item;
+    bit relevant;
+    relevant = 0;
+    foreach (reservation_log[thread][index]) begin
+      if (reservation_log[thread][index].set && reservation_log[thread][index].line == line) relevant = 1;
+    end
+    if (threads[thread].rob.size() > 0 && threads[thread].rob[0].op.op == OpLr &&
+        (pa_of(thread, threads[thread].rob[0].op.va) >> LineOffW) == line) relevant = 1;
+    if (!relevant) return;
+    event_item.cycle = at;
+    event_item.set = 0;
+    event_item.line = line;
+    event_item.by_write = by_write;
+    event_item.sure = 0;
+    event_item.lr = null;
+    reservation_log[thread].push_back(event_item);
+  endfunction
+
+  function void reservation_clear_all(int thread);
+    reservation_log[thread].delete();
+  endfunction
+
+  // The outcome of an SC that read at its last cache read (or completed without
+  // one). The candidates of the latest LR read before it each give an outcome,
+  // and the SC's is open only when they disagree, or when the other thread's
+  // write was answered done in the cycle of the LR's read, which the rule does
+  // not place before or after the set.
+  function int judge_sc(int thread, tb_flight sc, output string reason);
+    tb_reservation_event_t log_items[$];
+    longint read_at;
+    longint unsigned line;
+    tb_flight lr;
+    int holds;
+    int cleared;
+    int open;
+    bit sure;
+    string why;
+    log_items = reservation_log[thread];
+    reservation_log[thread].delete();
+    sc_judged++;
+    read_at = sc.last_read >= 0 ? sc.last_read : cycle;
+    line = pa_of(thread, sc.op.va) >> LineOffW;
+    lr = null;
+    foreach (log_items[index]) begin
+      if (log_items[index].set && log_items[index].cycle < read_at) lr = log_items[index].lr;
+    end
+    if (lr == null || lr.done_cycle < 0 || lr.cause != ExcNone) begin
+      reason = $sformatf("no LR has read since the thread's last SC or its last flush of every uncommitted op, so the SC reading in cycle %0d must fail",
+                         read_at);
+      return ScFails;
+    end
+
+    // each candidate read of the LR
+    holds = 0;
+    cleared = 0;
+    open = 0;
+    why = "";
+    sure = 0;
+    foreach (log_items[index]) begin
+      if (log_items[index].set && log_items[index].lr == lr && log_items[index].cycle < read_at && log_items[index].sure) sure = 1;
+    end
+    foreach (log_items[index]) begin
+      bit clear_found;
+      bit clear_open;
+      if (!log_items[index].set || log_items[index].lr != lr || log_items[index].cycle >= read_at) continue;
+      if (sure && !log_items[index].sure) continue;
+      if (log_items[index].line != line) begin
+        cleared++;
+        why = $sformatf("the reservation of %0s is on line %h, not the SC's line", lr.text(),
+                        log_items[index].line << LineOffW);
+        continue;
+      end
+      clear_found = 0;
+      clear_open = 0;
+      foreach (log_items[later]) begin
+        if (log_items[later].set || log_items[later].line != line) continue;
+        if (log_items[later].cycle < log_items[index].cycle || log_items[later].cycle > read_at) continue;
+        if (log_items[later].cycle == log_items[index].cycle && log_items[later].by_write) begin
+          clear_open = 1;
+        end else if (!clear_found) begin
+          clear_found = 1;
+          why = $sformatf("%0s in cycle %0d cleared the reservation that %0s set in cycle %0d, before the SC's read in cycle %0d",
+                          log_items[later].by_write ? "the other thread's write answered done" : "a notice accepted",
+                          log_items[later].cycle, lr.text(), log_items[index].cycle, read_at);
+        end
+      end
+      if (clear_found) cleared++;
+      else if (clear_open) open++;
+      else holds++;
+    end
+
+    if (open > 0 || (holds > 0 && cleared > 0)) begin
+      sc_open++;
+      reason = "the rule leaves the outcome open";
+      note($sformatf("%0s: outcome open (%0d candidate LR reads keep the reservation, %0d clear it, %0d meet a write done in the read cycle)",
+                     sc.text(), holds, cleared, open));
+      return ScOpen;
+    end
+    if (holds > 0) begin
+      reason = $sformatf("the reservation of %0s holds at the SC's read in cycle %0d, so the SC must succeed", lr.text(), read_at);
+      return ScSucceeds;
+    end
+    reason = $sformatf("%0s, so the SC must fail", why);
+    return ScFails;
+  endfunction
+
   // RESET
   // The core is reset with the block. Each thread restarts at its oldest
   // uncommitted op. One late operand of the old state may be sent in the first
@@ -1141,6 +1309,7 @@ class tb_core;
     operands.delete();
     atomic_checks.delete();
     lr_line = '{default: -1};
+    foreach (reservation_log[thread]) reservation_log[thread].delete();
     stale_after_reset = keep;
     forget_entries();
   endfunction

@@ -223,6 +223,7 @@ class tb_l1;
   // DRIVE
   function void drive();
     if (slot.strict && !was_strict) drop_foreign_lines();
+    if (slot.strict != was_strict) for (int thread = 0; thread < NumThreads; thread++) core.reservation_clear_all(thread);
     was_strict = slot.strict;
 
     // reads of the last cycle see the state before its write and fill
@@ -252,6 +253,7 @@ class tb_l1;
           rd_resp[pipe].status = CacheHit;
           rd_resp[pipe].writable = current == LineWritable;
           rd_resp[pipe].data = copy[line][64*word+:64];
+          core.reservation_read(int'(read_req[pipe].thread), read_req[pipe].pa, read_req[pipe].need_writable, cycle - 1);
         end
       end
     end
@@ -516,6 +518,9 @@ class tb_l1;
       if (write_ok) begin
         blsu_ref_cache_write(id * NumThreads + int'(wr_req.thread), longint'(wr_req.line),
                              longint'(wr_req.mask), wr_req.data);
+        for (int thread = 0; thread < NumThreads; thread++) begin
+          if (thread != int'(wr_req.thread)) core.reservation_clear(thread, cycle + 1, wr_req.line, 1);
+        end
       end
       if (verbose > 0) note($sformatf("cache write thread %0d line %h mask %h %0s", wr_req.thread,
                                       longint'(wr_req.line) << LineOffW, wr_req.mask, write_ok ? "done" : "not writable"));
@@ -572,6 +577,7 @@ class tb_l1;
       tb_inval_log_t entry;
       inval_taken = 1;
       invalidations++;
+      for (int thread = 0; thread < NumThreads; thread++) core.reservation_clear(thread, cycle, inval.line, 0);
       if (inval.line == last_own_line && cycle - last_own_fill <= OwnershipHoldCycles && !own_retried) begin
         fail($sformatf("invalidation of line %h taken %0d cycles after its ownership fill, before the write retry",
                        longint'(inval.line) << LineOffW, cycle - last_own_fill));

@@ -25,6 +25,7 @@ package tb_pkg;
                                                                input longint unsigned old,
                                                                input longint unsigned operand,
                                                                input int bytes);
+  import "DPI-C" function void blsu_ref_sc_rule(input int hart, input int rule);
   import "DPI-C" function int blsu_rvwmo_check();
 
   // PROGRAM TRACES

@@ -2534,7 +2534,8 @@ task automatic run_test();
     "pool_borrow": test_pool_borrow();
     "reserve": test_reserve();
     "csr": test_csr();
-    "latency": test_latency();
+    "latency": if ($test$plusargs("ssit")) test_latency_ssit();
+      else test_latency();
     "throughput": test_throughput();
     "iss_replay": test_iss_replay();
     "dr3_cap_oldest": test_dr3_cap_oldest();
@@ -2548,6 +2549,7 @@ task automatic run_test();
     "mode_switch": test_mode_switch();
     "fairness": test_fairness();
     "strict_trace": test_strict_trace();
+    "storeset_flush": test_storeset_flush();
     default: begin
       bit found;
       run_speculation_test(test_name, found);

@@ -758,6 +758,7 @@ task automatic run_strict_test(string name, output bit found);
     "strict_miss_request": test_strict_coupling("refused");
     "strict_invalidation": test_strict_invalidation();
     "strict_switch_lines": test_strict_switch_lines();
+    "strict_trace_atomics": test_strict_trace_atomics();
     default: found = 0;
   endcase
 endtask

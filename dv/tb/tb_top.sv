@@ -371,6 +371,8 @@ module tb_top;
   `include "tb_tests_atomic2.svh"
   `include "tb_tests_split.svh"
   `include "tb_tests_fair.svh"
+  `include "tb_tests_strict_atomic.svh"
+  `include "tb_tests_storeset.svh"
 
   initial begin : control
     int seed;
