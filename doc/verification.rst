@@ -299,6 +299,32 @@ these records.
 After a reset of the block the model memory is reloaded from the memory model,
 because committed stores still in the CSB are lost by specification.
 
+The model cannot see notices, the other thread's writes or flushes, so the
+outcome of an SC comes from the testbench, which follows each thread's
+reservation by cycle as the Atomics section of the interface specification
+states it:
+
+* a read that hits on the word of an LR at the ROB head sets the reservation
+  on its line in the read cycle
+* a notice accepted on the line, the other thread's write to the line in the
+  cycle of its done answer, a flush that leaves no older op uncommitted, a
+  mode switch and the thread's SC clear it, and a clear wins over a set of the
+  same cycle
+* at commit an SC must return 0 when the reservation set by the latest LR read
+  before its last cache read still holds at that read, and 1 otherwise
+
+The testbench passes the outcome to the model, which records it with the SC,
+and the RVWMO checker reports an SC whose result differs from it. Two cases
+are left open, and there the testbench accepts either result and notes the SC:
+
+* a younger load of the LR's word hits while the LR is the ROB head, no
+  need-writable read of the LR hits, and a clear of the line falls between
+  two such reads, because the testbench cannot tell which plain read was the
+  LR's
+* the other thread's write to the line is answered done in the cycle of the
+  LR's read, because the specification does not say whether the LR sets its
+  reservation in its read cycle or with its hit answer
+
 RVWMO checker
 -------------
 
@@ -356,7 +382,8 @@ The checker does not cover:
   runs have none)
 * the I and O bits of FENCE, because every access is to main memory
 * the reservation set beyond the bytes an LR read and its SC wrote, and
-  whether a failed SC should have succeeded
+  whether a failed SC should have succeeded, unless the testbench gave the
+  SC's outcome
 * the final memory, which the memory comparison checks
 
 Each violation is printed as a line starting with ``RVWMO violation:``,
@@ -373,6 +400,8 @@ Entry point                                Use
 ``blsu_ref_execute(...)``                  records an op at commit, each hart in program
                                            order. ``func`` carries the AMO function in
                                            bits 4 to 0, release in bit 5, acquire in bit 6
+``blsu_ref_sc_rule(hart, rule)``           outcome of the hart's next SC: succeeds, fails,
+                                           or open (either result)
 ``blsu_ref_cache_write(hart, line, ...)``  records an effective write in the global order
                                            of the coherence point
 ``blsu_rvwmo_check()``                     checks every epoch, prints, returns the number
@@ -414,6 +443,8 @@ LR and SC with the other store after the SC, or read by the LR         legal
 failed SC after another store                                          legal
 LR and SC with another store between the LR's source and the SC        illegal
 SC without an LR                                                       illegal
+SC result other than the outcome the testbench gave                    illegal
+SC result as given, or either where the outcome is left open           legal
 AMO then another store, load of its own AMO's value                    legal
 another store between an AMO's read and write                          illegal
 MP through an AMO with release and an AMO with acquire                 illegal
@@ -584,6 +615,7 @@ fair_seq_partner       Fair-share measurement beside a sequential partner that m
 fair_lq_gaps           Fair-share measurement of a partner with idle gaps beside slow
                        misses, below
 strict_trace           Strict-mode isolation measurement, below
+strict_trace_atomics   Strict-mode isolation with atomics and notices on both threads, below
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
                        its L2 invalidation is taken in cycle c. The younger load must be named
@@ -890,6 +922,15 @@ random_speculation      The random test on both threads with a hot set of lines,
                         32 each, as in a loop. ``+predictor=0`` or ``1``. Each violation
                         counter is at least the thread's requests, the wait counter is zero
                         with the predictor off, and some violation must occur
+storeset_flush          A violation trains a store PC and a load PC into one set. Then 16
+                        rounds of a store of the set whose base comes 12 cycles late and a
+                        load of its word with the trained PC, killed by a directed flush 1
+                        to 4 cycles after dispatch that names the store (even rounds) or the
+                        load (odd rounds), so the flush meets the load's prediction in t+1
+                        and t+2. After the core dispatches them again, every load must be
+                        written back after its store's S3 with the store's data, with no
+                        violation, one store-set wait per round at least, and every flush
+                        taken
 ======================  =====================================================================
 
 In the present build loads wait for every older store address, so each of
@@ -1058,6 +1099,16 @@ load_to_use_hit             Cycles from the base on the dispatch port to the    
                             median of nine
 load_to_use_hit_late_base   The same with the base on a late-operand port        at most 4
 load_to_use_forward         A load of a resolved, uncommitted store's bytes      at most 4
+load_to_use_ssit_no_store   ``latency`` run 2 (``+ssit``). A load whose PC hits  at most 4
+                            the SSIT, trained by a violation, with no store of
+                            its set in the SQ, largest of nine. The test fails
+                            above the target
+load_to_use_ssit_store\_    The same with the set's store named, its address     at most 4
+resolved                    resolved and the store uncommitted, largest of nine
+load_ssit_unresolved\_      The same with the named store's base 10 cycles       none
+after_store_s3              late. Cycles from the store's S3 to the load's
+                            value, largest of nine. Each load must wait for the
+                            S3, forward the store's data and cause no violation
 loads_per_cycle             Writebacks per cycle over 20,000 cycles of a 2:1     at least 1.8
                             load and store stream from both threads, every
                             access a hit, after 2,000 cycles of warm-up
@@ -1123,6 +1174,11 @@ strict_trace_differences    Entries of thread 1's writeback and completion      
                             beside four kinds of thread 0 traffic (five
                             with ``+atomic_kind``), strict mode, summed over
                             the kinds. Any difference fails the test
+strict_trace_atomics\_      Entries of the measured thread's trace (writebacks   0
+differences_thread*         and completions with data, and taken notices) that
+                            differ between its run alone and its two runs
+                            beside the other thread's atomics. Any difference
+                            fails the test
 strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of   exactly 5
                             the thread in strict mode, the smallest of 16, the
                             base with dispatch or 1 to 3 cycles late and in
@@ -1276,6 +1332,25 @@ thread 0's fills had placed in thread 1's ways and keeps the other 32 in thread
 0's ways, where thread 1's lookups do not see them. Thread 1 then makes the
 same miss requests and the same trace as alone. The test has not been run on a
 cache model without the strict-mode rules.
+
+``strict_trace_atomics`` extends the comparison to atomics on both threads
+and to either thread in the measured role (``+measured=N``). It uses the
+settings of ``strict_trace``. Each thread has eight hot lines on its own pages
+and a mix of LR/SC pairs with up to three plain ops between them (one SC in ten
+on another line), lone SCs, AMOs of every function, word and double, with aq
+and rl at random, and plain loads and stores that keep off the atomic's word,
+every operand with dispatch. The measured thread runs 360 such ops three times
+on fresh copies of its pages, with the same ROB IDs and PCs, and the L2
+invalidates one of its hot lines every 11 cycles of its run. The other thread
+is idle in the first run, and starts 200 cycles ahead with 4,000 ops of the
+same mix in the others, its hot lines warm with a notice every 9 cycles, then
+absent with one every 5 cycles. Every notice goes out in the slots of the
+thread whose ways hold its line. The measured thread's writebacks and
+completions (cycle from its start, ROB ID, data, cause) and its taken notices
+must be the same in all three runs. The run alone must have both successful
+and failed SCs, and the other thread must dispatch at least 100 atomics and
+take at least 20 notices. Run 3 (``+other_plain``) gives the other thread the
+plain ops of its mix only, as a check that the models couple nothing else.
 
 Interrupt sweep
 ---------------
