@@ -156,7 +156,7 @@ class tb_core;
   tb_tlb tlb;  // page maps, to find the word of an atomic
   longint lr_line[NumThreads];  // PA line of the thread's last committed LR, -1 once an SC follows
   int atomic_commits;
-  tb_reservation_event_t reservation_log[NumThreads][$];  // since the thread's last SC or flush of all
+  tb_reservation_event_t reservation_log[NumThreads][$];  // since the thread's last SC or mode switch
   int sc_judged;
   int sc_open;  // SCs whose outcome the rule leaves open
 
@@ -290,11 +290,9 @@ class tb_core;
     int count;
     int limit;
     bit flushed;
-    bit flush_oldest;  // no op older than the flushed one is left uncommitted
     bit commit_first;
 
     flush_from = -1;
-    flush_oldest = 0;
     commit_first = 0;
     restart = -1;
     replay_from = -1;
@@ -350,7 +348,6 @@ class tb_core;
         flush_rob_id[thread.id] = thread.tail_id;
         thread.flushes++;
         flushed = 1;
-        flush_oldest = 1;
       end
     end else if (flush_from != 0 && thread.flush_cycle == cycle) begin
       thread.directed_flushes++;
@@ -366,7 +363,6 @@ class tb_core;
         flush_rob_id[thread.id] = thread.tail_id;
         thread.flushes++;
         flushed = 1;
-        flush_oldest = thread.rob.size() == 0;
       end
     end else if (flush_from < 0 && thread.rob.size() > 0) begin
       if (rng.chance(knobs.flush_interrupt)) flush_from = 0;
@@ -404,13 +400,10 @@ class tb_core;
       thread.hold_met_cycle = -1;
       thread.flushes++;
       flushed = 1;
-      flush_oldest = 1;
     end else if (flush_from >= 0) begin
-      flush_oldest = flush_from - count == 0;
       apply_flush(thread, flush_from - count, restart);
       flushed = 1;
     end
-    if (flushed && flush_oldest && thread.alu_head_until <= cycle) reservation_clear_all(thread.id);
 
     if (!flushed) dispatch(thread, credit);
     else if (rng.chance(knobs.flush_dispatch)) refused_dispatch(thread, credit);
@@ -1153,9 +1146,9 @@ class tb_core;
   // LR RESERVATION
   // Each thread's reservation follows the rule of the specification: an LR that
   // hits sets it on its line at its read, and a notice accepted on the line, the
-  // other thread's write to the line answered done, a flush that leaves no older
-  // op uncommitted, a mode switch and the thread's SC clear it, a clear winning
-  // over a set of the same cycle. A read that hits on the word of an LR at the
+  // other thread's write to the line answered done, a mode switch and the
+  // thread's SC clear it, a clear winning over a set of the same cycle. No flush
+  // clears it. A read that hits on the word of an LR at the
   // ROB head is taken as the LR's read. A plain read can also be a younger
   // load's, so it is kept as a candidate unless a need-writable read of the LR
   // hits as well.
@@ -1173,6 +1166,8 @@ class tb_core;
     event_item.sure = need_writable;
     event_item.lr = head;
     reservation_log[thread].push_back(event_item);
+    // LRs without an SC would grow the log without end, and old ones are superseded
+    if (reservation_log[thread].size() > 1024) void'(reservation_log[thread].pop_front());
   endfunction
 
   // Only clears of the line of an LR that has read or is still to read can matter.
@@ -1200,11 +1195,12 @@ class tb_core;
     reservation_log[thread].delete();
   endfunction
 
-  // The outcome of an SC that read at its last cache read (or completed without
-  // one). The candidates of the latest LR read before it each give an outcome,
-  // and the SC's is open only when they disagree, or when the other thread's
-  // write was answered done in the cycle of the LR's read, which the rule does
-  // not place before or after the set.
+  // The outcome of an SC from the reservation in the cycle after its last cache
+  // read (or its completion without one). The latest LR that read before it and
+  // completed without an exception set the reservation. Each candidate read of
+  // that LR gives an outcome, and the SC's is open only when they disagree, or
+  // when the other thread's write was answered done in the cycle of the LR's
+  // read, which the rule does not place before or after the set.
   function int judge_sc(int thread, tb_flight sc, output string reason);
     tb_reservation_event_t log_items[$];
     longint read_at;
@@ -1222,10 +1218,11 @@ class tb_core;
     line = pa_of(thread, sc.op.va) >> LineOffW;
     lr = null;
     foreach (log_items[index]) begin
-      if (log_items[index].set && log_items[index].cycle < read_at) lr = log_items[index].lr;
+      if (log_items[index].set && log_items[index].cycle < read_at && log_items[index].lr.done_cycle >= 0 &&
+          log_items[index].lr.cause == ExcNone) lr = log_items[index].lr;
     end
-    if (lr == null || lr.done_cycle < 0 || lr.cause != ExcNone) begin
-      reason = $sformatf("no LR has read since the thread's last SC or its last flush of every uncommitted op, so the SC reading in cycle %0d must fail",
+    if (lr == null) begin
+      reason = $sformatf("no LR has read since the thread's last SC or mode switch, so the SC reading in cycle %0d must fail",
                          read_at);
       return ScFails;
     end
@@ -1254,12 +1251,12 @@ class tb_core;
       clear_open = 0;
       foreach (log_items[later]) begin
         if (log_items[later].set || log_items[later].line != line) continue;
-        if (log_items[later].cycle < log_items[index].cycle || log_items[later].cycle > read_at) continue;
+        if (log_items[later].cycle < log_items[index].cycle || log_items[later].cycle > read_at + 1) continue;
         if (log_items[later].cycle == log_items[index].cycle && log_items[later].by_write) begin
           clear_open = 1;
         end else if (!clear_found) begin
           clear_found = 1;
-          why = $sformatf("%0s in cycle %0d cleared the reservation that %0s set in cycle %0d, before the SC's read in cycle %0d",
+          why = $sformatf("%0s in cycle %0d cleared the reservation that %0s set in cycle %0d, by the cycle after the SC's read in cycle %0d",
                           log_items[later].by_write ? "the other thread's write answered done" : "a notice accepted",
                           log_items[later].cycle, lr.text(), log_items[index].cycle, read_at);
         end

@@ -90,8 +90,9 @@ module tb_blsu_atomic;
     SeenScFail,
     SeenScFailInval,
     SeenScFailWrite,
-    SeenScFailFlush,
+    SeenScFailMode,
     SeenScPassFlush,
+    SeenScPassTrap,
     SeenAmoWord,
     SeenAmoDouble,
     SeenSignExtend,
@@ -188,7 +189,8 @@ module tb_blsu_atomic;
     longint          done_cycle;
     longint          commit_cycle;
     bit              expect_pass;  // SC
-    bit              flush_kept;  // a flush left the reservation
+    bit              flush_kept;  // a flush with an older op left kept the reservation
+    bit              trap_kept;  // so did a flush with no older op left
     longint unsigned old_value;
     bit              old_known;
     int              fail_cause;  // SeenScFail... of the reservation clear
@@ -214,12 +216,14 @@ module tb_blsu_atomic;
   int p_unwritable;
   bit random_ops;
   bit threads_on[NumThreads];
+  bit strict_next;  // mode of the next cycle
 
   // RESERVATION MODEL
   bit model_reserved[NumThreads];
   line_addr_t model_line[NumThreads];
   int model_clear_cause[NumThreads];
   bit model_flush_kept[NumThreads];
+  bit model_trap_kept[NumThreads];
   xdata_t last_sc_data[NumThreads];
 
   // ROB MODEL
@@ -235,7 +239,6 @@ module tb_blsu_atomic;
   longint lrsc_from[NumThreads];  // cycles in which a notice on the reserved line is held
   longint lrsc_to[NumThreads];
   longint last_notice_cycle;
-  longint flush_clear_due[NumThreads];
   bit in_window[NumThreads];
   bit fill_hold[NumThreads];
   bit own_wait[NumThreads];
@@ -290,9 +293,14 @@ module tb_blsu_atomic;
     bit external_now;
     bit refuse_write;
     bit committed_now;
+    bit mode_switched;
 
     @(negedge clk_i);
     cycle++;
+
+    // The new mode takes effect in this cycle and clears both reservations at its end
+    mode_switched = config_i.strict != strict_next;
+    config_i.strict = strict_next;
 
     // FIRST INPUTS: answers, fills, commits, flushes, requests
     flush_valid_i  = '0;
@@ -401,7 +409,7 @@ module tb_blsu_atomic;
           next_rob[t]++;
           current[t] = '{valid: 1'b1, req: req, present_cycle: cycle, read_seen: 1'b0,
                          read_cycle: -1, done: 1'b0, done_cycle: -1, commit_cycle: -1,
-                         expect_pass: 1'b0, flush_kept: 1'b0, old_value: 0, old_known: 1'b0,
+                         expect_pass: 1'b0, flush_kept: 1'b0, trap_kept: 1'b0, old_value: 0, old_known: 1'b0,
                          fail_cause: -1};
         end
       end
@@ -573,6 +581,7 @@ module tb_blsu_atomic;
         current[t].expect_pass = model_reserved[t] &&
             model_line[t] == current[t].req.pa[PaW-1:LineOffW];
         current[t].flush_kept = model_flush_kept[t];
+        current[t].trap_kept = model_trap_kept[t];
       end
       if (current[t].req.op == OpSc && !current[t].expect_pass) begin
         current[t].fail_cause = model_clear_cause[t];
@@ -586,6 +595,7 @@ module tb_blsu_atomic;
           model_line[t] = current[t].req.pa[PaW-1:LineOffW];
           model_clear_cause[t] = SeenScFail;
           model_flush_kept[t] = 1'b0;
+          model_trap_kept[t] = 1'b0;
           lrsc_from[t] = cycle + 1;
           lrsc_to[t] = cycle + LrScHoldCycles;
           in_window[t] = 1'b0;
@@ -683,6 +693,7 @@ module tb_blsu_atomic;
           if (current[t].expect_pass) begin
             seen[SeenScPass]++;
             if (current[t].flush_kept) seen[SeenScPassFlush]++;
+            if (current[t].trap_kept) seen[SeenScPassTrap]++;
           end
           else begin
             seen[SeenScFail]++;
@@ -718,8 +729,8 @@ module tb_blsu_atomic;
 
     // RESERVATION EVENTS OF THE CYCLE
     for (int t = 0; t < NumThreads; t++) begin
-      if (flush_clear_due[t] == cycle && model_reserved[t]) begin
-        model_clear_cause[t] = SeenScFailFlush;
+      if (mode_switched && model_reserved[t]) begin
+        model_clear_cause[t] = SeenScFailMode;
         model_reserved[t] = 1'b0;
       end
       if (flush_valid_i[t]) begin
@@ -730,11 +741,10 @@ module tb_blsu_atomic;
           ops_killed[t]++;
           if (u_dut.step_q != 0) seen[SeenKillArmed]++;
         end
-        // only a flush with no older op left, a trap or an interrupt, clears the reservation,
-        // in the next cycle
+        // no flush clears the reservation, whether or not an older op is left
         older_left = current[t].valid || plain_valid[t];
         if (model_reserved[t] && older_left) model_flush_kept[t] = 1'b1;
-        if (!older_left) flush_clear_due[t] = cycle + 1;
+        if (model_reserved[t] && !older_left) model_trap_kept[t] = 1'b1;
       end
 
       if (inval_valid_i && lr_read_cycle[t] == cycle - 2) seen[SeenNoticeAfterLr]++;
@@ -849,7 +859,7 @@ module tb_blsu_atomic;
   // LR, then a clearing event or a flush, then SC, on thread 0 while thread 1 writes or notices
   // arrive
   task automatic case_reservation();
-    xdata_t sc_expected[9] = '{0, 0, 1, 1, 0, 1, 0, 1, 0};
+    xdata_t sc_expected[9] = '{0, 0, 1, 0, 0, 0, 0, 1, 0};
     int notices_before;
     knobs_quiet();
     foreach (lines[l]) writable[lines[l]] = 1'b1;
@@ -995,11 +1005,11 @@ module tb_blsu_atomic;
       lr_read_cycle[t] = -1;
       lrsc_from[t] = -1;
       lrsc_to[t] = -1;
-      flush_clear_due[t] = -1;
       threads_on[t] = 1'b0;
       gap_until[t] = 0;
     end
     config_i = '0;
+    strict_next = 1'b0;
     request_i = '0;
     flush_valid_i = '0;
     flush_rob_id_i = '0;
@@ -1045,9 +1055,12 @@ module tb_blsu_atomic;
     drain(400);
     repeat (4) step();
     check(model_reserved[0], "LR reserved before the mode switch");
-    config_i.strict = 1'b1;
-    step();
-    for (int t = 0; t < NumThreads; t++) model_reserved[t] = 1'b0;
+    // the reserved line sits on the notice port, so the hold is checked in the switch cycle
+    // (held) and the next (released)
+    force_line = 1;
+    strict_next = 1'b1;
+    repeat (2) step();
+    force_line = -1;
     last_sc_data[0] = '1;
     script[0].push_back(make_op(1'b0, OpSc, AmoAdd, SizeWord, 1, 0, 1'b0, 64'h77));
     drain(400);
