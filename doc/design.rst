@@ -273,19 +273,31 @@ Cycle  Stage    Work
 t      capture  operand written to the LQ entry, VA = base + immediate, entry ready
 t+1    P0       pick, LQ read
 t+2    P1       TLB request
-t+3    P2       TLB answer, cache read with the physical address, fault capture
-t+4    P3       SQ and CSB search, byte merge, align, sign-extend, writeback or wait
+t+3    P2       TLB answer, cache read with the physical address, fault capture, SQ
+                address compare
+t+4    P3       SQ select, CSB search, byte merge, align, sign-extend, writeback or wait
 =====  =======  =====================================================================
 
 The value is on the writeback port in t+4 on a hit and on a full forward.
 
-The SQ and CSB searches read the queues in P3 with the physical address
-registered at the end of P2, rather than in P2 as first planned. The search then
-sees one consistent snapshot of the SQ and CSB in the same cycle as the cache
-data, including a store that moved from the SQ to the CSB at the end of P2, and
-it does not start from the TLB input. The path in P3 is the SQ CAM, the
-youngest-older select, the data select and the merge with the cache data, which
-arrive after the input delay.
+The SQ search is split over P2 and P3. In P2 the SQ compares the load's read
+address and byte mask with the address of every entry as it will stand in P3:
+an entry whose address the store-address pipe writes at the end of P2 is
+compared with the value being written. The word match, the second-half match
+and the covers bit of each entry are registered in the SQ. In P3 the SQ ANDs the
+registered matches with the entry's live, translated and thread bits and the
+load's older-store mask, and makes the youngest-older select and the data
+select. P3 therefore sees one consistent snapshot of the SQ, including a store
+that resolved or moved to the CSB at the end of P2, and no address compare is
+left on the P3 path. In strict mode the compare is made in the hold stage, from
+the held address. The CSB search reads the CSB in P3 with the physical address
+registered at the end of P2. The path in P3 is the youngest-older select, the
+data select and the merge with the cache data, which arrive after the input
+delay.
+
+An earlier build made the whole SQ search in P3. Its worst path at 400 MHz ran
+from P3's physical address through the 48-entry address compare and the select
+into the LQ entries' ready flops.
 
 The miss-table lookup is also made in P3, against the table as it stands in that
 cycle, so an entry allocated by the other pipe one cycle earlier is found.
@@ -312,6 +324,10 @@ killed load never writes back.
 Wake-ups are not lost in flight. A walk-tag wake-up seen in P2, in the strict-mode
 hold stage or in P3, a fill done for the joined MSHR in P3, store data arriving in P3 and a thread's cache write
 done in P3 all make the wait end at once.
+The SQ reports whether its forwarding source's data is written, or the source
+is freed, in the P3 cycle. It takes both from its one-hot select, and the pipe
+passes them on as a wake already seen, so the LQ decodes no SQ index on its
+result path.
 
 Each LQ entry holds the set of SQ entries that were older than it at dispatch,
 as a 48-bit mask, and a bit is cleared when that SQ entry is freed. The
@@ -325,35 +341,49 @@ physical address, whether the load was written back without an exception,
 whether its data came from an SQ store, and that store's ROB ID.
 
 We reviewed P3 for work that could move earlier without adding a cycle. The SQ
-and CSB searches need the registered physical address, and the miss-table
-lookup and the merge need the cache answer, so all of them stay in P3. The miss
-request already ignores the forwarding result and the flush. The wait state
-written back into the LQ feeds the entry's state and ready flops and is not on
-the pick path.
+address compare moved to P2 as above. The CSB search needs the registered
+physical address, and the miss-table lookup and the merge need the cache
+answer, so they stay in P3. The miss request already ignores the forwarding
+result and the flush. The wait state written back into the LQ feeds the entry's
+state and ready flops and is not on the pick path.
 
 Store-set wait
 --------------
 
-The predictor reads its SSIT in the dispatch cycle t. For a load lane whose PC
-hits, the entry allocated by that lane is held not ready in t+1 and t+2. In t+1
-the predictor presents the prediction for that lane (LQ index, and the SQ index
-when the load's set names a store still in the SQ), and the LQ registers it.
-In t+2 the entry takes the registered prediction. It waits when the named store
-is in its older-store mask and its address is still unresolved. It keeps the SQ
-index and becomes ready once the SQ's registered address-ready bit for that
-index is set or the SQ entry is freed. Otherwise it is ready from t+3.
+The predictor reads its SSIT in the dispatch cycle t. A load whose PC hits is
+ready and picked like any other load. In t+1 the predictor presents the
+prediction for its lane (LQ index, and the SQ index when the load's set names a
+store still in the SQ), and the LQ registers it. In t+2 the entry takes the
+registered prediction. It waits when the named store is in its older-store mask
+and the SQ's registered address-ready bit for that index is clear. The entry
+keeps the SQ index, drops out of the ready vector, and becomes ready again once
+the address-ready bit is set or the SQ entry is freed.
+
+A load picked before its wait starts is caught in the pipe. P2 reads the wait
+flop of the load's entry (in t+3 for a load picked in t+1), and a load that
+finds it set does not write back in P3. Its P3 outcome becomes a wait with the
+reason store-set, which moves the entry back to ready, and the wait flop keeps
+it from the pickers until the store resolves. A fault is still written back,
+and every other wait keeps its own reason. A store that resolves between the
+take and P2 clears the flop first, so the load writes back as usual.
+
+A load whose PC hits the SSIT therefore has the four-cycle load-to-use when its
+set names no store, or names a store whose S3 comes before the load's P2. When
+the named store resolves later, the load is picked again from the cycle after
+its S3 and writes back no earlier than four cycles after it.
 
 A store released in t+1 has left the load's older-store mask by t+2, so the
 load does not wait on it. A flush that kills the entry in t+1 or t+2 makes the
 prediction void, and so does a prediction for an entry that is not live.
 
-A load whose PC hits the SSIT is therefore picked two cycles later than a load
-that misses, and its value is on the writeback port in t+6 rather than the t+5
-given in the interface specification (Timing at the ports). This is the known
-issue ``ssit-load-to-use``. We pay the cycle
-because the LFST read and the entry's store check together do not fit in one
-cycle at 400 MHz. The bit that ends the wait passes through the entry's ready
-flop, so it is never the SQ's address write of the same cycle.
+The LFST read and the entry's store check are kept in different cycles because
+together they do not fit in one cycle at 400 MHz. An earlier build held every
+load that hit the SSIT out of the ready vector in t+1 and t+2 for the
+prediction, which cost two cycles of load-to-use whether or not a store was
+named. The P2 read is a 64-to-1 select from flops on a registered index, and
+in P3 the wait bit only gates the writeback and the outcome. The bit that ends
+the wait passes through the entry's ready flop, so it is never the SQ's address
+write of the same cycle.
 
 Each load that starts a wait sets a flag in its entry for one cycle. The LQ
 keeps the predictions taken in the cycle before and counts the flags of their
@@ -449,11 +479,12 @@ Violation search
 
 The store-address pipe presents the resolving store in its S3 cycle, when the
 store was translated without a fault and is live: thread, SQ index, ROB ID,
-8-byte word, byte mask and PC. In that cycle the LQ looks for loads of the same
+8-byte word, byte mask and PC fold. In that cycle the LQ looks for loads of the same
 thread that are younger than the store, overlap it in bytes on the same word,
 and are done with data and no exception.
 
-The load's own SQ search in P3 reads the SQ as it stands in that cycle. The
+The load's own SQ search in P3 sees the SQ as it stands in that cycle, because
+its P2 compare uses the address each entry will hold in P3. The
 store's address is written at the end of S2, so a load whose P3 is in S3 or
 later sees it and forwards or waits, and a load whose P3 is in S2 or earlier
 does not. The loads of the second group are exactly the entries that are done
@@ -466,7 +497,8 @@ store, or from the CSB, or read the cache is one.
 
 The oldest violating load, by the LQ age matrix, is registered and presented
 on the thread's replay port in s+1 with reason violation. The same cycle
-carries the predictor training (thread, the load's PC, the store's PC) and the
+carries the predictor training (thread and the PC folds of the load and the
+store) and the
 count of the thread's violations. One store resolves per cycle, so each
 resolving store gets its own request and none is lost. A flush that kills the
 named load in s or s+1 drops the request. The store completes in s+1 at the
@@ -619,7 +651,7 @@ Store-address pipeline
 
 S0 picks the oldest ready store and reads it. S1 sends the TLB request. S2
 receives the physical address and writes it, a fault or a TLB wait into the SQ
-entry. S3 registers the word, byte mask, ROB ID and PC and presents them to the
+entry. S3 registers the word, byte mask, ROB ID and PC fold and presents them to the
 LQ's violation search, and the store may complete from the cycle after S3. A
 store that crosses its 8-byte word takes two passes (see Split accesses). Store
 data is written into the SQ whenever it arrives.
@@ -898,6 +930,9 @@ should wait for. It holds two tables, both built from flops:
   owning thread and a 6-bit store-set ID. PCs are 2-byte aligned, so the index
   is PC bits 63:1 folded into 8 bits with XOR. In strict mode the top index bit
   is replaced by the thread, which gives each thread half of the table.
+  Every LQ and SQ entry keeps the 8-bit fold of its op's PC, made at dispatch,
+  instead of the 64-bit PC, which saves about 6,700 flops at full size with the
+request registers and the store-address pipe's stages.
 * The last-fetched-store table (LFST) has one entry per thread and set (2 by
   64), with a valid bit, the SQ index and the ROB ID of the last dispatched
   store of that set.
@@ -972,7 +1007,9 @@ Training
 ~~~~~~~~
 
 ``train_i`` is registered, and the SSIT is read and written in the next cycle.
-The load PC and the store PC join one set. An entry counts as a member only
+The PC folds of the load and the store join one set. Each fold becomes an SSIT
+index in the training cycle, with the top bit replaced by the thread in strict
+mode. An entry counts as a member only
 when it is valid and tagged with the training thread.
 
 =========================  ==================================================
@@ -1321,12 +1358,17 @@ ps out. The paths we expect to be longest are:
   LQ read mux and the pick mark.
 * S3: the violation search over 64 entries (word compare, byte overlap, two
   ROB-ID compares), the oldest select and the read of the named load's ROB ID
-  and PC into the request flops.
+  and PC fold into the request flops.
 * P2 read address: the TLB answer through the strict-mode select to the cache
   read port, an input-to-output path.
-* P3: SQ CAM on a registered address, youngest-older select, data select, merge
-  with the cache data arriving after the input delay, align and sign-extend to
-  the writeback port, within about 1500 ps between the input and output delays.
+* P2 SQ compare: the TLB answer and, for the entry being written, the
+  store-address pipe's S2 address, through the 45-bit word compare and byte
+  overlap of 48 entries into the SQ's match flops.
+* P3: registered SQ matches, youngest-older select, data select, merge with the
+  cache data arriving after the input delay, align and sign-extend to the
+  writeback port, within about 1500 ps between the input and output delays.
+* P3 into the LQ: the same select and the outcome, through the LQ's result
+  decode and the same-cycle wake into the entry's state and ready flops.
 * Capture: the late-operand tag decode, the immediate read and a 64-bit add.
 * Allocation: the flush kill vector, the next free vector and the find-first of
   the next credits.

@@ -33,6 +33,7 @@ module blsu_lq
     output lq_vec_t                                               lq_split_o,
     output lq_vec_t                                               lq_pending_o,
     output lq_vec_t                                               lq_capped_o,
+    output lq_vec_t                                               lq_store_wait_o,
     output logic           [  NumThreads-1:0]                     miss_waiting_o,
     input  lq_pick_t       [   LoadPipes-1:0]                     pick_i,
     output lq_read_t       [   LoadPipes-1:0]                     read_o,
@@ -118,9 +119,10 @@ module blsu_lq
   lq_vec_t                              entry_done;
   lq_vec_t                              entry_miss_wait;
   lq_vec_t                              entry_storeset_wait;
+  lq_vec_t                              entry_store_wait;
   lq_vec_t                              entry_violation;
   lq_vec_t                              entry_commit;
-  va_t       [ LqEntries-1:0]           entry_pc;
+  pc_hash_t  [ LqEntries-1:0]           entry_pc_hash;
   lq_vec_t                              entry_release;
 
   // STORE QUEUE VIEW
@@ -138,6 +140,7 @@ module blsu_lq
   logic    [NumThreads-1:0][LanesPerThread-1:0] lane_lq;
   lq_idx_t [NumThreads-1:0][LanesPerThread-1:0] lane_index;
   va_t     [NumThreads-1:0][LanesPerThread-1:0] lane_va;
+  pc_hash_t [NumThreads-1:0][LanesPerThread-1:0] lane_pc_hash;
   sq_vec_t [NumThreads-1:0][LanesPerThread-1:0] lane_older;
 
   // Stores of the same thread in earlier lanes of this cycle are older than the load.
@@ -147,6 +150,7 @@ module blsu_lq
         lane_lq[t][l]    = lane_alloc_i[t][l].valid && !lane_alloc_i[t][l].tag.sq;
         lane_index[t][l] = lane_alloc_i[t][l].tag.index[LqIdxW-1:0];
         lane_va[t][l]    = va_add(dispatch_op_i[t][l].base, dispatch_op_i[t][l].imm);
+        lane_pc_hash[t][l] = fold_pc(dispatch_op_i[t][l].pc);
         lane_older[t][l] = sq_own[t];
         for (int unsigned k = 0; k < l; k++) begin
           if (lane_alloc_i[t][k].valid && lane_alloc_i[t][k].tag.sq) begin
@@ -191,6 +195,8 @@ module blsu_lq
   end
 
   // SAME-CYCLE WAKE AT THE RESULT
+  // A pipe reports the wake of its SQ source in wake_seen, so the SQ vectors are left out here
+  // to keep the SQ index decode off the path into the ready flops.
   logic [LoadPipes-1:0] result_wake;
   logic [LoadPipes-1:0] result_ready;
   logic [LoadPipes-1:0] result_clean;
@@ -205,8 +211,8 @@ module blsu_lq
         .fill_mshr_i,
         .mshr_freed_i,
         .csb_write_done_i,
-        .sq_data_arrive_i,
-        .sq_release_i,
+        .sq_data_arrive_i('0),
+        .sq_release_i    ('0),
         .wake_o  (result_wake[p])
     );
 
@@ -222,8 +228,8 @@ module blsu_lq
 
   // STORE-SET PREDICTION
   // The prediction is registered before the entries take it, to keep the predictor's LFST
-  // read and the entry's store check in different cycles. The entries hold an SSIT hit one
-  // cycle longer for it. The predictions taken are kept one more cycle for the event count.
+  // read and the entry's store check in different cycles. The predictions taken are kept one
+  // more cycle for the event count.
   ss_pred_t [NumThreads-1:0][LanesPerThread-1:0] pred_q;
   logic     [NumThreads-1:0][LanesPerThread-1:0] pred_past_valid_q;
   lq_idx_t  [NumThreads-1:0][LanesPerThread-1:0] pred_past_index_q;
@@ -259,7 +265,7 @@ module blsu_lq
     mem_size_e                                    alloc_size;
     logic                                         alloc_sign;
     logic         [                     ImmW-1:0] alloc_imm;
-    va_t                                          alloc_pc;
+    pc_hash_t                                     alloc_pc_hash;
     logic                                         alloc_base_valid;
     va_t                                          alloc_va;
     sq_vec_t                                      alloc_older;
@@ -290,7 +296,7 @@ module blsu_lq
       alloc_size       = SizeByte;
       alloc_sign       = 1'b0;
       alloc_imm        = '0;
-      alloc_pc         = '0;
+      alloc_pc_hash    = '0;
       alloc_base_valid = 1'b0;
       alloc_va         = '0;
       alloc_older      = '0;
@@ -305,7 +311,7 @@ module blsu_lq
             alloc_size                      = dispatch_op_i[t][l].size;
             alloc_sign                      = dispatch_op_i[t][l].sign;
             alloc_imm                       = dispatch_op_i[t][l].imm;
-            alloc_pc                        = dispatch_op_i[t][l].pc;
+            alloc_pc_hash                   = lane_pc_hash[t][l];
             alloc_base_valid                = dispatch_op_i[t][l].base_valid;
             alloc_va                        = lane_va[t][l];
             alloc_older                     = lane_older[t][l];
@@ -392,7 +398,7 @@ module blsu_lq
         .alloc_size_i      (alloc_size),
         .alloc_sign_i      (alloc_sign),
         .alloc_imm_i       (alloc_imm),
-        .alloc_pc_i        (alloc_pc),
+        .alloc_pc_hash_i   (alloc_pc_hash),
         .alloc_base_valid_i(alloc_base_valid),
         .alloc_va_i        (alloc_va),
         .alloc_older_i     (alloc_older),
@@ -437,7 +443,7 @@ module blsu_lq
         .sign_o            (entry_sign[i]),
         .imm_o             (entry_imm[i]),
         .va_o              (entry_va[i]),
-        .pc_o              (entry_pc[i]),
+        .pc_hash_o         (entry_pc_hash[i]),
         .older_o           (entry_older[i]),
         .line_o            (entry_line[i]),
         .split_o           (entry_split[i]),
@@ -452,6 +458,7 @@ module blsu_lq
         .done_o            (entry_done[i]),
         .miss_wait_o       (entry_miss_wait[i]),
         .storeset_wait_o   (entry_storeset_wait[i]),
+        .store_wait_o      (entry_store_wait[i]),
         .violation_o       (entry_violation[i]),
         .release_o         (entry_release[i])
     );
@@ -473,6 +480,7 @@ module blsu_lq
   assign lq_replay_o  = entry_replay;
   assign lq_pending_o = entry_pending;
   assign lq_capped_o  = entry_capped;
+  assign lq_store_wait_o = entry_store_wait;
 
   // READ PORTS
   // Bits of SQ entries freed this cycle are cleared on the way out, so the pipe never holds
@@ -638,8 +646,8 @@ module blsu_lq
   thread_t request_thread_q;
   rob_id_t request_rob_id_q;
   lq_idx_t request_index_q;
-  va_t     request_load_pc_q;
-  va_t     request_store_pc_q;
+  pc_hash_t request_load_hash_q;
+  pc_hash_t request_store_hash_q;
   rob_id_t request_store_rob_id_q;
   logic    request_live;
 
@@ -655,8 +663,8 @@ module blsu_lq
     request_thread_q       <= resolve_i.thread;
     request_rob_id_q       <= entry_rob_id[found_index];
     request_index_q        <= found_index;
-    request_load_pc_q      <= entry_pc[found_index];
-    request_store_pc_q     <= resolve_i.pc;
+    request_load_hash_q    <= entry_pc_hash[found_index];
+    request_store_hash_q   <= resolve_i.pc_hash;
     request_store_rob_id_q <= resolve_i.rob_id;
   end
 
@@ -682,8 +690,8 @@ module blsu_lq
 
   assign train_o.valid    = request_live && !snoop_first[request_thread_q];
   assign train_o.thread   = request_thread_q;
-  assign train_o.load_pc  = request_load_pc_q;
-  assign train_o.store_pc = request_store_pc_q;
+  assign train_o.load_pc_hash  = request_load_hash_q;
+  assign train_o.store_pc_hash = request_store_hash_q;
 
   // RELEASE AND EVENTS
   lq_vec_t                  release_q;
@@ -753,7 +761,7 @@ module blsu_lq
     `BLSU_ASSERT(a_result_reason,
                  result_i[p].valid && result_i[p].outcome == LoadWait |->
                  result_i[p].reason inside {WaitTlb, WaitMiss, WaitNoMshr, WaitFwdData, WaitPartial,
-                                            WaitAtomic, WaitBusy, WaitSnoop})
+                                            WaitAtomic, WaitBusy, WaitSnoop, WaitStoreSet})
     `BLSU_ASSERT_KNOWN(a_read_known, pick_i[p].valid ? read_o[p] : '0)
     `BLSU_COVER(c_wake_at_result,
                 result_i[p].valid && result_i[p].outcome == LoadWait && result_i[p].reason != WaitBusy

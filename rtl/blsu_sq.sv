@@ -25,6 +25,7 @@ module blsu_sq
     input  sta_write_t                                          sta_write_i,
     input  sq_pick_t                                            sta_done_i,
     input  walk_mask_t   [  NumThreads-1:0]                     tlb_wake_i,
+    input  sq_probe_t    [   LoadPipes-1:0]                     probe_i,
     input  sq_search_t   [   LoadPipes-1:0]                     search_i,
     output sq_found_t    [   LoadPipes-1:0]                     found_o,
     output csb_xfer_t    [  NumThreads-1:0]                     xfer_o,
@@ -61,7 +62,7 @@ module blsu_sq
   logic       [ SqEntries-1:0][ImmW-1:0] imm;
   sq_vec_t                               base_valid;
   va_t        [ SqEntries-1:0]           va;
-  va_t        [ SqEntries-1:0]           pc;
+  pc_hash_t   [ SqEntries-1:0]           pc_hash;
   sq_vec_t                               data_valid;
   xdata_t     [ SqEntries-1:0]           data;
   sq_vec_t                               translated;
@@ -74,6 +75,10 @@ module blsu_sq
   sq_vec_t                               fault_high;
   pa_t        [ SqEntries-1:0]           pa_high;
   byte_mask_t [ SqEntries-1:0]           mask_high;
+  pa_t        [ SqEntries-1:0]           pa_next;
+  byte_mask_t [ SqEntries-1:0]           mask_next;
+  pa_t        [ SqEntries-1:0]           pa_high_next;
+  byte_mask_t [ SqEntries-1:0]           mask_high_next;
   sq_vec_t                               first_moved;
   sq_vec_t                               searched;
   sq_vec_t                               completed;
@@ -100,12 +105,15 @@ module blsu_sq
   dispatch_op_t [ SqEntries-1:0]                     alloc_op;
   va_t          [ SqEntries-1:0]                     alloc_va;
   va_t          [NumThreads-1:0][LanesPerThread-1:0] lane_va;
+  pc_hash_t     [NumThreads-1:0][LanesPerThread-1:0] lane_pc_hash;
+  pc_hash_t     [ SqEntries-1:0]                     alloc_pc_hash;
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned l = 0; l < LanesPerThread; l++) begin
         lane_va[t][l] = dispatch_op_i[t][l].base +
             {{(VaW - ImmW) {dispatch_op_i[t][l].imm[ImmW-1]}}, dispatch_op_i[t][l].imm};
+        lane_pc_hash[t][l] = fold_pc(dispatch_op_i[t][l].pc);
       end
     end
   end
@@ -117,6 +125,7 @@ module blsu_sq
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
       alloc_op[entry] = '0;
       alloc_va[entry] = '0;
+      alloc_pc_hash[entry] = '0;
     end
     for (int unsigned t = 0; t < NumThreads; t++) begin
       for (int unsigned l = 0; l < LanesPerThread; l++) begin
@@ -128,6 +137,7 @@ module blsu_sq
             alloc_gen[entry]    = lane_alloc_i[t][l].tag.gen;
             alloc_op[entry]     = dispatch_op_i[t][l];
             alloc_va[entry]     = lane_va[t][l];
+            alloc_pc_hash[entry] = lane_pc_hash[t][l];
           end
         end
       end
@@ -258,58 +268,63 @@ module blsu_sq
     blsu_sq_entry u_entry (
         .clk_i,
         .rst_ni,
-        .alloc_i       (alloc[entry]),
-        .alloc_thread_i(alloc_thread[entry]),
-        .alloc_gen_i   (alloc_gen[entry]),
-        .alloc_op_i    (alloc_op[entry]),
-        .alloc_va_i    (alloc_va[entry]),
-        .base_write_i  (base_write[entry]),
-        .base_va_i     (base_va[entry]),
-        .data_write_i  (data_write[entry]),
-        .data_i        (data_value[entry]),
+        .alloc_i         (alloc[entry]),
+        .alloc_thread_i  (alloc_thread[entry]),
+        .alloc_gen_i     (alloc_gen[entry]),
+        .alloc_op_i      (alloc_op[entry]),
+        .alloc_va_i      (alloc_va[entry]),
+        .alloc_pc_hash_i (alloc_pc_hash[entry]),
+        .base_write_i    (base_write[entry]),
+        .base_va_i       (base_va[entry]),
+        .data_write_i    (data_write[entry]),
+        .data_i          (data_value[entry]),
         .flush_valid_i,
         .flush_rob_id_i,
-        .commit_store_i(commit_store[entry]),
-        .commit_fence_i(commit_fence[entry]),
-        .pick_i        (sta_pick[entry]),
-        .sta_write_i   (sta_write[entry]),
-        .sta_result_i  (sta_write_i),
-        .sta_done_i    (sta_done[entry]),
+        .commit_store_i  (commit_store[entry]),
+        .commit_fence_i  (commit_fence[entry]),
+        .pick_i          (sta_pick[entry]),
+        .sta_write_i     (sta_write[entry]),
+        .sta_result_i    (sta_write_i),
+        .sta_done_i      (sta_done[entry]),
         .tlb_wake_i,
-        .complete_i    (complete_pick[entry]),
-        .xfer_move_i   (xfer_move[entry]),
-        .xfer_first_i  (xfer_first[entry]),
-        .valid_o       (valid[entry]),
-        .live_o        (live[entry]),
-        .kill_o        (kill[entry]),
-        .thread_o      (thread[entry]),
-        .gen_o         (gen[entry]),
-        .op_o          (op[entry]),
-        .rob_id_o      (rob_id[entry]),
-        .size_o        (size[entry]),
-        .imm_o         (imm[entry]),
-        .base_valid_o  (base_valid[entry]),
-        .va_o          (va[entry]),
-        .pc_o          (pc[entry]),
-        .data_valid_o  (data_valid[entry]),
-        .data_o        (data[entry]),
-        .translated_o  (translated[entry]),
-        .fault_o       (fault[entry]),
-        .cause_o       (cause[entry]),
-        .pa_o          (pa[entry]),
-        .mask_o        (mask[entry]),
-        .split_o       (split[entry]),
-        .first_done_o  (first_done[entry]),
-        .fault_high_o  (fault_high[entry]),
-        .pa_high_o     (pa_high[entry]),
-        .mask_high_o   (mask_high[entry]),
-        .first_moved_o (first_moved[entry]),
-        .searched_o    (searched[entry]),
-        .completed_o   (completed[entry]),
-        .committed_o   (committed[entry]),
-        .fence_drain_o (fence_drain[entry]),
-        .sta_ready_o   (sta_ready[entry]),
-        .release_o     (release_event[entry])
+        .complete_i      (complete_pick[entry]),
+        .xfer_move_i     (xfer_move[entry]),
+        .xfer_first_i    (xfer_first[entry]),
+        .valid_o         (valid[entry]),
+        .live_o          (live[entry]),
+        .kill_o          (kill[entry]),
+        .thread_o        (thread[entry]),
+        .gen_o           (gen[entry]),
+        .op_o            (op[entry]),
+        .rob_id_o        (rob_id[entry]),
+        .size_o          (size[entry]),
+        .imm_o           (imm[entry]),
+        .base_valid_o    (base_valid[entry]),
+        .va_o            (va[entry]),
+        .pc_hash_o       (pc_hash[entry]),
+        .data_valid_o    (data_valid[entry]),
+        .data_o          (data[entry]),
+        .translated_o    (translated[entry]),
+        .fault_o         (fault[entry]),
+        .cause_o         (cause[entry]),
+        .pa_o            (pa[entry]),
+        .mask_o          (mask[entry]),
+        .split_o         (split[entry]),
+        .first_done_o    (first_done[entry]),
+        .fault_high_o    (fault_high[entry]),
+        .pa_high_o       (pa_high[entry]),
+        .mask_high_o     (mask_high[entry]),
+        .pa_next_o       (pa_next[entry]),
+        .mask_next_o     (mask_next[entry]),
+        .pa_high_next_o  (pa_high_next[entry]),
+        .mask_high_next_o(mask_high_next[entry]),
+        .first_moved_o   (first_moved[entry]),
+        .searched_o      (searched[entry]),
+        .completed_o     (completed[entry]),
+        .committed_o     (committed[entry]),
+        .fence_drain_o   (fence_drain[entry]),
+        .sta_ready_o     (sta_ready[entry]),
+        .release_o       (release_event[entry])
     );
   end
 
@@ -323,7 +338,7 @@ module blsu_sq
         sta_read_o.op     = op[entry];
         sta_read_o.va     = va[entry];
         sta_read_o.size   = size[entry];
-        sta_read_o.pc     = pc[entry];
+        sta_read_o.pc_hash = pc_hash[entry];
       end
     end
   end
@@ -354,21 +369,25 @@ module blsu_sq
     blsu_sq_forward u_forward (
         .clk_i,
         .rst_ni,
-        .search_i    (search_i[pipe]),
-        .source_ok_i (source_ok),
-        .thread_i    (thread),
-        .rob_id_i    (rob_id),
-        .committed_i (committed),
-        .pa_i        (pa),
-        .mask_i      (mask),
-        .split_i     (split),
-        .pa_high_i   (pa_high),
-        .mask_high_i (mask_high),
-        .data_valid_i(data_valid),
-        .atomic_i    (atomic),
-        .data_i      (data),
+        .probe_i         (probe_i[pipe]),
+        .search_i        (search_i[pipe]),
+        .source_ok_i     (source_ok),
+        .thread_i        (thread),
+        .rob_id_i        (rob_id),
+        .committed_i     (committed),
+        .pa_i            (pa),
+        .split_i         (split),
+        .pa_next_i       (pa_next),
+        .mask_next_i     (mask_next),
+        .pa_high_next_i  (pa_high_next),
+        .mask_high_next_i(mask_high_next),
+        .data_valid_i    (data_valid),
+        .data_arrive_i   (data_write),
+        .release_i       (release_q),
+        .atomic_i        (atomic),
+        .data_i          (data),
         .sq_older_i,
-        .found_o     (found_o[pipe])
+        .found_o         (found_o[pipe])
     );
   end
 

@@ -11,6 +11,7 @@ module blsu_sq_entry
     input logic         alloc_gen_i,
     input dispatch_op_t alloc_op_i,
     input va_t          alloc_va_i,
+    input pc_hash_t     alloc_pc_hash_i,
 
     // LATE OPERANDS
     input logic   base_write_i,
@@ -48,7 +49,7 @@ module blsu_sq_entry
     output logic       [ImmW-1:0] imm_o,
     output logic                  base_valid_o,
     output va_t                   va_o,
-    output va_t                   pc_o,
+    output pc_hash_t              pc_hash_o,
     output logic                  data_valid_o,
     output xdata_t                data_o,
     output logic                  translated_o,
@@ -61,6 +62,10 @@ module blsu_sq_entry
     output logic                  fault_high_o,
     output pa_t                   pa_high_o,
     output byte_mask_t            mask_high_o,
+    output pa_t                   pa_next_o,         // address as the next cycle sees it
+    output byte_mask_t            mask_next_o,
+    output pa_t                   pa_high_next_o,
+    output byte_mask_t            mask_high_next_o,
     output logic                  first_moved_o,
     output logic                  searched_o,
     output logic                  completed_o,
@@ -98,7 +103,7 @@ module blsu_sq_entry
   logic       [ImmW-1:0] imm_q;
   logic                  fence_drain_q;  // FENCE ordering W before R
   va_t                   va_q;
-  va_t                   pc_q;
+  pc_hash_t              pc_hash_q;
   xdata_t                data_q;
   pa_t                   pa_q;
   byte_mask_t            mask_q;
@@ -107,11 +112,17 @@ module blsu_sq_entry
   pa_t                   pa_high_q;
   byte_mask_t            mask_high_q;
 
+  // NEXT ADDRESS
+  pa_t                   pa_d;
+  byte_mask_t            mask_d;
+  pa_t                   pa_high_d;
+  byte_mask_t            mask_high_d;
+
   // The sign, ordering bits and AMO function matter to loads and atomics only, and the
   // store-address write is decoded by the queue.
   logic                  unused_alloc_fields;
   assign unused_alloc_fields = ^{alloc_op_i.amo_func, alloc_op_i.fence_pred, alloc_op_i.fence_succ,
-                                 alloc_op_i.sign, alloc_op_i.aq, alloc_op_i.rl, alloc_op_i.base, sta_result_i.valid, sta_result_i.index};
+                                 alloc_op_i.sign, alloc_op_i.aq, alloc_op_i.rl, alloc_op_i.base, alloc_op_i.pc, sta_result_i.valid, sta_result_i.index};
 
   // KILL AND WAKE
   logic live;
@@ -279,6 +290,33 @@ module blsu_sq_entry
     end
   end
 
+  // ADDRESS WRITE
+  // The load pipes compare against these next-cycle values one cycle before their search
+  always_comb begin
+    pa_d        = pa_q;
+    mask_d      = mask_q;
+    pa_high_d   = pa_high_q;
+    mask_high_d = mask_high_q;
+    if (!alloc_i && sta_write_i) begin
+      case (sta_result_i.outcome)
+        StaTranslated: begin
+          if (first_done_q) begin
+            pa_high_d   = sta_result_i.pa;
+            mask_high_d = split_high_mask(size_q, va_q[WordOffW-1:0]);
+          end else begin
+            pa_d   = sta_result_i.pa;
+            mask_d = size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
+          end
+        end
+        StaFirstHalf: begin
+          pa_d   = sta_result_i.pa;
+          mask_d = size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // PAYLOAD REGISTERS
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
@@ -289,7 +327,7 @@ module blsu_sq_entry
       fence_drain_q <= alloc_op_i.op == OpFence && alloc_op_i.fence_pred[FenceW] &&
           alloc_op_i.fence_succ[FenceR];
       va_q <= alloc_va_i;
-      pc_q <= alloc_op_i.pc;
+      pc_hash_q <= alloc_pc_hash_i;
       data_q <= alloc_op_i.data;
       cause_q <= ExcNone;
     end else begin
@@ -301,25 +339,16 @@ module blsu_sq_entry
       end
       if (sta_write_i) begin
         case (sta_result_i.outcome)
-          StaTranslated: begin
-            if (first_done_q) begin
-              pa_high_q   <= sta_result_i.pa;
-              mask_high_q <= split_high_mask(size_q, va_q[WordOffW-1:0]);
-            end else begin
-              pa_q   <= sta_result_i.pa;
-              mask_q <= size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
-            end
-          end
-          StaFirstHalf: begin
-            pa_q   <= sta_result_i.pa;
-            mask_q <= size_mask(size_q, sta_result_i.pa[WordOffW-1:0]);
-          end
           StaFault: cause_q <= sta_result_i.cause;
           StaTlbMiss: walk_tag_q <= sta_result_i.walk_tag;
           default: ;
         endcase
       end
     end
+    pa_q        <= pa_d;
+    mask_q      <= mask_d;
+    pa_high_q   <= pa_high_d;
+    mask_high_q <= mask_high_d;
   end
 
   // OUTPUTS
@@ -334,7 +363,7 @@ module blsu_sq_entry
   assign imm_o = imm_q;
   assign base_valid_o = base_valid_q;
   assign va_o = va_q;
-  assign pc_o = pc_q;
+  assign pc_hash_o = pc_hash_q;
   assign data_valid_o = data_valid_q;
   assign data_o = data_q;
   assign translated_o = translated_q;
@@ -347,6 +376,10 @@ module blsu_sq_entry
   assign fault_high_o = fault_high_q;
   assign pa_high_o = pa_high_q;
   assign mask_high_o = mask_high_q;
+  assign pa_next_o = pa_d;
+  assign mask_next_o = mask_d;
+  assign pa_high_next_o = pa_high_d;
+  assign mask_high_next_o = mask_high_d;
   assign first_moved_o = first_moved_q;
   assign searched_o = searched_q;
   assign completed_o = completed_q;

@@ -34,6 +34,7 @@ module tb_blsu_lq;
   logic           [   LqEntries-1:0][         BankW-1:0] lq_bank;
   lq_vec_t                                               lq_pending;
   lq_vec_t                                               lq_capped;
+  lq_vec_t                                               lq_store_wait;
   logic           [  NumThreads-1:0]                     miss_waiting;
   lq_pick_t       [   LoadPipes-1:0]                     pick;
   lq_read_t       [   LoadPipes-1:0]                     read;
@@ -91,6 +92,7 @@ module tb_blsu_lq;
       .lq_split_o      (lq_split),
       .lq_pending_o    (lq_pending),
       .lq_capped_o     (lq_capped),
+      .lq_store_wait_o (lq_store_wait),
       .miss_waiting_o  (miss_waiting),
       .pick_i          (pick),
       .read_o          (read),
@@ -210,7 +212,7 @@ module tb_blsu_lq;
   int                  mreq_thread;
   rob_id_t             mreq_rob;
   va_t                 mreq_load_pc;
-  va_t                 mreq_store_pc;
+  pc_hash_t            mreq_store_hash;
 
   // Coverage of the rules exercised
   int                  cov_kill                                [         7];
@@ -281,9 +283,10 @@ module tb_blsu_lq;
     return m_live(i) && flush_valid[mthread[i]] && !m_older(mrob[i], flush_rob_id[mthread[i]]);
   endfunction
 
-  // Ready is registered, so it reflects the store-set state left by the previous cycle.
+  // Ready is registered, so it reflects the store-set state left by the previous cycle. An
+  // SSIT hit does not hold the entry while its prediction is on its way.
   function automatic bit m_ready(int i);
-    return ms[i] == MReady && !mhold[i] && !mpred_due[i] && !mswait[i];
+    return ms[i] == MReady && !mswait[i];
   endfunction
 
   // Byte ranges of the load and the store overlap on one 8-byte word
@@ -443,6 +446,12 @@ module tb_blsu_lq;
     endcase
   endfunction
 
+  // At the result the pipe reports its SQ source's wake in wake_seen, so the LQ reads no SQ
+  // vector there.
+  function automatic bit m_result_wake(wait_reason_e reason, int tag, int thread);
+    return reason != WaitFwdData && m_wake(reason, tag, thread);
+  endfunction
+
   function automatic logic [63:0] m_va(logic [63:0] base, logic [11:0] imm);
     logic [63:0] offset;
     offset = {{52{imm[11]}}, imm};
@@ -487,7 +496,7 @@ module tb_blsu_lq;
           mreq_thread = mthread[found];
           mreq_rob = mrob[found];
           mreq_load_pc = mpc[found];
-          mreq_store_pc = resolve.pc;
+          mreq_store_hash = resolve.pc_hash;
         end
       end
     end
@@ -625,7 +634,7 @@ module tb_blsu_lq;
           end else if (result[port].wake_seen) begin
             ms[e] = MReady;
             cov_wake_seen++;
-          end else if (m_wake(result[port].reason, int'(result[port].wake_tag), mthread[e])) begin
+          end else if (m_result_wake(result[port].reason, int'(result[port].wake_tag), mthread[e])) begin
             ms[e] = MReady;
             cov_wake_now[int'(result[port].reason)]++;
           end else begin
@@ -718,6 +727,11 @@ module tb_blsu_lq;
     check(lq_replay === exp_replay, $sformatf("replay %h expected %h", lq_replay, exp_replay));
     check(lq_pending === exp_pending, $sformatf("pending %h expected %h", lq_pending, exp_pending));
     check(lq_capped === exp_capped, $sformatf("capped %h expected %h", lq_capped, exp_capped));
+    for (int i = 0; i < LqEntries; i++) begin
+      if (m_live(i)) begin
+        check(lq_store_wait[i] === mswait[i], $sformatf("store wait of entry %0d", i));
+      end
+    end
     check(miss_waiting === exp_miss, $sformatf("miss_waiting %b expected %b", miss_waiting, exp_miss
           ));
     for (int i = 0; i < LqEntries; i++) begin
@@ -790,8 +804,8 @@ module tb_blsu_lq;
       check(train.valid === |exp_violation, "train valid with the violation request");
       if (|exp_violation) begin
         check(
-            int'(train.thread) == mreq_thread && train.load_pc == mreq_load_pc
-              && train.store_pc == mreq_store_pc,
+            int'(train.thread) == mreq_thread && train.load_pc_hash == fold_pc(mreq_load_pc)
+              && train.store_pc_hash == mreq_store_hash,
             "train content");
       end
       for (int t = 0; t < NumThreads; t++) begin
@@ -979,7 +993,7 @@ module tb_blsu_lq;
     resolve.rob_id = rob;
     resolve.word = word;
     resolve.mask = byte_mask_t'(((1 << (1 << int'(size))) - 1) << offset);
-    resolve.pc = pc;
+    resolve.pc_hash = fold_pc(pc);
   endtask
 
   task automatic put_pred(int t, int l, int index, bit wait_store, int sq_index);
@@ -1196,7 +1210,9 @@ module tb_blsu_lq;
       endcase
     end
     tick();
-    if (mode != 0 || reason == WaitBusy) begin
+    // Store data arriving in the result cycle reaches the LQ through wake_seen only, so in
+    // mode 1 a forwarding wait goes on like mode 0.
+    if (mode == 2 || reason == WaitBusy || (mode == 1 && reason != WaitFwdData)) begin
       check(lq_ready[index] && lq_replay[index] && rq_count[t] == 0, $sformatf(
             "%s ready at once (mode %0d)", reason.name(), mode));
     end else begin
@@ -1426,8 +1442,9 @@ module tb_blsu_lq;
                        ));
         if (hit) begin
           check(
-              train.valid && train.thread == 1'b0 && train.load_pc == 64'h8000_0000 + 64'((30 + k) * 4)
-                && train.store_pc == 64'h7000 + 64'(n),
+              train.valid && train.thread == 1'b0
+                && train.load_pc_hash == fold_pc(64'h8000_0000 + 64'((30 + k) * 4))
+                && train.store_pc_hash == fold_pc(64'h7000 + 64'(n)),
               "training with the load and store PCs");
         end
         seen_hits += int'(replay_valid[0]);
@@ -1671,13 +1688,13 @@ module tb_blsu_lq;
     put_load(0, 1, 21, 8'd41, 1'b1, 64'h3008, 12'h0);
     ssit_hit[0][0] = 1'b1;
     tick();
-    check(!lq_ready[20] && lq_ready[21], "SSIT hit holds the load");
+    check(lq_ready[20] && lq_ready[21], "SSIT hit leaves the load ready");
     clear_inputs();
     put_pred(0, 0, 20, 1'b1, 4);
     tick();
-    check(!lq_ready[20], "held while the registered prediction is taken");
+    check(lq_ready[20] && !lq_store_wait[20], "ready while the registered prediction is taken");
     idle(1);
-    check(!lq_ready[20], "waits on the predicted store");
+    check(!lq_ready[20] && lq_store_wait[20], "waits on the predicted store");
     check(events[0].storeset_wait == 2'd0, "wait counted from a register");
     idle(1);
     check(events[0].storeset_wait == 2'd1, "one store-set wait counted");
@@ -1722,15 +1739,16 @@ module tb_blsu_lq;
     ssit_hit = '1;
     ssit_hit[1][1] = 1'b0;
     tick();
-    check(!lq_ready[23] && !lq_ready[24] && !lq_ready[25], "three loads held");
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "three loads ready at once");
     clear_inputs();
     put_pred(0, 0, 23, 1'b0, 0);
     put_pred(0, 1, 24, 1'b1, 8);
     put_pred(1, 0, 25, 1'b1, 6);
     tick();
-    check(!lq_ready[23] && !lq_ready[24] && !lq_ready[25], "held a second cycle");
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "ready as the predictions are taken");
     idle(1);
-    check(lq_ready[23] && lq_ready[24] && lq_ready[25], "ready two cycles late without a wait");
+    check(lq_ready[23] && lq_ready[24] && lq_ready[25] && lq_store_wait[25:23] == '0,
+          "still ready without a wait");
     idle(1);
     check(events[0].storeset_wait == 2'd0 && events[1].storeset_wait == 2'd0,
           "nothing counted without a wait");
@@ -1776,7 +1794,7 @@ module tb_blsu_lq;
     sq_release[6] = 1'b1;
     tick();
     sq_valid[6] = 1'b0;
-    check(!lq_ready[30], "held while the prediction is taken");
+    check(lq_ready[30], "ready while the prediction is taken");
     idle(1);
     check(lq_ready[30], "released store is not waited on");
     idle(1);
@@ -2639,7 +2657,8 @@ module tb_blsu_lq;
       reason = wait_reason_e'(r);
       $display("wake %s: at result %0d, later %0d", reason.name(), cov_wake_now[r],
                cov_wake_later[r]);
-      check(cov_wake_now[r] > 0 && cov_wake_later[r] > 0, $sformatf(
+      // a forwarding wait never ends at its result, whose data arrival comes in wake_seen
+      check((cov_wake_now[r] > 0 || reason == WaitFwdData) && cov_wake_later[r] > 0, $sformatf(
             "coverage: wake %s", reason.name()));
     end
     $display("wake_seen %0d, stale drops on held entries %0d, drops in the flush cycle %0d",
