@@ -834,6 +834,18 @@ once, on the present RTL:
   apart from the added final records, and the programs' code is the same
   under RV64IMAC.
 
+With the SC outcome judged by the reservation rule (see the reference model),
+we ran every atomic line of ``dv/tests/tests.txt`` above, ``random`` 11 to 15
+and 18, ``strict_trace`` 1 and 2, ``fair_atomics`` 1 and 2, both
+``atomic_replay`` runs and the ``lrsc`` and ``amo`` replays on one and two
+threads, on the RTL with the rule that no flush clears a reservation. All
+pass. The two SCs of ``b2_lr_window`` whose LR read in the cycle of thread 1's
+done answer are the only ones whose outcome was left open, and both succeeded.
+Under the earlier rule, in which a flush that left no older op uncommitted
+cleared the reservation, the SCs that failed ``atomic_replay`` 1 and the
+two-thread ``lrsc`` replay followed an interrupt flush in the cycle of the LR's
+commit, so the rule required them to fail.
+
 To see the LR/SC replay pass end to end, we also ran ``atomic_replay`` with
 ``lrsc`` on thread 0 and ``amo`` on thread 1, random flushes off and every
 operand with dispatch (``+knob_flush_mispredict=0 +knob_flush_interrupt=0
@@ -1194,6 +1206,18 @@ split_load_*_half_miss      The same with only the first or only the second     
                             the same way
 ==========================  ===================================================  ========
 
+``latency`` run 2 trains the predictor with one violation before it measures.
+On the RTL before the store-set timing change it measured 6 cycles for all nine
+loads with no store named and for all nine with the named store resolved, and
+the run failed. After merging that change it measures 4 cycles in both cases
+and passes. In both builds each load on an unresolved named store waited for
+the store's S3, took its data 4 cycles after the S3 (12 cycles after its own
+base), caused no violation and was counted as a store-set wait, and
+``storeset_flush`` passed with all 16 rounds killing the predicted load and 24
+store-set waits counted. On the merged RTL we also ran ``latency`` 1, every
+line of the loads-passing-stores list, ``strict_load_to_use``,
+``split_latency`` and ``throughput``, which pass with the figures above.
+
 The fairness test has seven runs: thread 1 measured beside thread 0 on misses
 and the reverse (``+measured=0``), each with a fill latency of 1 cycle (the
 shortest the model gives) and of 80 cycles (``+fill=80``), and thread 1 measured
@@ -1352,6 +1376,22 @@ must be the same in all three runs. The run alone must have both successful
 and failed SCs, and the other thread must dispatch at least 100 atomics and
 take at least 20 notices. Run 3 (``+other_plain``) gives the other thread the
 plain ops of its mix only, as a check that the models couple nothing else.
+
+We ran the three runs on the RTL of this branch before and after merging the
+atomics changes of the reservation rule, which leave the strict-mode atomics
+in one sequencer:
+
+* Run 1 (thread 1 measured) finds 3,967 differences (4,094 before the merge).
+  Thread 1 has 1,802 trace entries alone and 2,058 and 2,073 beside thread
+  0's atomics, and its first AMO completes in cycle 45 of its run alone and
+  later beside them. Its SCs succeed 51 times and fail 31 times alone, and 42
+  and 40 times beside.
+* Run 2 (thread 0 measured) finds 4,346 differences (4,267 before).
+* Run 3 finds no difference in 1,790 entries beside thread 0's plain ops on
+  warm and on absent lines, with 1,079 of thread 0's notices taken.
+
+Runs 1 and 2 are listed as known issues until each thread has its own
+sequencer in strict mode.
 
 Interrupt sweep
 ---------------
