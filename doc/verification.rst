@@ -2011,7 +2011,8 @@ Planned cases
 
 These need parts that are not built yet, or are not written yet:
 
-* Store-set predictor clear by the register bit and by the clear interval,
-  and a predicted store that is flushed before it resolves.
+* Store-set predictor clear by the register bit and by the clear interval at
+  the top level. A predicted store flushed before it resolves is covered by
+  ``storeset_flush``.
 * Fairness at the write port: a thread with a ready write granted within two
   cycles while the other thread writes continuously.
