@@ -1148,10 +1148,9 @@ class tb_core;
   // hits sets it on its line at its read, and a notice accepted on the line, the
   // other thread's write to the line answered done, a mode switch and the
   // thread's SC clear it, a clear winning over a set of the same cycle. No flush
-  // clears it. A read that hits on the word of an LR at the
-  // ROB head is taken as the LR's read. A plain read can also be a younger
-  // load's, so it is kept as a candidate unless a need-writable read of the LR
-  // hits as well.
+  // clears it. A read that hits on the word of an LR at the ROB head is taken as
+  // the LR's read. A plain read can also be a younger load's, so it is kept as a
+  // candidate unless a need-writable read of the LR hits as well.
   function void reservation_read(int thread, longint unsigned pa, bit need_writable, longint read_cycle);
     tb_flight head;
     tb_reservation_event_t event_item;
