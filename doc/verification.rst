@@ -1365,8 +1365,9 @@ and a mix of LR/SC pairs with up to three plain ops between them (one SC in ten
 on another line), lone SCs, AMOs of every function, word and double, with aq
 and rl at random, and plain loads and stores that keep off the atomic's word,
 every operand with dispatch. The measured thread runs 360 such ops three times
-on fresh copies of its pages, with the same ROB IDs and PCs, and the L2
-invalidates one of its hot lines every 11 cycles of its run. The other thread
+on fresh copies of its pages, with the same ROB IDs and PCs, each run starting
+in the same cycle of the eight-slot frame in which strict-mode atomics read, and
+the L2 invalidates one of its hot lines every 11 cycles of its run. The other thread
 is idle in the first run, and starts 200 cycles ahead with 4,000 ops of the
 same mix in the others, its hot lines warm with a notice every 9 cycles, then
 absent with one every 5 cycles. Every notice goes out in the slots of the

@@ -194,6 +194,10 @@ task automatic test_strict_trace_atomics();
     end
     seen_notices = env.l1.inval_log.size();
     wait_slot_of(measured);
+
+    // An atomic reads only in every fourth slot of its thread, so every run starts
+    // in the same place of the eight-slot frame as the run alone.
+    if (run > 0) while ((cycle + 1 - starts[0]) % (4 * NumThreads) != 0) @(cycle_done);
     env.core.threads[measured].dispatch_enable = 1;
     starts[run] = cycle + 1;
     next_notice = 1;
