@@ -1362,7 +1362,7 @@ cache model without the strict-mode rules.
 and to either thread in the measured role (``+measured=N``). It uses the
 settings of ``strict_trace``. Each thread has eight hot lines on its own pages
 and a mix of LR/SC pairs with up to three plain ops between them (one SC in ten
-on another line), lone SCs, AMOs of every function, word and double, with aq
+on another word), lone SCs, AMOs of every function, word and double, with aq
 and rl at random, and plain loads and stores that keep off the atomic's word,
 every operand with dispatch. The measured thread runs 360 such ops three times
 on fresh copies of its pages, with the same ROB IDs and PCs, each run starting

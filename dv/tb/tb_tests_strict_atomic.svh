@@ -12,7 +12,7 @@ localparam int StrictAtomicLines = 8;
 localparam int MeasuredNoticePeriod = 11;
 
 // Atomics with plain ops between them. The plain ops keep off the atomic's own
-// word, so that every wait they see is on their own line.
+// word, so no load waits for the commit of an atomic it follows.
 function automatic void atomic_mix(longint unsigned lines[$], int count, bit plain_only, ref tb_op_t ops[$]);
   amo_func_e functions[9];
   functions = '{AmoSwap, AmoAdd, AmoXor, AmoAnd, AmoOr, AmoMin, AmoMax, AmoMinu, AmoMaxu};
@@ -29,7 +29,7 @@ function automatic void atomic_mix(longint unsigned lines[$], int count, bit pla
     va = line + longint'(word * WordBytes) + (size == SizeWord && rng.chance(500) ? 4 : 0);
     pick = plain_only ? 9 : rng.range(0, 9);
 
-    // LR, up to three plain ops, then SC, one in ten on another line
+    // LR, up to three plain ops, then SC, one in ten on another word
     if (pick < 4) begin
       ops.push_back(env.lr(va, size, 1'(rng.range(0, 1)), 1'(rng.range(0, 1))));
       repeat (rng.range(0, 3)) ops.push_back(plain_beside(lines, va));
