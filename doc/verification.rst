@@ -1378,18 +1378,19 @@ and failed SCs, and the other thread must dispatch at least 100 atomics and
 take at least 20 notices. Run 3 (``+other_plain``) gives the other thread the
 plain ops of its mix only, as a check that the models couple nothing else.
 
-We ran the three runs on the RTL of this branch before and after merging the
-atomics changes of the reservation rule, which leave the strict-mode atomics
-in one sequencer:
+We ran the three runs on main's RTL and again on the RTL with the atomics and
+store-set timing changes merged, which still serves both threads' atomics in
+one sequencer in strict mode. The figures below are from the merged RTL.
 
-* Run 1 (thread 1 measured) finds 3,967 differences (4,094 before the merge).
-  Thread 1 has 1,802 trace entries alone and 2,058 and 2,073 beside thread
-  0's atomics, and its first AMO completes in cycle 45 of its run alone and
-  later beside them. Its SCs succeed 51 times and fail 31 times alone, and 42
-  and 40 times beside.
-* Run 2 (thread 0 measured) finds 4,346 differences (4,267 before).
-* Run 3 finds no difference in 1,790 entries beside thread 0's plain ops on
-  warm and on absent lines, with 1,079 of thread 0's notices taken.
+* Run 1 (thread 1 measured) finds 4,167 differences (4,094 on main's RTL).
+  Thread 1 has 1,856 trace entries alone and 2,064 and 2,153 beside thread
+  0's atomics. Beside the atomics on absent lines its first AMO completes
+  later than in cycle 45 of its run, where it completes alone. Its SCs succeed
+  50 times and fail 32 times alone, and 41 and 41 times beside the atomics on
+  warm lines.
+* Run 2 (thread 0 measured) finds 4,321 differences (4,267 on main's RTL).
+* Run 3 finds no difference in 1,732 entries beside thread 0's plain ops on
+  warm and on absent lines, with 972 of thread 0's notices taken.
 
 Runs 1 and 2 are listed as known issues until each thread has its own
 sequencer in strict mode.
