@@ -1239,30 +1239,33 @@ thread's atomic never waits for the other's. The two sequencers share the
 read port, the write port, the completion port and the ownership request port,
 and their steps are placed so that they never meet there. Slots are counted
 from the first strict cycle as in the specification's Partition modes, and
-eight slots make a frame. Thread 0 runs through the frame as below, and
-thread 1 one slot later.
+eight slots make a frame. An access runs through the frame as below, where
+slot 0 follows slot 7 of the frame before.
 
-===========  =============================================================
-Frame slot   Thread 0
-===========  =============================================================
-4            start, when its op is offered and its sequencer is free
-5            held pick
-0            read (R)
-1            answer
-2            ALU, LR and failed SC complete
-3            write request
-4            write granted, the first owned slot after the request
-5            write answer
-6            AMO and SC complete
-===========  =============================================================
+==========================================  ==========  ==========
+Step                                        Thread 0    Thread 1
+==========================================  ==========  ==========
+start, if the op is offered and the         4           5
+sequencer is free
+held pick                                   5           6
+read (R)                                    0           1
+answer                                      1           2
+ALU, LR and failed SC complete              2           3
+write offered and granted                   4           7
+write answer                                5           0
+AMO and SC complete                         6           1
+==========================================  ==========  ==========
 
 The held pick falls three cycles before the read, in a slot of the other
 thread, and the issue unit takes its thread and bank from the read request
-port. With the reads in slots 0 and 1 the held picks fall in slots 5 and 6,
-so a held pick and a read never share a cycle. A read in every owned slot
-would put one thread's held pick on the other thread's read. The write port
-offers the write of the cycle's owner, which is the only write the CSB
-arbiter can grant in strict mode. The window output shows the window of the
+port. With the reads in slots 0 and 1 the held picks fall in slots 5 and 6, so
+a held pick and a read never share a cycle. A read in every owned slot would
+put one thread's held pick on the other thread's read. The write port offers
+the write of the cycle's owner, which is the only write the CSB arbiter can
+grant in strict mode, and only in the thread's write slot. The CSB takes no
+atomic write in the cycle of an atomic write answer, and writes in slots 4 and
+5 would meet that rule on every frame, so thread 1 writes in slot 7 and its
+window lasts two cycles longer. The window output shows the window of the
 thread that does not own the cycle, because the CSB checks the owner's ring
 head against the other thread's window. A thread completes only in its own
 slots, so an AMO or SC completes two cycles after its write grant, one cycle
@@ -1301,9 +1304,18 @@ runs 3,000 ops per thread in shared mode and again in strict mode, with busy
 answers, refused writes, refused MSHRs, flushes before the read, flushes with
 and without an older op left, and notices. It checks in every cycle the read
 address and need-writable, the held pick two (strict three) cycles before the
-read, the read and write slots, serialization, the window and the invalidation
-hold (both exactly), the fill hold, atomic-busy against its own model, every
-write byte against its own ALU and every result. The reservation is kept in a
+read, the read and write slots, serialization in shared mode, the window and
+the invalidation hold (both exactly), the fill hold, atomic-busy against its
+own model, every write byte against its own ALU and every result, and the
+completion cycle (R+2 for an LR or failed SC, one cycle after the write grant
+in shared mode and two in strict mode). In strict mode it numbers the slots
+from the switch and checks that each thread's held pick comes exactly in the
+cycle after its start slot whenever its op is offered, its sequencer is free
+and it waits on no ownership, whatever the other thread does, that reads fall
+in slot t and writes in slot 4 or 7 of the frame, that the window output shows
+the window of the thread that does not own the cycle, and that a read of a
+line in the other thread's window is made again. No atomic write may be
+offered in the cycle of an atomic write answer. The reservation is kept in a
 model and each SC outcome is checked against it. A first run of this testbench
 found that a write answered not writable asked for ownership of the line of an
 earlier miss.
@@ -1316,8 +1328,8 @@ matched against the line being set.
 Run                                                 Result
 ==================================================  ==================================
 ``make lint elab``                                  clean
-atomics unit testbench, seeds 1 to 4                about 700,000 checks each, all
-                                                    passed
+atomics unit testbench, seeds 1 to 16, with one     about 1,080,000 checks each, all
+sequencer per thread in strict mode                 passed
 atomics unit testbench against 3 faults put into a  each fails through the
 copy of the RTL (every flush clears the             testbench's own checks
 reservation, LR window through the ALU step,
@@ -1330,9 +1342,10 @@ two-LSU ``mp_litmus`` 134 to 137 (``mp_amo``,       passed, lrsc_counter with 85
 ``sb_amo``, ``corr_amo``, ``lrsc_counter``)         outcomes in 200 iterations
 ==================================================  ==================================
 
-The single-LSU top-level runs were made with a testbench binary built before
-the window was narrowed to its own line, and the litmus runs with the present
-RTL. The other top-level runs (``random`` 1 to 4, ``latency``, ``throughput``,
+The single-LSU top-level runs in the table were made with a testbench binary
+built before the window was narrowed to its own line. The runs on the RTL with
+one sequencer per thread are listed in the verification notes (51 atomics,
+strict and snoop runs and ``mp_litmus`` 134 to 138 pass). The other top-level runs (``random`` 1 to 4, ``latency``, ``throughput``,
 ``violation_*``, ``snoop_*``) were not made again after these changes.
 
 Flush, commit and reset
