@@ -841,6 +841,9 @@ and 18, ``strict_trace`` 1 and 2, ``fair_atomics`` 1 and 2, both
 threads, on the RTL with the rule that no flush clears a reservation. All
 pass. The two SCs of ``b2_lr_window`` whose LR read in the cycle of thread 1's
 done answer are the only ones whose outcome was left open, and both succeeded.
+The two-LSU litmus runs with atomics (``mp_litmus`` 134 to 138, ``lrsc_counter``
+among them) pass with the same judge, on a build before the per-thread
+sequencers.
 Under the earlier rule, in which a flush that left no older op uncommitted
 cleared the reservation, the SCs that failed ``atomic_replay`` 1 and the
 two-thread ``lrsc`` replay followed an interrupt flush in the cycle of the LR's
@@ -898,11 +901,12 @@ atomics runs
                                                and 4 slots off (mixed, flushes)
 =============================================  ==================================
 
-``strict_trace`` aligns each run's start only to the slot pair, so a thread 1
-program with atomics is compared at another frame slot in some runs, and its
-atomics then read up to seven cycles apart from the solo run. The test needs
-to start thread 1 at the same slot modulo 8 before it can show the absence of
-coupling for every kind. The two-LSU litmus runs with atomics (``mp_litmus``
+``strict_trace`` aligned each run's start only to the slot pair, so a thread 1
+program with atomics was compared at another frame slot in some runs, and its
+atomics then read up to seven cycles apart from the solo run. It now starts
+every run at the solo run's place in the eight-slot frame, and the run above
+is ``strict_trace`` 3 of the list, which finds no difference in thread 1's 402
+entries beside any of the five kinds. The two-LSU litmus runs with atomics (``mp_litmus``
 134 to 138) pass on this RTL, ``lrsc_counter`` with 87 outcomes in 200
 iterations.
 
@@ -1366,8 +1370,9 @@ therefore runs with these settings:
 Thread 1 runs one program of 400 random ops (loads, stores, fences, misaligned
 and crossing accesses on a small hot set) five times. Every run uses fresh
 pages holding copies of the first run's data and line states, the same ROB IDs
-and PCs, an empty TLB and a cleared predictor, and starts in the cycle after
-one of thread 1's slots. Thread 0 is idle in the first run, and starts 200
+and PCs, an empty TLB and a cleared predictor, and starts in the same cycle of
+the eight-slot frame of strict-mode atomic reads as the run alone, which is the
+cycle after one of thread 1's slots. Thread 0 is idle in the first run, and starts 200
 cycles ahead of thread 1 in the others with 4,000 ops of one kind:
 
 * ``mixed``: random ops over 24 pages with a 3-entry TLB, fences, page and
@@ -1430,22 +1435,30 @@ and failed SCs, and the other thread must dispatch at least 100 atomics and
 take at least 20 notices. Run 3 (``+other_plain``) gives the other thread the
 plain ops of its mix only, as a check that the models couple nothing else.
 
-We ran the three runs on main's RTL and again on the RTL with the atomics and
-store-set timing changes merged, which still serves both threads' atomics in
-one sequencer in strict mode. The figures below are from the merged RTL.
+We ran the three runs on main's RTL, on the RTL with the reservation and
+store-set timing changes merged, and on the RTL with one atomic sequencer per
+thread in strict mode. With the single sequencer, run 1 (thread 1 measured)
+found 4,094 differences on main's RTL and 4,167 after the first merges, and
+run 2 (thread 0 measured) 4,267 and 4,321. Thread 1's first AMO completed
+later beside thread 0's atomics than in cycle 45 of its run alone, and its SCs
+succeeded 50 times and failed 32 times alone, and 41 and 41 times beside them.
+Run 3 found no difference. On the RTL with the per-thread sequencers:
 
-* Run 1 (thread 1 measured) finds 4,167 differences (4,094 on main's RTL).
-  Thread 1 has 1,856 trace entries alone and 2,064 and 2,153 beside thread
-  0's atomics. Beside the atomics on absent lines its first AMO completes
-  later than in cycle 45 of its run, where it completes alone. Its SCs succeed
-  50 times and fail 32 times alone, and 41 and 41 times beside the atomics on
-  warm lines.
-* Run 2 (thread 0 measured) finds 4,321 differences (4,267 on main's RTL).
-* Run 3 finds no difference in 1,732 entries beside thread 0's plain ops on
-  warm and on absent lines, with 972 of thread 0's notices taken.
+======================  =========  ========  =============  ===========  ===========
+Run                     Measured   Entries   Notices taken  SCs (ok,     Differences
+                        thread     alone     alone          failed)
+======================  =========  ========  =============  ===========  ===========
+``strict_trace_atomics  1          2,202     509            47, 35       0
+1``
+``strict_trace_atomics  0          2,276     559            44, 33       0
+2``
+``strict_trace_atomics  1          as run 1  as run 1       as run 1     0
+3`` (plain)
+======================  =========  ========  =============  ===========  ===========
 
-Runs 1 and 2 are listed as known issues until each thread has its own
-sequencer in strict mode.
+In runs 1 and 2 the other thread dispatched 425 and 391 atomics and took 1,179
+and 1,255 notices, and the measured thread's notices and SC outcomes were the
+same in all three runs.
 
 Interrupt sweep
 ---------------

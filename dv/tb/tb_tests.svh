@@ -2466,6 +2466,10 @@ task automatic test_strict_trace();
       wait_cycles(200);
     end
     wait_slot_of(1);
+
+    // An atomic reads only in every fourth slot of its thread, so every run starts
+    // in the same place of the eight-slot frame as the run alone.
+    if (run > 0) while ((cycle + 1 - starts[0]) % (4 * NumThreads) != 0) @(cycle_done);
     env.core.threads[1].dispatch_enable = 1;
     starts[run] = cycle + 1;
     while (!env.core.threads[1].finished()) begin
