@@ -843,7 +843,12 @@ pass. The two SCs of ``b2_lr_window`` whose LR read in the cycle of thread 1's
 done answer are the only ones whose outcome was left open, and both succeeded.
 The two-LSU litmus runs with atomics (``mp_litmus`` 134 to 138, ``lrsc_counter``
 among them) pass with the same judge, on a build before the per-thread
-sequencers.
+sequencers. On the build with the per-thread sequencers, 53 runs of the list
+(``random`` 1 to 18, ``reset``, the forwarding, miss, fence and exception
+tests, ``mode_switch``, ``snoop_corr``, ``snoop_random``, ``split_values``,
+every strict-mode test other than ``strict_trace`` and every atomics test
+other than ``atomic_replay``) pass with the judge, and so do ``strict_trace``
+1 to 3, ``atomic_lrsc`` and ``b2_lr_window``.
 Under the earlier rule, in which a flush that left no older op uncommitted
 cleared the reservation, the SCs that failed ``atomic_replay`` 1 and the
 two-thread ``lrsc`` replay followed an interrupt flush in the cycle of the LR's
