@@ -299,6 +299,32 @@ these records.
 After a reset of the block the model memory is reloaded from the memory model,
 because committed stores still in the CSB are lost by specification.
 
+The model cannot see notices, the other thread's writes or flushes, so the
+outcome of an SC comes from the testbench, which follows each thread's
+reservation by cycle as the Atomics section of the interface specification
+states it:
+
+* a read that hits on the word of an LR at the ROB head sets the reservation
+  on its line in the read cycle
+* a notice accepted on the line, the other thread's write to the line in the
+  cycle of its done answer, a mode switch and the thread's SC clear it, a
+  clear wins over a set of the same cycle, and no flush clears it
+* at commit an SC must return 0 when the reservation set by the latest LR that
+  read before the SC's last cache read, and completed without an exception,
+  still holds in the cycle after that read, and 1 otherwise
+
+The testbench passes the outcome to the model, which records it with the SC,
+and the RVWMO checker reports an SC whose result differs from it. Two cases
+are left open, and there the testbench accepts either result and notes the SC:
+
+* a younger load of the LR's word hits while the LR is the ROB head, no
+  need-writable read of the LR hits, and a clear of the line falls between
+  two such reads, because the testbench cannot tell which plain read was the
+  LR's
+* the other thread's write to the line is answered done in the cycle of the
+  LR's read, because the specification does not say whether the LR sets its
+  reservation in its read cycle or with its hit answer
+
 RVWMO checker
 -------------
 
@@ -356,7 +382,8 @@ The checker does not cover:
   runs have none)
 * the I and O bits of FENCE, because every access is to main memory
 * the reservation set beyond the bytes an LR read and its SC wrote, and
-  whether a failed SC should have succeeded
+  whether a failed SC should have succeeded, unless the testbench gave the
+  SC's outcome
 * the final memory, which the memory comparison checks
 
 Each violation is printed as a line starting with ``RVWMO violation:``,
@@ -373,6 +400,8 @@ Entry point                                Use
 ``blsu_ref_execute(...)``                  records an op at commit, each hart in program
                                            order. ``func`` carries the AMO function in
                                            bits 4 to 0, release in bit 5, acquire in bit 6
+``blsu_ref_sc_rule(hart, rule)``           outcome of the hart's next SC: succeeds, fails,
+                                           or open (either result)
 ``blsu_ref_cache_write(hart, line, ...)``  records an effective write in the global order
                                            of the coherence point
 ``blsu_rvwmo_check()``                     checks every epoch, prints, returns the number
@@ -414,6 +443,8 @@ LR and SC with the other store after the SC, or read by the LR         legal
 failed SC after another store                                          legal
 LR and SC with another store between the LR's source and the SC        illegal
 SC without an LR                                                       illegal
+SC result other than the outcome the testbench gave                    illegal
+SC result as given, or either where the outcome is left open           legal
 AMO then another store, load of its own AMO's value                    legal
 another store between an AMO's read and write                          illegal
 MP through an AMO with release and an AMO with acquire                 illegal
@@ -600,6 +631,7 @@ fair_atomics_bank      Fair-share measurement of a partner on the bank of the ot
 fair_fill_busy         Fair-share measurement of a one-bank partner with a cache that makes
                        reads busy in fill cycles, below
 strict_trace           Strict-mode isolation measurement, below
+strict_trace_atomics   Strict-mode isolation with atomics and notices on both threads, below
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
                        its L2 invalidation is taken in cycle c. The younger load must be named
@@ -836,6 +868,26 @@ once, on the present RTL:
   apart from the added final records, and the programs' code is the same
   under RV64IMAC.
 
+With the SC outcome judged by the reservation rule (see the reference model),
+we ran every atomic line of ``dv/tests/tests.txt`` above, ``random`` 11 to 15
+and 18, ``strict_trace`` 1 and 2, ``fair_atomics`` 1 and 2, both
+``atomic_replay`` runs and the ``lrsc`` and ``amo`` replays on one and two
+threads, on the RTL with the rule that no flush clears a reservation. All
+pass. The two SCs of ``b2_lr_window`` whose LR read in the cycle of thread 1's
+done answer are the only ones whose outcome was left open, and both succeeded.
+The two-LSU litmus runs with atomics (``mp_litmus`` 134 to 138, ``lrsc_counter``
+among them) pass with the same judge, on a build before the per-thread
+sequencers. On the build with the per-thread sequencers, 53 runs of the list
+(``random`` 1 to 18, ``reset``, the forwarding, miss, fence and exception
+tests, ``mode_switch``, ``snoop_corr``, ``snoop_random``, ``split_values``,
+every strict-mode test other than ``strict_trace`` and every atomics test
+other than ``atomic_replay``) pass with the judge, and so do ``strict_trace``
+1 to 3, ``atomic_lrsc`` and ``b2_lr_window``.
+Under the earlier rule, in which a flush that left no older op uncommitted
+cleared the reservation, the SCs that failed ``atomic_replay`` 1 and the
+two-thread ``lrsc`` replay followed an interrupt flush in the cycle of the LR's
+commit, so the rule required them to fail.
+
 To see the LR/SC replay pass end to end, we also ran ``atomic_replay`` with
 ``lrsc`` on thread 0 and ``amo`` on thread 1, random flushes off and every
 operand with dispatch (``+knob_flush_mispredict=0 +knob_flush_interrupt=0
@@ -894,11 +946,12 @@ all 18 ``random`` runs, ``latency``,           35 passed, 0 failed
                                                and 4 slots off (mixed, flushes)
 =============================================  ==================================
 
-``strict_trace`` aligns each run's start only to the slot pair, so a thread 1
-program with atomics is compared at another frame slot in some runs, and its
-atomics then read up to seven cycles apart from the solo run. The test needs
-to start thread 1 at the same slot modulo 8 before it can show the absence of
-coupling for every kind. The two-LSU litmus runs with atomics (``mp_litmus``
+``strict_trace`` aligned each run's start only to the slot pair, so a thread 1
+program with atomics was compared at another frame slot in some runs, and its
+atomics then read up to seven cycles apart from the solo run. It now starts
+every run at the solo run's place in the eight-slot frame, and the run above
+is ``strict_trace`` 3 of the list, which finds no difference in thread 1's 402
+entries beside any of the five kinds. The two-LSU litmus runs with atomics (``mp_litmus``
 134 to 138) pass on this RTL, ``lrsc_counter`` with 87 outcomes in 200
 iterations.
 
@@ -983,6 +1036,15 @@ random_speculation      The random test on both threads with a hot set of lines,
                         32 each, as in a loop. ``+predictor=0`` or ``1``. Each violation
                         counter is at least the thread's requests, the wait counter is zero
                         with the predictor off, and some violation must occur
+storeset_flush          A violation trains a store PC and a load PC into one set. Then 16
+                        rounds of a store of the set whose base comes 12 cycles late and a
+                        load of its word with the trained PC, killed by a directed flush 1
+                        to 4 cycles after dispatch that names the store (even rounds) or the
+                        load (odd rounds), so the flush meets the load's prediction in t+1
+                        and t+2. After the core dispatches them again, every load must be
+                        written back after its store's S3 with the store's data, with no
+                        violation, one store-set wait per round at least, and every flush
+                        taken
 ======================  =====================================================================
 
 In the present build loads wait for every older store address, so each of
@@ -1151,6 +1213,16 @@ load_to_use_hit             Cycles from the base on the dispatch port to the    
                             median of nine
 load_to_use_hit_late_base   The same with the base on a late-operand port        at most 4
 load_to_use_forward         A load of a resolved, uncommitted store's bytes      at most 4
+load_to_use_ssit_no_store   ``latency`` run 2 (``+ssit``). A load whose PC hits  at most 4
+                            the SSIT, trained by a violation, with no store of
+                            its set in the SQ, largest of nine. The test fails
+                            above the target
+load_to_use_ssit_store\_    The same with the set's store named, its address     at most 4
+resolved                    resolved and the store uncommitted, largest of nine
+load_ssit_unresolved\_      The same with the named store's base 10 cycles       none
+after_store_s3              late. Cycles from the store's S3 to the load's
+                            value, largest of nine. Each load must wait for the
+                            S3, forward the store's data and cause no violation
 loads_per_cycle             Writebacks per cycle over 20,000 cycles of a 2:1     at least 1.8
                             load and store stream from both threads, every
                             access a hit, after 2,000 cycles of warm-up
@@ -1223,6 +1295,11 @@ strict_trace_differences    Entries of thread 1's writeback and completion      
                             beside four kinds of thread 0 traffic (five
                             with ``+atomic_kind``), strict mode, summed over
                             the kinds. Any difference fails the test
+strict_trace_atomics\_      Entries of the measured thread's trace (writebacks   0
+differences_thread*         and completions with data, and taken notices) that
+                            differ between its run alone and its two runs
+                            beside the other thread's atomics. Any difference
+                            fails the test
 strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of   exactly 5
                             the thread in strict mode, the smallest of 16, the
                             base with dispatch or 1 to 3 cycles late and in
@@ -1236,6 +1313,18 @@ split_load_*_half_miss      The same with only the first or only the second     
                             of nine, against an aligned load's miss measured
                             the same way
 ==========================  ===================================================  ========
+
+``latency`` run 2 trains the predictor with one violation before it measures.
+On the RTL before the store-set timing change it measured 6 cycles for all nine
+loads with no store named and for all nine with the named store resolved, and
+the run failed. After merging that change it measures 4 cycles in both cases
+and passes. In both builds each load on an unresolved named store waited for
+the store's S3, took its data 4 cycles after the S3 (12 cycles after its own
+base), caused no violation and was counted as a store-set wait, and
+``storeset_flush`` passed with all 16 rounds killing the predicted load and 24
+store-set waits counted. On the merged RTL we also ran ``latency`` 1, every
+line of the loads-passing-stores list, ``strict_load_to_use``,
+``split_latency`` and ``throughput``, which pass with the figures above.
 
 The fairness test has seven runs: thread 1 measured beside thread 0 on misses
 and the reverse (``+measured=0``), each with a fill latency of 1 cycle (the
@@ -1350,8 +1439,9 @@ therefore runs with these settings:
 Thread 1 runs one program of 400 random ops (loads, stores, fences, misaligned
 and crossing accesses on a small hot set) five times. Every run uses fresh
 pages holding copies of the first run's data and line states, the same ROB IDs
-and PCs, an empty TLB and a cleared predictor, and starts in the cycle after
-one of thread 1's slots. Thread 0 is idle in the first run, and starts 200
+and PCs, an empty TLB and a cleared predictor, and starts in the same cycle of
+the eight-slot frame of strict-mode atomic reads as the run alone, which is the
+cycle after one of thread 1's slots. Thread 0 is idle in the first run, and starts 200
 cycles ahead of thread 1 in the others with 4,000 ops of one kind:
 
 * ``mixed``: random ops over 24 pages with a 3-entry TLB, fences, page and
@@ -1393,6 +1483,51 @@ thread 0's fills had placed in thread 1's ways and keeps the other 32 in thread
 0's ways, where thread 1's lookups do not see them. Thread 1 then makes the
 same miss requests and the same trace as alone. The test has not been run on a
 cache model without the strict-mode rules.
+
+``strict_trace_atomics`` extends the comparison to atomics on both threads
+and to either thread in the measured role (``+measured=N``). It uses the
+settings of ``strict_trace``. Each thread has eight hot lines on its own pages
+and a mix of LR/SC pairs with up to three plain ops between them (one SC in ten
+on another word), lone SCs, AMOs of every function, word and double, with aq
+and rl at random, and plain loads and stores that keep off the atomic's word,
+every operand with dispatch. The measured thread runs 360 such ops three times
+on fresh copies of its pages, with the same ROB IDs and PCs, each run starting
+in the same cycle of the eight-slot frame in which strict-mode atomics read, and
+the L2 invalidates one of its hot lines every 11 cycles of its run. The other thread
+is idle in the first run, and starts 200 cycles ahead with 4,000 ops of the
+same mix in the others, its hot lines warm with a notice every 9 cycles, then
+absent with one every 5 cycles. Every notice goes out in the slots of the
+thread whose ways hold its line. The measured thread's writebacks and
+completions (cycle from its start, ROB ID, data, cause) and its taken notices
+must be the same in all three runs. The run alone must have both successful
+and failed SCs, and the other thread must dispatch at least 100 atomics and
+take at least 20 notices. Run 3 (``+other_plain``) gives the other thread the
+plain ops of its mix only, as a check that the models couple nothing else.
+
+We ran the three runs on main's RTL, on the RTL with the reservation and
+store-set timing changes merged, and on the RTL with one atomic sequencer per
+thread in strict mode. With the single sequencer, run 1 (thread 1 measured)
+found 4,094 differences on main's RTL and 4,167 after the first merges, and
+run 2 (thread 0 measured) 4,267 and 4,321. Thread 1's first AMO completed
+later beside thread 0's atomics than in cycle 45 of its run alone, and its SCs
+succeeded 50 times and failed 32 times alone, and 41 and 41 times beside them.
+Run 3 found no difference. On the RTL with the per-thread sequencers:
+
+======================  =========  ========  =============  ===========  ===========
+Run                     Measured   Entries   Notices taken  SCs (ok,     Differences
+                        thread     alone     alone          failed)
+======================  =========  ========  =============  ===========  ===========
+``strict_trace_atomics  1          2,202     509            47, 35       0
+1``
+``strict_trace_atomics  0          2,276     559            44, 33       0
+2``
+``strict_trace_atomics  1          as run 1  as run 1       as run 1     0
+3`` (plain)
+======================  =========  ========  =============  ===========  ===========
+
+In runs 1 and 2 the other thread dispatched 425 and 391 atomics and took 1,179
+and 1,255 notices, and the measured thread's notices and SC outcomes were the
+same in all three runs.
 
 Interrupt sweep
 ---------------
@@ -2029,7 +2164,8 @@ Planned cases
 
 These need parts that are not built yet, or are not written yet:
 
-* Store-set predictor clear by the register bit and by the clear interval,
-  and a predicted store that is flushed before it resolves.
+* Store-set predictor clear by the register bit and by the clear interval at
+  the top level. A predicted store flushed before it resolves is covered by
+  ``storeset_flush``.
 * Fairness at the write port: a thread with a ready write granted within two
   cycles while the other thread writes continuously.

@@ -2466,6 +2466,10 @@ task automatic test_strict_trace();
       wait_cycles(200);
     end
     wait_slot_of(1);
+
+    // An atomic reads only in every fourth slot of its thread, so every run starts
+    // in the same place of the eight-slot frame as the run alone.
+    if (run > 0) while ((cycle + 1 - starts[0]) % (4 * NumThreads) != 0) @(cycle_done);
     env.core.threads[1].dispatch_enable = 1;
     starts[run] = cycle + 1;
     while (!env.core.threads[1].finished()) begin
@@ -2534,7 +2538,8 @@ task automatic run_test();
     "pool_borrow": test_pool_borrow();
     "reserve": test_reserve();
     "csr": test_csr();
-    "latency": test_latency();
+    "latency": if ($test$plusargs("ssit")) test_latency_ssit();
+      else test_latency();
     "throughput": test_throughput();
     "iss_replay": test_iss_replay();
     "dr3_cap_oldest": test_dr3_cap_oldest();
@@ -2548,6 +2553,7 @@ task automatic run_test();
     "mode_switch": test_mode_switch();
     "fairness": test_fairness();
     "strict_trace": test_strict_trace();
+    "storeset_flush": test_storeset_flush();
     default: begin
       bit found;
       run_speculation_test(test_name, found);

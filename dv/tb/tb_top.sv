@@ -373,6 +373,8 @@ module tb_top;
   `include "tb_tests_fair.svh"
   `include "tb_tests_corner.svh"
   `include "tb_tests_review.svh"
+  `include "tb_tests_strict_atomic.svh"
+  `include "tb_tests_storeset.svh"
 
   initial begin : control
     int seed;
