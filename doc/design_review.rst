@@ -21,10 +21,11 @@ the specification and the RTL. A fourth
 reading covered the fixes of those findings together with the strict-mode
 invalidation port and cache rules, the one-write split store and the
 re-timed release and fill paths, with the findings C-1 to C-14. A fifth
-reading covered the head-load hold, with the findings D-1 to D-9.
-A sixth
+reading covered the head-load hold, with the findings D-1 to D-9. A sixth
 reading covered the per-thread strict-mode atomics and the reservation rule
-that keeps reservations over flushes, with the findings E-1 to E-6.
+that keeps reservations over flushes, with the findings E-1 to E-6. A seventh
+reading covered the split SQ forwarding search, the SSIT-hit pick and the PC
+folds, with the finding G-1.
 
 .. list-table::
    :header-rows: 1
@@ -811,8 +812,11 @@ that keeps reservations over flushes, with the findings E-1 to E-6.
        cycle before that read. A claim that ends at the miss answer
        therefore never covers the ownership wait. The claim must last from
        the first read, hit or miss, through the ownership wait to the write
-       answer, as proposed above.
-     - Known issue ``strict-atomics-shared-line``. No test in the list.
+       answer, as proposed above. The livelock does not need the per-thread
+       sequencers: with one sequencer for both threads the two threads also
+       request ownership of the line in turn and neither AMO writes.
+     - ``review_amo_streams`` run 1, which fails and is listed with the
+       known issue ``strict-atomics-shared-line``.
    * - E-2
      - Strict mode. An AMO that releases a lock never completes while the
        other thread spins on the lock word with loads, whose read fills move
@@ -820,7 +824,8 @@ that keeps reservations over flushes, with the findings E-1 to E-6.
        sequencers.
      - high
      - Not fixed, as E-1.
-     - Known issue ``strict-atomics-shared-line``. No test yet.
+     - ``review_lock_release`` run 1, which fails and is listed with the
+       known issue ``strict-atomics-shared-line``.
    * - E-3
      - An SC can read several times, and the text named one read for its
        outcome and did not say when the SC's own clear takes effect.
@@ -853,3 +858,12 @@ that keeps reservations over flushes, with the findings E-1 to E-6.
        ``slot_o.strict`` is high, which the RTL's frame count follows.
      - Atomics unit testbench, which numbers the slots from the first strict
        cycle and checks the read, write and completion slots.
+   * - G-1
+     - A split load's second half waits on the data of store Y, and Y's data
+       arrives in the load's P3. Only pipe 1's SQ select reports the arrival,
+       and the handover from pipe 1 to pipe 0 carries the half's outcome, word,
+       address and forwarding source but not its wake bits, so the entry
+       waits for data that has already arrived until Y leaves the SQ.
+     - low
+     - Not fixed. Pipe 1's two wake bits join what it hands to pipe 0.
+     - Known issue ``split-data-wake``. No test.

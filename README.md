@@ -56,7 +56,9 @@ independent of the other's.
   order, strict-mode halves).
 - Snoop replay. Invalidation and eviction notices and the other thread's
   writes cancel loads in flight on the line and replay written-back
-  uncommitted loads through the ROB, with the ROB head exempt. The RVWMO
+  uncommitted loads through the ROB, with the ROB head exempt. A head load
+  that waits on a fill holds notices of its line from the fill until its
+  retry, for at most 32 cycles. The RVWMO
   checker of the reference model judges every single-LSU and two-LSU run.
 - Load pipes with a four-cycle load-to-use on a hit and on a full forward
   (five in strict mode), also for a load whose PC hits the SSIT when its
@@ -73,14 +75,16 @@ independent of the other's.
 - Store completion no earlier than the cycle after the store's S3, FENCE at the
   ROB head with the W-before-R drain rule, FENCE.TSO.
 - AMO, LR and SC in word and double size at the ROB head after the thread's
-  stores have drained, one access at a time for both threads, with a
-  need-writable read, an ALU stage of its own, the read-write window that holds
-  invalidations and the other thread's writes to the line, ownership retry
-  with the hold after the fill, one reservation per thread (kept across a
-  replay or mispredict, cleared by a trap, a notice, the other thread's write
-  and a mode switch), a bounded hold of notices on an LR's line for LR/SC
-  progress, and atomic-busy up to the commit. Misaligned atomics raise address-misaligned without a cache
-  access.
+  stores have drained, with a need-writable read, an ALU stage of its own, the
+  read-write window that holds invalidations and the other thread's writes to
+  the line, ownership retry with the hold after the fill, one reservation per
+  thread (kept across every flush, cleared by the thread's SC, a notice, the
+  other thread's write and a mode switch), a bounded hold of notices on an
+  LR's line for LR/SC progress, and atomic-busy up to the commit. In shared
+  mode one atomic access runs at a time for both threads. In strict mode each
+  thread has its own sequencer on an eight-slot frame, so one thread's atomics
+  keep their cycles whatever the other thread runs. Misaligned atomics raise
+  address-misaligned without a cache access.
 - The CSB with 8 line entries per thread, coalescing, in-order drain per
   thread, alternating write-port arbitration, write misses with ownership
   retry and the invalidation hold after the fill.
@@ -88,8 +92,8 @@ independent of the other's.
   per-thread quotas, oldest-first miss requests and fill wake-ups.
 - Strict mode in which every TLB request, cache read, cache write and miss
   request of a cycle belongs to that cycle's owner, given on ``slot_o`` to the
-  cache. The CSB's and the atomics unit's holds of the invalidation port keep
-  back only notices of their own lines, and the cache's strict-mode rules (own
+  cache. The CSB's, the head load's and the atomics unit's holds of the
+  invalidation port keep back only notices of their own lines, and the cache's strict-mode rules (own
   ways, lines dropped at the switch, notices in the owner's slots) are stated
   in the interface and kept by the testbench's cache.
 - Registers, per-thread counters, mode switch with the pending stall, status.
