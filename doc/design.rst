@@ -267,19 +267,39 @@ its reads busy. A busy answer for another reason, such as a random busy
 answer of the testbench's cache, also starts the count, which costs the thread
 on misses only its free slots.
 
+The quiet masks follow the yield bit, so they never apply while both threads are
+on misses, when the owed pick is not defined. They also need a registered bit per
+thread that is set when the other thread had a ready load in the cycle before. A
+partner with no read to lose then leaves both pipes to the thread on misses, also
+within the 127 cycles after a busy answer. Without that bit a busy answer to a
+partner that then went idle held a miss stream to one pick in 16 cycles for the
+rest of the count.
+
 An atomic's held cycle costs a partner whose loads are all on the atomic's bank
 its only pick of the cycle, and an AMO that misses for ownership holds twice,
 which left such a partner about 0.88 of its solo rate beside a stream of them.
-The unit keeps a hold budget that gains 1 per cycle up to 32 and loses 16 per
-held cycle. For each thread it sends the atomics unit an arm signal that is
-high in strict mode, when no ready load of the other thread is on the bank of
-the thread's atomic request, or when the budget is full. The atomics unit
-starts an access only with that signal high, except the start with the fill the
-atomic waits on and a start during its fill hold or its thread's LR/SC hold, so
-neither hold is lengthened and an SC is never kept waiting past its LR's hold.
-An ownership-miss AMO then holds twice in about 32 cycles. The contest check
-reads the ready flops and the bank of the SQ's atomic request, and its result
-only reaches the atomics unit's start, never a picker.
+The unit keeps a hold budget per thread that gains 1 per cycle up to 32 and
+loses 16 for each held cycle of that thread's atomics. For each thread it sends
+the atomics unit an arm signal that is high in strict mode, when no ready load
+of the other thread is on the bank of the thread's atomic request, or when the
+thread's own budget is full. The atomics unit starts an access only with that
+signal high, except the start with the fill the atomic waits on, a start during
+its fill hold and an SC during its thread's LR/SC hold, so the fill hold is not
+lengthened and an SC is never kept waiting past its LR's hold. An
+ownership-miss AMO then holds twice in about 32 cycles. The contest check reads
+the ready flops and the bank of the SQ's atomic request, and its result only
+reaches the atomics unit's start, never a picker.
+
+We first kept one budget for both threads. A thread whose atomics met no ready
+load of the other thread then started them freely and kept the shared budget
+below full, so the other thread's contested atomic never armed. With a budget
+per thread a gated atomic waits at most 32 cycles after its own thread's last
+held cycle, plus the access in progress. We also exempted every start during
+the LR/SC hold at first. An LR spin loop sets a new hold with every LR hit, so
+each following LR started exempt and held about once in 8 cycles. Only the SC
+is exempt now, and each LR of such a loop waits for a full budget. An SC whose
+LR armed without a contest is not paid for, so an LR/SC pair can hold twice in
+one budget period.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed
@@ -289,9 +309,10 @@ goes first comes from a registered yield bit (the miss state of the cycle
 before) and a registered count of cycles since the thread's last pick, so the
 copies are formed from flops while the ready vector settles. This cycle's picks
 and P3 outcomes only update the counts. Nothing in front of the pickers reduces
-the ready vector, and a thread on misses whose partner has nothing eligible
-takes both pipes at once. The yield bit also goes to the allocation unit, which
-caps the LQ pool borrowing of the thread on misses (see Allocation).
+the ready vector, and a thread on misses whose partner had no ready load in the
+cycle before takes both pipes at once. The yield bit also goes to the allocation
+unit, which caps the LQ pool borrowing of the thread on misses (see
+Allocation).
 
 We changed the rule from one pick every other cycle for the thread on misses.
 That rule leaves it up to half of pipe 0, so a thread that fills both pipes on
@@ -1162,7 +1183,7 @@ access at a time for both threads:
 =============  ====================================================================
 Step           Work
 =============  ====================================================================
-start          pick a thread, alternating when both are offered
+start          pick an armed thread, alternating when both are armed
 arm            hold the pipe 0 pick for one cycle, then wait for the read cycle
 read (R)       cache read on port 0 with need-writable, atomic-busy rises
 answer (R+1)   register the word, check the reservation of an SC, miss or busy ends

@@ -20,7 +20,9 @@ specification and the RTL, and B-4, B-6, B-8 and B-10 in the RTL. A fourth
 reading covered the fixes of those findings together with the strict-mode
 invalidation port and cache rules, the one-write split store and the
 re-timed release and fill paths, with the findings C-1 to C-14. A fifth
-reading covered the head-load hold, with the findings D-1 to D-9.
+reading covered the head-load hold, with the findings D-1 to D-9. A sixth
+reading covered the fair share with its quiet count and hold budget, with the
+findings F-1 to F-7.
 
 .. list-table::
    :header-rows: 1
@@ -766,3 +768,87 @@ reading covered the head-load hold, with the findings D-1 to D-9.
      - Fixed in the specification. The cache must not derive ``fill_valid_i``
        or ``fill_mshr_i`` from ``inval_ready_o`` of the same cycle.
      - The testbench's cache decides its fill before it samples ready.
+   * - F-1
+     - Thread 1 is idle and thread 0 streams loads to new lines. The quiet
+       count, loaded on each of thread 0's fills, keeps it to one pick in 16
+       cycles for good (about 0.06 loads per cycle where 0.27 is possible).
+     - high
+     - Fixed. The count now starts only on a busy answer to the other
+       thread's read, which an idle partner never gets, and the quiet masks
+       also need a ready load of the other thread in the cycle before. A
+       partner that goes idle after a busy answer therefore no longer holds
+       the stream back for the rest of the count.
+     - Issue unit testbench, whose model applies the masks with the ready bit
+       and checks every pick, but whose random phase has no cycle with the
+       count running beside a partner without a ready load. No run measures
+       the rate of a miss stream beside an idle partner (known issue
+       ``untested-f1``).
+   * - F-2
+     - A store miss stream of thread 0 (never on misses) or a strided load
+       stream on misses fills about once in 8 or 16 cycles, and with a cache
+       that makes every read of a fill cycle busy a one-bank partner keeps
+       about 0.875 of its solo rate.
+     - high
+     - None. The fix is a rule on the cache interface that a fill never
+       makes a read busy in shared mode, which changes the cache's contract
+       and the testbench's cache, and would remove the quiet count. It was
+       not made in this change. The partner is slowed, not stopped.
+     - No run. Known issues ``fill-busy-store-stream`` and
+       ``fill-busy-strided``.
+   * - F-3
+     - Thread 1 runs AMOs about every 10 cycles on a bank where thread 0 has
+       no ready load, and has ready loads on the bank of thread 0's AMO. The
+       shared hold budget never refills, so thread 0's AMO never arms and
+       thread 0 stops.
+     - high
+     - Fixed. Each thread has its own hold budget, paid only by its own held
+       cycles, so a contested atomic arms at most 32 cycles after its
+       thread's last held cycle and the start's alternation then takes it
+       within one access. The start still alternates among armed threads.
+     - Issue unit testbench, directed case of thread 1 holding every 10
+       cycles while thread 0 must stay armed (it fails on the shared
+       budget), and assertion ``OtherHoldKeepsBudget``. ``fair_atomics_both``
+       run 1 (187 AMOs of thread 0 in 3,000 cycles), not shown to fail
+       without the fix.
+   * - F-4
+     - An LR spin loop of thread 0 starts every LR inside the LR/SC hold of
+       the LR before, so every start skips the budget, and a partner on the
+       lock's bank keeps about 0.875 of its solo rate.
+     - high
+     - Fixed. Only an SC in its thread's LR/SC hold skips the budget, and an
+       LR is gated like an AMO. An exempt held cycle still cannot take the
+       budget below 0, so an SC whose LR armed without a contest goes unpaid,
+       at most one held cycle per LR/SC pair.
+     - ``fair_lr_spin`` run 1 (0.945 of solo, 167 held cycles in 3,000),
+       not shown to fail without the fix. The atomics unit testbench ties
+       the arm signal high and does not reach the gate.
+   * - F-5
+     - Thread 1 misses on two new lines per 256 loads. A second miss between
+       a line's miss and its fill replaces the last counted line, so a load
+       that reads in the fill cycle counts its re-miss again and thread 1 goes
+       on misses at one new miss in 128 loads.
+     - medium
+     - None. The fix keeps the line filled in the cycle before in the miss
+       table and marks a load allocation on it as a re-miss, which changes
+       the miss table's port to the issue unit. It was not made in this
+       change.
+     - No run. Known issue ``fair-remiss-two-lines``.
+   * - F-6
+     - Thread 1 runs a 17-cycle AMO loop on a bank without loads of thread
+       0. Its held cycle falls on thread 0's owed cycle and then stays locked
+       to it, so thread 0 picks once in 17 cycles, below one per whole
+       period of 16.
+     - low
+     - None. Letting the owed pick go on pipe 1 in the held cycle needs an
+       exception in the pipe 1 quiet mask, and stating one pick in 17 cycles
+       changes the guarantee. Neither was made.
+     - No run. Known issue ``fair-owed-phase-lock``.
+   * - F-7
+     - The texts did not say whether the quiet mask follows the yield bit or
+       the thread's own miss state. Under the second reading both threads on
+       misses are held to owed picks, which are not defined then.
+     - low
+     - Fixed in the specification. Both texts say the mask follows the yield
+       bit, as the RTL already did.
+     - Assertion ``OneYieldingThread``, and the issue unit testbench's model,
+       which applies the masks through the yield bit.

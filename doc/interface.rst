@@ -848,7 +848,9 @@ From the second cycle after a load of the other thread has a P3 outcome of a
 busy read, the thread on misses gets only its owed picks for 127 cycles. This
 limits its fills when the other thread leaves pipe slots free, because a fill
 may make the other thread's reads busy. A cache that never answers busy never
-starts the count.
+starts the count. The limit applies only to a thread whose yield bit is set
+(exactly one thread on misses), and only in cycles after one in which the other
+thread had a ready load.
 
 The thread on misses borrows an LQ pool entry only while more than 16 pool
 entries are free, so it holds at most 32 LQ entries beside an idle partner.
@@ -860,11 +862,13 @@ the pool is shared as usual.
 An atomic's access holds the pick cycle two cycles (strict mode three) before
 its cache read. Pipe 0 picks no load in that cycle, and pipe 1 picks no load on
 the atomic's bank and no crossing load. The held cycle counts as a load-pipe
-pick of the atomic's thread. In shared mode an atomic whose bank has a ready
-load of the other thread starts only on a full hold budget. The budget counts
-up by 1 per cycle to 32, and each held cycle takes 16 from it (not below 0). The
-start of an atomic with the fill it waits on, during its fill hold or during
-its thread's LR/SC hold is never held back. The guarantees are:
+pick of the atomic's thread. Each thread has a hold budget that counts up by 1
+per cycle to 32, and each held cycle of the thread's own atomics takes 16 from
+it (not below 0). In shared mode an atomic whose bank has a ready load of the
+other thread starts only on a full budget of its own thread. The start of an
+atomic with the fill it waits on or during its fill hold, and the start of an SC
+during its thread's LR/SC hold, are never held back. An LR is held back like an
+AMO. The guarantees are:
 
 ====================================  ==================================================
 Thread                                Guarantee
@@ -878,8 +882,9 @@ On misses                             An owed pick as the count gives it, so at 
 Not on misses                         Every load-pipe slot its loads can take, less at
                                       most one pick in every 16 cycles on average (two
                                       together for a crossing load), the pipe 0 slot
-                                      of every held atomic cycle (on the atomic's bank
-                                      at most one held cycle in 16 cycles on average),
+                                      of every held atomic cycle (on the bank of the
+                                      other thread's atomic at most one of its held
+                                      cycles in 16 cycles on average),
                                       and the reads that the fills of the thread on
                                       misses make busy. It keeps at least 16 free LQ
                                       pool entries whenever the thread on misses borrows

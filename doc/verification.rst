@@ -599,6 +599,10 @@ fair_atomics_bank      Fair-share measurement of a partner on the bank of the ot
                        thread's atomics, below
 fair_fill_busy         Fair-share measurement of a one-bank partner with a cache that makes
                        reads busy in fill cycles, below
+fair_atomics_both      AMOs of both threads, the other thread's on the bank of the first
+                       thread's ready loads, below
+fair_lr_spin           Fair-share measurement of a partner on the bank of an LR spin loop,
+                       below
 strict_trace           Strict-mode isolation measurement, below
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
@@ -1141,11 +1145,17 @@ fair_fill_busy              The same with thread 1's loads all on bank 0 beside 
                             thread 0's sequential doubleword misses, where the
                             cache answers busy to every read in a fill cycle
                             (``+knob_bank_conflict=1``)
-fair_*_miss_picks           Picks of thread 0 in all but the two atomics tests,  at least 1
-                            a crossing load counted twice, divided by the whole
-                            periods of 16 cycles in which it has an eligible
-                            load
-fair_*_solo_rate            Thread 1's rate alone in each of the eight           none
+fair_lr_spin                The same with thread 1's loads all on bank 0 beside  at least 0.9
+                            thread 0 running LR after LR to one word on bank 0
+fair_atomics_both_other_*   Thread 0's AMOs completed in the window, all on      at least 23
+                            bank 5, beside thread 1 running an AMO on bank 2
+                            before every four loads on bank 5, over 3,000
+                            cycles
+fair_*_miss_picks           Picks of thread 0 in all but the atomics and LR      at least 1
+                            tests, a crossing load counted twice, divided by
+                            the whole periods of 16 cycles in which it has an
+                            eligible load
+fair_*_solo_rate            Thread 1's rate alone in each of the nine            none
 fair_split_lost_per_16_*    Thread 1's loads lost beside crossing loads against  at most 1.040
                             its run alone, per 16 cycles of the window, with 8
                             loads allowed for the window's edges
@@ -1190,7 +1200,7 @@ entries (``status_o``), its reserve and half the pool, in its measurement
 window. Whether the thread on misses has an eligible load is read inside the
 issue unit, because no port shows it.
 
-The eight ``fair_`` tests measure thread 1's loads-only stream in the same way,
+The first eight ``fair_`` tests measure thread 1's loads-only stream in the same way,
 and a ratio or pick figure under its target fails them too. ``fair_atomics``
 and ``fair_atomics_bank`` also fail unless thread 0 completes at least 10 AMOs
 in the window with two held pick cycles each, ``fair_rare_misses`` and
@@ -1202,6 +1212,12 @@ allowed for the window's edges), ``fair_lq_share`` fails unless thread 0 holds
 fails if no read of the window is answered busy for a fill. Each has a run at
 fill latency 1 and a second at fill latency 80, or for ``fair_lq_share`` at a
 commit delay of 16. ``fair_lq_gaps`` has one run, at fill latency 100.
+
+``fair_lr_spin`` measures thread 1 in the same way and also fails if the atomics
+unit holds more than 5 pick cycles in 64 of the window, or if thread 0 completes
+fewer than 10 LRs. ``fair_atomics_both`` has no solo phase. It fails if thread
+0 completes fewer AMOs than one in 128 cycles of the window. Each has one run at
+fill latency 1.
 
 The pick figure counts whole periods of 16 cycles with an eligible load. A
 window that opens with the debt bit of thread 0 set (read inside the issue
@@ -1246,6 +1262,18 @@ thread's own fills failed ``dr3_cap_oldest``, ``miss_same_line``,
   ``fair_`` runs that measure them.
 * ``throughput``: 2.00 loads and 1.00 stores per cycle. ``latency``: 4 cycles
   for a hit and a full forward.
+
+We ran the same list again, with the ``atomic_`` and ``b2_`` runs, on the RTL
+with a hold budget per thread, only the SC exempt in the LR/SC hold and the
+quiet masks gated by a ready load of the partner. All 34 runs pass, including
+``atomic_replay`` run 1, and every figure above is unchanged.
+``fair_atomics_both`` completes 187 AMOs of thread 0 in the window (375 held
+cycles of both threads), and ``fair_lr_spin`` keeps 0.945 of the one-bank solo
+rate with 166 LRs and 167 held cycles in the window. The issue unit testbench
+and the atomics unit testbench at seed 1 pass on the same RTL. The issue unit
+testbench's directed case of the per-thread budget fails on the RTL with one
+shared budget. Neither new top-level run was made on the RTL before these
+fixes.
 
 ``fair_fill_busy`` was not run on an RTL without the quiet time, so whether it
 fails there is known only from the reasoning under Issue in the design notes

@@ -157,16 +157,20 @@ module blsu_atomic
   // START
   // One thread at a time. Shared mode alternates, strict mode starts a thread two cycles ahead
   // of a slot it owns, so that its read falls in its own slot. A thread may start with the fill
-  // it waits on, which brings its retried read within the 4 cycles of the fill hold.
+  // it waits on, which brings its retried read within the 4 cycles of the fill hold. Of the
+  // starts in an LR/SC hold only the SC skips the fair-share gate, because an LR spin loop
+  // sets a new hold with every LR and would otherwise never be gated.
   logic [NumThreads-1:0] eligible;
+  logic [NumThreads-1:0] lrsc_sc;  // SC that ends the thread's LR/SC hold
   logic [NumThreads-1:0] hold_start;
   logic [NumThreads-1:0] start;
   thread_t               start_thread;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
+      lrsc_sc[t] = lrsc_hold_q[t] && (request_i[t].op == OpSc);
       eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
-          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t] || lrsc_hold_q[t])
+          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t] || lrsc_sc[t])
           && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]))
           && (!config_i.strict || (slot_thread_i == thread_t'(t)));
     end

@@ -608,13 +608,16 @@ module blsu_issue
   // A fill may make every read of its cycle busy, the partner's too. After a busy answer to
   // a read of the other thread, the thread on misses gets only its owed picks for
   // FillQuiet cycles, which keeps its fills near one in every eight owed picks on a
-  // sequential stream. A cache that never answers busy never starts the count.
+  // sequential stream. A cache that never answers busy never starts the count. The mask
+  // waits for a ready load of the partner in the cycle before, because a partner with no
+  // read to lose should leave both pipes to the thread on misses.
   localparam int unsigned FillQuiet = 128;
   localparam int unsigned QuietW = $clog2(FillQuiet);
 
   logic [NumThreads-1:0][QuietW-1:0] quiet_d, quiet_q;  // cycles left
   logic [NumThreads-1:0] busy_in_p3;
   logic [NumThreads-1:0] busy_result_q;  // a read of the thread answered busy
+  logic [NumThreads-1:0] partner_ready_d, partner_ready_q;  // the other thread had a ready load
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
@@ -633,52 +636,60 @@ module blsu_issue
       end else begin
         quiet_d[thread] = '0;
       end
-      fill_quiet[thread] = yielding[thread] && (quiet_q[thread] != '0);
+      partner_ready_d[thread] = |(lq_ready_i & lq_of_thread[NumThreads-1-thread]);
+      fill_quiet[thread] = yielding[thread] && (quiet_q[thread] != '0) && partner_ready_q[thread];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quiet_q       <= '0;
-      busy_result_q <= '0;
+      quiet_q         <= '0;
+      busy_result_q   <= '0;
+      partner_ready_q <= '0;
     end else begin
-      quiet_q       <= quiet_d;
-      busy_result_q <= busy_in_p3;
+      quiet_q         <= quiet_d;
+      busy_result_q   <= busy_in_p3;
+      partner_ready_q <= partner_ready_d;
     end
   end
 
   // ATOMIC ARMING
   // A held cycle leaves a partner whose loads are all on the atomic's bank no pick at all.
-  // The budget gains one per cycle up to HoldBudgetMax and each held cycle spends
-  // FairWindow, and an atomic whose bank has a ready load of the other thread arms only on
-  // a full budget. An ownership miss then holds twice in about 2 * FairWindow cycles. The
-  // start with the fill an atomic waits on is not gated, so the fill hold never grows.
+  // Each thread has its own budget, which gains one per cycle up to HoldBudgetMax and pays
+  // FairWindow for each held cycle of that thread's atomics. An atomic whose bank has a
+  // ready load of the other thread arms only on a full budget of its own thread. A shared
+  // budget would let one thread's uncontested atomics keep the other's from ever arming.
+  // An ownership miss holds twice in about 2 * FairWindow cycles, because the start with
+  // the fill an atomic waits on is not gated.
   localparam int unsigned HoldBudgetMax = 2 * FairWindow;
   localparam int unsigned BudgetW = $clog2(HoldBudgetMax + 1);
 
-  logic [BudgetW-1:0] hold_budget_d, hold_budget_q;
+  logic [NumThreads-1:0][BudgetW-1:0] hold_budget_d, hold_budget_q;
   logic [NumThreads-1:0] bank_contested;
+  logic [NumThreads-1:0] own_hold;  // held cycle of the thread's atomic
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       bank_contested[thread] = |(lq_ready_i & lq_of_thread[NumThreads-1-thread]
           & lq_on_bank[atomic_request_bank_i[thread]]);
       atomic_arm_ok_o[thread] = config_i.strict || !bank_contested[thread]
-          || (hold_budget_q == BudgetW'(HoldBudgetMax));
-    end
+          || (hold_budget_q[thread] == BudgetW'(HoldBudgetMax));
 
-    if (atomic_hold_i) begin
-      hold_budget_d = (hold_budget_q > BudgetW'(FairWindow)) ? hold_budget_q - BudgetW'(FairWindow) : '0;
-    end else if (hold_budget_q != BudgetW'(HoldBudgetMax)) begin
-      hold_budget_d = hold_budget_q + 1'b1;
-    end else begin
-      hold_budget_d = hold_budget_q;
+      own_hold[thread] = atomic_hold_i && (atomic_thread_i == thread_t'(thread));
+      if (own_hold[thread]) begin
+        hold_budget_d[thread] = (hold_budget_q[thread] > BudgetW'(FairWindow))
+            ? hold_budget_q[thread] - BudgetW'(FairWindow) : '0;
+      end else if (hold_budget_q[thread] != BudgetW'(HoldBudgetMax)) begin
+        hold_budget_d[thread] = hold_budget_q[thread] + 1'b1;
+      end else begin
+        hold_budget_d[thread] = hold_budget_q[thread];
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_budget_q <= BudgetW'(HoldBudgetMax);
+      hold_budget_q <= {NumThreads{BudgetW'(HoldBudgetMax)}};
     end else begin
       hold_budget_q <= hold_budget_d;
     end
@@ -783,7 +794,11 @@ module blsu_issue
       OneFirstTimePickBelowCap,
       !load_pick_o[1].valid || !load_pick_o[0].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
   `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
-  `BLSU_ASSERT(HoldBudgetBound, hold_budget_q <= BudgetW'(HoldBudgetMax))
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_budget
+    `BLSU_ASSERT(HoldBudgetBound, hold_budget_q[thread] <= BudgetW'(HoldBudgetMax))
+    `BLSU_ASSERT(OtherHoldKeepsBudget,
+                 !own_hold[thread] |=> hold_budget_q[thread] >= $past(hold_budget_q[thread]))
+  end
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_quiet
     `BLSU_ASSERT(QuietOffPipeOne,
                  !fill_quiet[thread] || !load_pick_o[1].valid || (pick_thread[1] != 1'(thread)))

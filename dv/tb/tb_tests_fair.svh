@@ -449,6 +449,73 @@ task automatic test_fair_fill_busy();
   pass();
 endtask
 
+// Thread 1 runs an AMO on bank 2 between every four loads on bank 5, and thread 0 runs
+// AMOs on bank 5 only. Thread 1's atomics start often enough that a budget shared by the
+// threads never refills, so thread 0's atomic, which faces thread 1's ready loads, arms only
+// on a budget of its own.
+task automatic test_fair_atomics_both();
+  localparam int Rounds = 2000;
+  localparam int Loads = 4;
+  fair_window_t shared;
+  fair_setup(1);
+  for (int round = 0; round < Rounds; round++) begin
+    longint unsigned va;
+    va = env.normal_pages[1][rng.range(0, 2)] + longint'(rng.range(0, LinesPerPage - 1) * LineBytes) + 2 * 8;
+    env.add(1, with_operands(env.amo(AmoAdd, va, SizeDouble, rng.next()), OperandWithDispatch,
+                             OperandWithDispatch));
+    for (int load = 0; load < Loads; load++) begin
+      va = env.normal_pages[1][rng.range(0, 2)] + longint'(rng.range(0, LinesPerPage - 1) * LineBytes)
+          + 5 * 8;
+      env.add(1, with_operands(env.load(va, SizeDouble), OperandWithDispatch, 0));
+    end
+  end
+  for (int index = 0; index < Rounds; index++) begin
+    longint unsigned va;
+    va = env.normal_pages[0][rng.range(0, 2)] + longint'(rng.range(0, LinesPerPage - 1) * LineBytes) + 5 * 8;
+    env.add(0, with_operands(env.amo(AmoAdd, va, SizeDouble, rng.next()), OperandWithDispatch,
+                             OperandWithDispatch));
+  end
+  fair_window(1, shared);
+  note($sformatf("thread 0 completed %0d AMOs in the window", shared.atomics));
+  if (shared.atomics < fair_window_cycles / (8 * FairPickCycles)) begin
+    fail($sformatf("thread 0 completed only %0d AMOs in %0d cycles beside thread 1's atomics, at least %0d expected",
+                   shared.atomics, fair_window_cycles, fair_window_cycles / (8 * FairPickCycles)));
+  end
+  info_measure("fair_atomics_both_other_amos", real'(shared.atomics));
+  finish_checks();
+  pass();
+endtask
+
+// Thread 0 spins on LR to one line on bank 0 and thread 1's loads are all on bank 0. Every
+// LR hit opens an LR/SC hold, and only the SC that ends it may start without the budget,
+// so the spin loop holds about once in a window.
+task automatic test_fair_lr_spin();
+  localparam int Spins = 2000;
+  fair_window_t solo;
+  fair_window_t shared;
+  longint unsigned lock_va;
+  fair_setup(1);
+  lock_va = env.normal_pages[0][0];
+  fair_bank_loads(1, 0);
+  fair_window(1, solo);
+  fair_bank_loads(1, 0);
+  for (int index = 0; index < Spins; index++) begin
+    env.add(0, env.lr(lock_va, SizeWord));
+  end
+  fair_window(1, shared);
+  note($sformatf("thread 0 completed %0d LRs in the window", shared.atomics));
+  if (shared.atomics < 10) fail($sformatf("thread 0 completed only %0d LRs in the window", shared.atomics));
+  // a start that meets no ready load of thread 1 is not gated, hence the quarter
+  if (shared.hold_cycles > fair_window_cycles * 5 / (4 * FairPickCycles)) begin
+    fail($sformatf("%0d held pick cycles in %0d cycles, at most %0d expected", shared.hold_cycles,
+                   fair_window_cycles, fair_window_cycles * 5 / (4 * FairPickCycles)));
+  end
+  info_measure("fair_lr_spin_solo_rate", solo.rate);
+  fair_judge("fair_lr_spin", solo.rate, shared, 0);
+  finish_checks();
+  pass();
+endtask
+
 task automatic run_fair_test(string name, output bit found);
   found = 1;
   case (name)
@@ -460,6 +527,8 @@ task automatic run_fair_test(string name, output bit found);
     "fair_lq_gaps": test_fair_lq_gaps();
     "fair_atomics_bank": test_fair_atomics_bank();
     "fair_fill_busy": test_fair_fill_busy();
+    "fair_atomics_both": test_fair_atomics_both();
+    "fair_lr_spin": test_fair_lr_spin();
     default: found = 0;
   endcase
 endtask

@@ -112,7 +112,8 @@ module tb_blsu_issue;
   longint unsigned next_line;  // fresh line of the directed misses
   int unsigned quiet_cycles[NumThreads];  // owed picks only while above zero and yielding
   logic [NumThreads-1:0] busy_before;  // a read of the thread answered busy in P3 last cycle
-  int unsigned hold_budget;
+  logic [NumThreads-1:0] partner_ready_before;  // the other thread had a ready load last cycle
+  int unsigned hold_budget[NumThreads];  // each thread pays for its own held cycles
   int unsigned next_mshr;  // fresh MSHR of the directed misses
   longint unsigned next_mshr_cycle;
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
@@ -300,7 +301,8 @@ module tb_blsu_issue;
       result.yielding[thread] = yield_state[thread] && !config_i.strict;
       result.window_over[thread] = idle_cycles[thread] == FairWindow - 1;
       result.owed[thread] = result.window_over[thread] && !split_debt[thread];
-      result.quiet[thread] = result.yielding[thread] && quiet_cycles[thread] != 0;
+      result.quiet[thread] = result.yielding[thread] && quiet_cycles[thread] != 0
+          && partner_ready_before[thread];
     end
 
     // An atomic arms on a bank with a ready load of the other thread only on a full budget
@@ -313,7 +315,7 @@ module tb_blsu_issue;
           contested = 1'b1;
         end
       end
-      result.arm_ok[thread] = config_i.strict || !contested || hold_budget == HoldBudgetMax;
+      result.arm_ok[thread] = config_i.strict || !contested || hold_budget[thread] == HoldBudgetMax;
     end
 
     eligible = '0;
@@ -600,7 +602,12 @@ module tb_blsu_issue;
     int first_of[NumThreads];
     int new_of[NumThreads];
     logic [LoadPipes-1:0] pick_first;
+    logic [NumThreads-1:0] partner_ready_now;
     #1;
+    partner_ready_now = '0;
+    for (int entry = 0; entry < lq_size; entry++) begin
+      if (lq_ready_i[entry]) partner_ready_now[1-int'(lq_thread_i[entry])] = 1'b1;
+    end
     compare_age();
     compare_cycle();
     picks = load_pick_o;
@@ -692,10 +699,13 @@ module tb_blsu_issue;
         quiet_cycles[thread]--;
       end
     end
-    if (atomic_hold_i) begin
-      hold_budget = (hold_budget > FairWindow) ? hold_budget - FairWindow : 0;
-    end else if (hold_budget < HoldBudgetMax) begin
-      hold_budget++;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (atomic_hold_i && int'(atomic_thread_i) == thread) begin
+        hold_budget[thread] = (hold_budget[thread] > FairWindow)
+            ? hold_budget[thread] - FairWindow : 0;
+      end else if (hold_budget[thread] < HoldBudgetMax) begin
+        hold_budget[thread]++;
+      end
     end
 
     // A wait counts once per MSHR, and not at all on the line counted last
@@ -718,6 +728,7 @@ module tb_blsu_issue;
       for (int thread = 0; thread < NumThreads; thread++) mshr_counted[thread][fill_mshr_before] = 1'b0;
     end
     busy_before = busy_of;
+    partner_ready_before = partner_ready_now;
     for (int pipe = 0; pipe < LoadPipes; pipe++) begin
       miss_result_before[pipe] = miss_of[pipe];
       miss_thread_before[pipe] = lq_thread_i[results[pipe].index];
@@ -810,7 +821,8 @@ module tb_blsu_issue;
     mshr_counted = '0;
     last_line_valid = '0;
     busy_before = '0;
-    hold_budget = HoldBudgetMax;
+    partner_ready_before = '0;
+    hold_budget = '{default: HoldBudgetMax};
     next_mshr = 0;
     next_mshr_cycle = '1;
     fill_valid_i = 1'b0;
@@ -1299,6 +1311,55 @@ module tb_blsu_issue;
     directed_step(1'b0, 0, 1'b1, 32, "thread 1's held cycle: owed pick put off");
     atomic_hold_i = 1'b0;
     directed_step(1'b1, 0, 1'b1, 32, "owed pick in the next cycle");
+  endtask
+
+  // Thread 1's atomics hold every ten cycles, which keeps its own budget below full. Thread
+  // 0's atomic on a bank with a ready load of thread 1 must still arm, and only thread 0's
+  // own held cycle takes its arm away for a window.
+  task automatic directed_budget_per_thread();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    atomic_request_bank_i[0] = 5;
+    atomic_request_bank_i[1] = 2;
+    allocate(1, 0, 1'b0, 32);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(32, 5, 1'b1);
+
+    for (int unsigned round = 0; round < 6; round++) begin
+      atomic_hold_i = 1'b1;
+      atomic_thread_i = 1'b1;
+      atomic_bank_i = 2;
+      #1;
+      check(atomic_arm_ok_o == 2'b11, $sformatf(
+            "thread 1 held, round %0d: arms %b, expected 11", round, atomic_arm_ok_o));
+      directed_step(1'b0, 0, 1'b1, 32, "thread 1 held: its load on pipe 1");
+      atomic_hold_i = 1'b0;
+      for (int unsigned cycle = 1; cycle < 10; cycle++) begin
+        #1;
+        check(atomic_arm_ok_o[0], $sformatf(
+              "between thread 1's holds, round %0d: thread 0 not armed", round));
+        directed_step(1'b1, 32, 1'b0, 0, "thread 1 on pipe 0");
+      end
+    end
+
+    atomic_hold_i = 1'b1;
+    atomic_thread_i = 1'b0;
+    atomic_bank_i = 5;
+    directed_step(1'b0, 0, 1'b0, 0, "thread 0 held on the bank of thread 1's load");
+    atomic_hold_i = 1'b0;
+    for (int unsigned cycle = 0; cycle < FairWindow; cycle++) begin
+      #1;
+      check(atomic_arm_ok_o == 2'b10, $sformatf(
+            "%0d cycles after thread 0's hold: arms %b, expected 10", cycle, atomic_arm_ok_o));
+      directed_step(1'b1, 32, 1'b0, 0, "thread 1 on pipe 0");
+    end
+    #1;
+    check(atomic_arm_ok_o == 2'b11, $sformatf(
+          "thread 0's budget full again: arms %b, expected 11", atomic_arm_ok_o));
+    directed_step(1'b1, 32, 1'b0, 0, "thread 1 on pipe 0");
+    atomic_request_bank_i = '0;
   endtask
 
   // A miss once in 128 clean results never puts a thread on misses, two misses close
@@ -1826,6 +1887,7 @@ module tb_blsu_issue;
     directed_fair_share_thread1();
     directed_split_owed();
     directed_atomic_hold();
+    directed_budget_per_thread();
     directed_miss_score();
     directed_miss_joiners();
     directed_strict();

@@ -130,6 +130,8 @@ Measured by `make test`, targets from the requirements:
 | Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.021 | at least 1 (the specification's minimum) |
 | A loads-only partner whose loads all fall on the bank of the other thread's ownership-miss AMOs, fill latency 1 and 80 | `fair_atomics_bank` (`make test`) | 0.943, 0.981 | at least 0.9 |
 | A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy to every read in a fill cycle, fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.977, 0.983 | at least 0.9 |
+| A one-bank loads-only partner beside an LR spin loop on its bank | `fair_lr_spin` (`make test`) | 0.945 | at least 0.9 |
+| AMOs of a thread whose bank has the other thread's ready loads, beside that thread's own AMO stream, 3,000 cycles | `fair_atomics_both` (`make test`) | 187 | at least 23 |
 | A partner loading doublewords in address order with one absent line in 16, fill latency 1 and 80, never on misses | `fair_seq_partner` (`make test`) | 0.976, 0.985 | at least 0.9 |
 | A partner idle for 16 cycles every 400 loads beside misses at fill latency 100 | `fair_lq_gaps` (`make test`) | 0.984 | at least 0.9 |
 | Most LQ entries of the thread on misses beside an idle partner and beside a loads-only partner | `fair_lq_share` (`make test`) | 32 | at most 32 |
