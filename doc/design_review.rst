@@ -808,8 +808,9 @@ findings F-1 to F-7.
      - Issue unit testbench, directed case of thread 1 holding every 10
        cycles while thread 0 must stay armed (it fails on the shared
        budget), and assertion ``OtherHoldKeepsBudget``. ``fair_atomics_both``
-       run 1 (187 AMOs of thread 0 in 3,000 cycles), not shown to fail
-       without the fix.
+       run 1 gives 187 AMOs of thread 0 in 3,000 cycles with the fix and
+       without it, so it does not reach the case (known issue
+       ``untested-f3``).
    * - F-4
      - An LR spin loop of thread 0 starts every LR inside the LR/SC hold of
        the LR before, so every start skips the budget, and a partner on the
@@ -819,9 +820,10 @@ findings F-1 to F-7.
        LR is gated like an AMO. An exempt held cycle still cannot take the
        budget below 0, so an SC whose LR armed without a contest goes unpaid,
        at most one held cycle per LR/SC pair.
-     - ``fair_lr_spin`` run 1 (0.945 of solo, 167 held cycles in 3,000),
-       not shown to fail without the fix. The atomics unit testbench ties
-       the arm signal high and does not reach the gate.
+     - ``fair_lr_spin`` run 1 (0.945 of solo, 167 held cycles in 3,000).
+       Without the fix it fails with 375 held cycles and 375 LRs, one in 8
+       cycles. The atomics unit testbench ties the arm signal high and does
+       not reach the gate.
    * - F-5
      - Thread 1 misses on two new lines per 256 loads. A second miss between
        a line's miss and its fill replaces the last counted line, so a load

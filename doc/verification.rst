@@ -1272,8 +1272,10 @@ cycles of both threads), and ``fair_lr_spin`` keeps 0.945 of the one-bank solo
 rate with 166 LRs and 167 held cycles in the window. The issue unit testbench
 and the atomics unit testbench at seed 1 pass on the same RTL. The issue unit
 testbench's directed case of the per-thread budget fails on the RTL with one
-shared budget. Neither new top-level run was made on the RTL before these
-fixes.
+shared budget. On the RTL before these fixes ``fair_lr_spin`` fails with 375
+held cycles in the window, one per LR, while ``fair_atomics_both`` passes with
+the same 187 AMOs, so it does not reach the case of a shared budget that never
+refills.
 
 ``fair_fill_busy`` was not run on an RTL without the quiet time, so whether it
 fails there is known only from the reasoning under Issue in the design notes

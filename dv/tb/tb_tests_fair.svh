@@ -450,9 +450,8 @@ task automatic test_fair_fill_busy();
 endtask
 
 // Thread 1 runs an AMO on bank 2 between every four loads on bank 5, and thread 0 runs
-// AMOs on bank 5 only. Thread 1's atomics start often enough that a budget shared by the
-// threads never refills, so thread 0's atomic, which faces thread 1's ready loads, arms only
-// on a budget of its own.
+// AMOs on bank 5 only, so thread 0's atomics face thread 1's ready loads and must still
+// complete beside thread 1's atomics
 task automatic test_fair_atomics_both();
   localparam int Rounds = 2000;
   localparam int Loads = 4;
