@@ -181,9 +181,12 @@ module blsu_atomic
   // Shared mode runs one access at a time and alternates between the threads. In strict mode
   // each thread starts in its own slot of the frame, four cycles before its read slot, and
   // never looks at the other thread. A thread may start with the fill it waits on, which
-  // brings its retried read within the 4 cycles of the fill hold in shared mode.
+  // brings its retried read within the 4 cycles of the fill hold in shared mode. Of the starts
+  // in an LR/SC hold only the SC skips the fair-share gate, because an LR spin loop sets a new
+  // hold with every LR and would otherwise never be gated.
   logic [NumThreads-1:0] idle;
   logic [NumThreads-1:0] eligible;
+  logic [NumThreads-1:0] lrsc_sc;  // SC that ends the thread's LR/SC hold
   logic [NumThreads-1:0] hold_start;
   logic [NumThreads-1:0] start;
   thread_t               start_thread;
@@ -191,8 +194,9 @@ module blsu_atomic
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       idle[t] = step_q[t] == StepIdle;
+      lrsc_sc[t] = lrsc_hold_q[t] && (request_i[t].op == OpSc);
       eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
-          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t] || lrsc_hold_q[t])
+          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t] || lrsc_sc[t])
           && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]));
     end
     start = '0;
