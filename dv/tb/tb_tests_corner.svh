@@ -185,7 +185,7 @@ task automatic test_atomic_kill_armed();
       armed = -1;
       while (armed < 0) begin
         @(cycle_done);
-        if (u_dut.u_atomic.pick_block_o && u_dut.u_atomic.thread_q == thread_t'(thread)) begin
+        if (u_dut.u_atomic.held[thread]) begin
           armed = cycle;
           th.flush_index = first;
           th.flush_cycle = cycle + 1;
