@@ -279,11 +279,11 @@ quiet count and hold budget, with the findings F-1 to F-7.
        five cycles from its operand to its value, even when no store is
        named, so the four-cycle load-to-use is lost for such loads.
      - low
-     - Not fixed. Making the load ready at once and cancelling the pick in P1
-       when the prediction names an unresolved store would keep four cycles.
-       It is listed as a known issue.
-     - ``latency`` (loads that do not hit the SSIT). Known issue
-       ``ssit-load-to-use``.
+     - Fixed with B-9. Such a load is picked as usual, and P3 turns its
+       outcome into a store-set wait only while the named store's address is
+       unresolved.
+     - ``latency`` run 2 and ``ssit_load_to_use`` run 1 (4 cycles with no
+       store named and with the named store resolved).
    * - A-8
      - The other thread misses once in 128 cycles, so both threads count as
        on misses and plain age order hands the pipes to the held-back
@@ -527,9 +527,9 @@ quiet count and hold budget, with the findings F-1 to F-7.
        waits.
      - LQ unit testbench, seeds 1 to 3 (directed cases of the prediction
        with the entry ready from the allocation, and the wait flop in every
-       cycle). ``ssit_load_to_use`` run 1 (no store named, a resolved store
-       named, an unresolved store named) is written for it and has not been
-       run.
+       cycle). ``ssit_load_to_use`` run 1 and ``latency`` run 2 (no store
+       named and a resolved store named, 4 cycles each, and an unresolved
+       store named, whose load returns the store's value with no violation).
    * - B-10
      - An owed pick of a crossing load takes both pipes, so the thread not on
        misses loses two picks in 16 cycles, more than the guarantee.

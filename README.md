@@ -104,19 +104,30 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- Listed runs: the atomics unit testbench at seed 3 (a strict-mode
-  reservation case not yet diagnosed).
-- Review findings not yet fixed, each a row of `doc/design_review.rst`: the
-  serialization of both threads' atomics in strict mode (B-3), head-load
-  progress under notices for a load that crosses a line, in shared mode, for a
-  line both threads fill in strict mode and under busy answers (D-1, D-3 to
-  D-5), and a one-bank partner beside a strided miss stream whose fills make
-  its reads busy (C-7, about 0.875 by the rules, not measured).
-- The four-cycle load-to-use of a load whose PC hits the SSIT has not been
-  measured by a top-level run.
-- Timing is not met and the present RTL has not been timed (see Timing).
+- Livelock in strict mode: atomics of both threads on one line, or an atomic
+  beside the other thread's loads of its line, can move the line between the
+  threads' ways so that the atomic never writes (review rows E-1 and E-2, runs
+  `review_amo_streams` and `review_lock_release`). This is a hang and blocks a
+  release.
+- Head-load progress is bounded only in strict mode and only for a load on
+  one line that the other thread does not fill, with a cache that does not
+  answer its retries busy without end. A crossing head load
+  (`review_head_crossing`) and the shared-mode bound are not built (D-1, D-3
+  to D-5).
+- Fair share: a memset store stream or a strided miss stream beside a
+  one-bank partner with a cache that makes fill-cycle reads busy keeps the
+  partner at about 0.875 by the rules (F-2), a re-miss with two lines in
+  flight counts twice (F-5), and a 17-cycle atomic loop can lock onto the
+  owed pick (F-6). Two fixes have no run that reaches their case (F-1, F-3).
+- A split load whose second half waits on store data that arrives in its P3
+  waits until the store leaves the SQ (G-1).
+- The atomics unit and the CSB head each keep their own ownership sequence.
+- Timing is not met on the last timed RTL and the present RTL has not been
+  timed at full size (see Timing).
 - Place and route has no routed figures yet, paths between units are checked
-  only against port budgets, and the top-level test on the netlist has no result (see Place and route).
+  only against port budgets, and the top-level test on the netlist has no
+  result (see Place and route).
+- The whole CI time on two cores has not been measured.
 
 ## Measured results
 
@@ -127,6 +138,7 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use, cache hit | `latency` | 4 cycles | 4 cycles |
 | Load-to-use, full forward | `latency` | 4 cycles | 4 cycles |
 | Load-to-use in strict mode, both threads | `strict_load_to_use` | 5 cycles | none stated |
+| Load-to-use of a load whose PC hits the SSIT, no store named and the named store resolved | `latency` run 2, `ssit_load_to_use` (`make test`) | 4 cycles | 4 cycles |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
 | One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0, 2, 8 and 16 | `fairness` (`make test`) | 0.997 to 1.005 | at least 0.9 |
@@ -144,8 +156,9 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
-| RTL line and branch coverage (Verilator points), top-level runs of `make test` | `make coverage` | 99.3% lines, 99.7% branches | at least 90% each |
+| RTL line and branch coverage (Verilator points), top-level runs of `make test` | `make coverage` | 99.7% lines, 99.7% branches | at least 90% each |
 | Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds (five with atomics in run 2), with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
+| The measured thread's completion trace in strict mode, both threads running AMOs and LR/SC on their own lines with notices to each thread's lines, with and without the other thread's traffic, thread 1 (runs 1 and 3) and thread 0 (run 2) measured | `strict_trace_atomics` (`make test`) | 0 | 0 |
 
 The solo rates that the fairness ratios divide by are 1.50 to 1.51 per cycle
 for the 2:1 stream and 2.00 for loads only (`fairness`, printed as
@@ -161,13 +174,13 @@ both LSUs and within one, and seven of them again under a profile of frequent
 evictions and invalidations. The RVWMO checker judges every two-LSU run. Each
 run prints the allowed outcomes it saw and those it never saw.
 
-The mutant campaign (`make mutants`) applies 33 deliberate one-line faults of
-`dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
-its named test. One row of the first draw left the table because the
-fair-share rewrite removed its line, and later draws added one for the same
-unit and four for the atomics unit, one of which (row 33) left again when the
-reservation clears were rewritten. Rows 32 and 35, both in the atomics unit,
-survive and are waived as equivalent, each with its reason in the table.
+The mutant campaign (`make mutants`) applies the 31 deliberate one-line faults
+of `dv/mutants/mutants.tsv` to a schemata copy of the RTL and runs each against
+its named test. Four rows have left the table because their lines are gone:
+one when the fair share was rewritten, row 33 when the reservation clears were
+rewritten, and rows 32 and 34 when the atomics unit took one sequencer per
+thread. Row 35, in the atomics unit, survives and is waived as equivalent, with
+its reason in the table.
 
 `make model` runs both Murphi models with Rumur to completion with no error:
 the protocol model explores 599,936 states in 23 s and the pipeline model
@@ -195,17 +208,20 @@ Timing is not met.
 | RTL with loads passing stores and the store-set predictor | 86,972 um2 | -947 ps | -343,828 ps |
 | The same with snoop replay, the strict-mode hold stage and the registered store-set prediction | 95,092 um2 | -409 ps | -29,849 ps |
 | The same with atomics, split accesses, the allocation unit's copy of the release vector and the miss table's fill flag (fifth run) | 108,038 um2 | -270 ps | -59,507 ps |
+| The same with the strict-mode, atomics, split-store and fair-share changes after the fifth run (sixth run) | 107,172 um2 | -305.5 ps | -43,005.5 ps |
 
 The issue unit alone (`make synth-unit UNIT=blsu_issue`) was started on the
 RTL before and after the last fair-share changes to compare the worst slack of
 its pick path, and neither run finished technology mapping on the shared
 machine, so both figures are open (known issue `issue-unit-timing`).
 
-The fifth run is of the RTL before the last strict-mode, atomics, split-store
-and fair-share changes, which have not been timed. Its worst paths run from load
-pipe 0's P3 physical address through the SQ's forwarding search (address
-compare and youngest-older select) into the LQ entries' ready flops (-270 to
--238 ps). The credit paths of the fourth run no longer fail.
+The worst paths of the fifth and sixth runs run from load pipe 0's P3
+physical address through the SQ's forwarding search (address compare and
+youngest-older select) into the LQ entries' ready flops (-270 to -238 ps in the
+fifth run, and the ten worst paths of the sixth, from -305.5 ps). The credit
+paths of the fourth run no longer fail. The sixth run is of the RTL before the
+split SQ search, the SSIT-hit pick, the head-load hold and the last atomics and
+fair-share changes, which have not been timed at full size.
 
 The worst path of the second run, from the SQ's address-resolved vector
 through the LQ's older-store check and both load picks into the LQ's in-flight
