@@ -12,3 +12,7 @@ export SKIP_REPORT_METRICS = 1
 
 # Hold is repaired before routing on estimated wires, so a small margin covers the extracted ones
 export HOLD_SLACK_MARGIN = 10
+
+# The allocation unit and the load pipes have more pins than two-track spacing fits around
+# their small cores, so pins may sit on every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
