@@ -210,10 +210,14 @@ Timing is not met.
 | The same with atomics, split accesses, the allocation unit's copy of the release vector and the miss table's fill flag (fifth run) | 108,038 um2 | -270 ps | -59,507 ps |
 | The same with the strict-mode, atomics, split-store and fair-share changes after the fifth run (sixth run) | 107,172 um2 | -305.5 ps | -43,005.5 ps |
 
-The issue unit alone (`make synth-unit UNIT=blsu_issue`) was started on the
-RTL before and after the last fair-share changes to compare the worst slack of
-its pick path, and neither run finished technology mapping on the shared
-machine, so both figures are open (known issue `issue-unit-timing`).
+The issue unit alone after the fair-share changes (`make synth-unit
+UNIT=blsu_issue`) has -342.5 ps of worst slack (TNS -1,128.7 ps) on seven
+port-to-port paths from the strict-mode bit of `config_i` to `load_pick_o`,
+with 500 ps of outside logic on each side. No figure of the unit before those
+changes comes from the same target. In the sixth run the worst path through
+the issue unit's load pick, from the CSR's strict-mode register into the LQ
+entries' ready flops, had -10.6 ps (OpenSTA on the netlist of `make synth`,
+asked for the paths through the pick outputs, known issue `issue-unit-timing`).
 
 The worst paths of the fifth and sixth runs run from load pipe 0's P3
 physical address through the SQ's forwarding search (address compare and
