@@ -209,6 +209,7 @@ Timing is not met.
 | The same with snoop replay, the strict-mode hold stage and the registered store-set prediction | 95,092 um2 | -409 ps | -29,849 ps |
 | The same with atomics, split accesses, the allocation unit's copy of the release vector and the miss table's fill flag (fifth run) | 108,038 um2 | -270 ps | -59,507 ps |
 | The same with the strict-mode, atomics, split-store and fair-share changes after the fifth run (sixth run) | 107,172 um2 | -305.5 ps | -43,005.5 ps |
+| The same with the split SQ search, the SSIT-hit pick and the PC folds, without the head-load hold and the last atomics and fair-share changes (seventh run) | 101,362 um2 | -562.0 ps | -318,087.4 ps |
 
 The issue unit alone after the fair-share changes (`make synth-unit
 UNIT=blsu_issue`) has -342.5 ps of worst slack (TNS -1,128.7 ps) on seven
@@ -218,6 +219,16 @@ changes comes from the same target. In the sixth run the worst path through
 the issue unit's load pick, from the CSR's strict-mode register into the LQ
 entries' ready flops, had -10.6 ps (OpenSTA on the netlist of `make synth`,
 asked for the paths through the pick outputs, known issue `issue-unit-timing`).
+
+The seventh run is worse than the sixth. Its ten worst paths run from the TLB
+answer of the store-address pipe (`tlb_resp_i`, S2) through each SQ entry's
+next-cycle address into the P2 compare's match flops (`covers_q`) of both
+forwarding searches. The compare takes a store address written in the same
+cycle, so the S2 address drives all 48 entries' compare inputs, and one gate of
+the store-address pipe takes 1,375 ps on that net. Comparing in P2 against the
+registered entry addresses only, with one separate compare of the load against
+the store-address pipe's S2 address, would take the TLB answer and the fanout
+off the path. That change has not been made.
 
 The worst paths of the fifth and sixth runs run from load pipe 0's P3
 physical address through the SQ's forwarding search (address compare and
