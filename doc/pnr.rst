@@ -194,23 +194,34 @@ against 212,281 at the earlier sizes, with 265.7 ps of setup slack at WC before
 placement (``make timing-unit`` on its netlist, ideal clocks). Its units, as
 kept by that synthesis, and the runs of ``make pnr``:
 
-==========  ======================  =====================  ============================
-Run         Cells in the block      Cells alone            Furthest stage reached
-            (``make gls-synth``)    (``make pnr``)         (``make pnr``)
-==========  ======================  =====================  ============================
-lq          33,272                  32,971                 global routing (second run)
-sq          34,628                  34,851                 global routing
-csb         25,318                  24,671                 detailed routing
-issue       2,543                   not run                not run
-csr         8,208                   not run                not run
-atomic      5,946                   not run                not run
-storeset    4,015                   not run                not run
-load_pipe0  4,218                   not run                not run
-load_pipe1  4,330                   not run                not run
-miss        4,300                   not run                not run
-sta_pipe    1,149                   not run                not run
-alloc       1,117 (its two queues)  not run                not run
-==========  ======================  =====================  ============================
+==========  ======================  ============================================
+Run         Cells in the block      Result of ``make pnr`` and ``make pnr-report``
+            (``make gls-synth``)
+==========  ======================  ============================================
+lq          33,272                  not routed (stopped in global routing)
+sq          34,628                  not routed (stopped in global routing)
+csb         25,318                  not routed (stopped in detailed routing)
+issue       2,543                   clean
+csr         8,208                   not routed (in detailed routing)
+atomic      5,946                   not routed (in detailed routing)
+storeset    4,015                   clean
+load_pipe0  4,218                   not routed (in detailed routing)
+load_pipe1  4,330                   not routed (in detailed routing)
+miss        4,300                   not routed (in detailed routing)
+sta_pipe    1,149                   clean
+alloc       1,117 (its two queues)  clean
+==========  ======================  ============================================
+
+The routed runs, from ``make pnr-report`` (slack in ps, propagated clocks):
+
+==========  =====  =====  ========  ===  ========  =======  ========  =======
+Run         Cells  Nets   Unrouted  DRC  Setup WC  Hold WC  Setup BC  Hold BC
+==========  =====  =====  ========  ===  ========  =======  ========  =======
+issue       4,180  5,085  0         0    250.9     31.5     930.6     27.7
+storeset    3,992  4,892  0         0    952.6     33.1     1,242.3   40.6
+sta_pipe    963    1,685  0         0    1,096.1   38.1     1,316.3   32.7
+alloc       1,321  1,588  0         0    836.9     38.5     1,189.7   43.7
+==========  =====  =====  ========  ===  ========  =======  ========  =======
 
 The whole-block synthesis keeps the allocation unit's own logic in
 ``blsu_top``, which has 248 cells of its own there. Alone, at the earlier
@@ -233,8 +244,15 @@ core per thread. What was run:
 * The CSB's global routing took about 50 minutes, and its repair after global
   routing found no setup or hold violation on the global routes. Its detailed
   routing had started at the last reading.
-* The other nine runs had not started, so the routed figures of ``make
-  pnr-report`` are known for no run yet.
+* The LQ, SQ and CSB runs ended with the processes that ran them, before
+  they were routed.
+* The other nine runs were started later from the present sources, one core
+  each. The allocation unit and the load pipes first stopped in pin placement,
+  because two-track pin spacing does not fit their pins around their small
+  cores, so pins may now sit on every track (``PLACE_PINS_ARGS``). The issue
+  unit, the store-set predictor, the store-address pipe and the allocation unit
+  are routed and clean. The CSR, atomics unit, miss table and both load pipes
+  were still in detailed routing when these notes were written.
 
 The gate-level checks ran on the netlist of ``make gls-synth``. Verilator was
 still reading the 129,292-cell netlist with the testbench after 45 minutes, so

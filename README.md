@@ -127,7 +127,8 @@ its runs, so a listed run does not fail `make test`. In short:
 - Place and route has no routed figures yet, paths between units are checked
   only against port budgets, and the top-level test on the netlist has no
   result (see Place and route).
-- The whole CI time on two cores has not been measured.
+- On two cores the CI run is far past its half-hour aim and its total is not
+  measured (see Running).
 
 ## Measured results
 
@@ -345,12 +346,13 @@ own registers.
 
 The whole reduced block has 129,292 cells after synthesis (`make gls-synth`),
 and the largest runs are the SQ (34,851 cells), the LQ (32,971) and the CSB
-(24,671), as synthesized by `make pnr`. No run has reached its routed figures
-yet. The CSB and SQ runs, started with port delays from the ideal clock edge,
-and the LQ's second run passed clock tree synthesis with no setup or hold
-violation left on estimated wires. The CSB passed global routing the same way
-and was in detailed routing at the last reading. The other nine runs had not
-started.
+(24,671), as synthesized by `make pnr`. Four runs are routed and clean by `make
+pnr-report`: the issue unit (4,180 cells, 250.9 ps of setup slack at WC), the
+store-set predictor, the store-address pipe and the allocation unit, each with
+no unrouted net, no router violation and positive setup and hold slack at WC
+and BC. The LQ, SQ and CSB runs stopped before routing, and the CSR, atomics
+unit, miss table and load pipe runs were still in detailed routing when these
+notes were written (see `doc/pnr.rst`).
 
 `make gls-synth` synthesizes the whole reduced block for the gate-level checks.
 `make gls-reset` passes on that netlist: started from X in Icarus, every
@@ -409,11 +411,13 @@ its runs its own data file in `build/tb/coverage`. A run started by hand
 writes `coverage.dat` in the working folder unless
 `+verilator+coverage+file+PATH` names another file.
 
-CI aims at half an hour. A run of `.ci/run` on a clean clone with an empty
-`HOME` and `JOBS=2 TB_JOBS=2`, on a shared machine with a load average of about
-20 on 8 cores, passed lint and elab and was stopped after 36 minutes, with two
-of the five unit testbenches of `make test` built. The whole CI time has not
-been measured.
+CI aims at half an hour. `.ci/run` on a clean clone with an empty `HOME`, on
+an 8-core machine with the default jobs (8), passed in 1,445 s (24 minutes),
+with two syntheses running beside it. A second run pinned to two cores
+(`taskset -c 0,1`, `JOBS=2 TB_JOBS=2`) built the five unit testbenches in 10
+minutes but was still building the top-level testbench after 50 minutes, so
+on a two-core machine the whole run would take well over an hour and may come
+near the 120-minute limit. Its total was not measured.
 
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
