@@ -202,11 +202,11 @@ lq          33,272                  not routed (stopped in global routing)
 sq          34,628                  not routed (stopped in global routing)
 csb         25,318                  not routed (stopped in detailed routing)
 issue       2,543                   clean
-csr         8,208                   not routed (in detailed routing)
+csr         8,208                   clean
 atomic      5,946                   not routed (in detailed routing)
 storeset    4,015                   clean
-load_pipe0  4,218                   not routed (in detailed routing)
-load_pipe1  4,330                   not routed (in detailed routing)
+load_pipe0  4,218                   clean
+load_pipe1  4,330                   clean
 miss        4,300                   not routed (in detailed routing)
 sta_pipe    1,149                   clean
 alloc       1,117 (its two queues)  clean
@@ -221,6 +221,9 @@ issue       4,180  5,085  0         0    250.9     31.5     930.6     27.7
 storeset    3,992  4,892  0         0    952.6     33.1     1,242.3   40.6
 sta_pipe    963    1,685  0         0    1,096.1   38.1     1,316.3   32.7
 alloc       1,321  1,588  0         0    836.9     38.5     1,189.7   43.7
+csr         8,261  10,131 0         0    1,187.4   36.6     1,619.1   35.5
+load_pipe0  4,313  6,798  0         0    877.1     36.4     1,212.7   41.5
+load_pipe1  4,313  6,798  0         0    877.1     36.4     1,212.7   41.5
 ==========  =====  =====  ========  ===  ========  =======  ========  =======
 
 The whole-block synthesis keeps the allocation unit's own logic in
@@ -249,10 +252,11 @@ core per thread. What was run:
 * The other nine runs were started later from the present sources, one core
   each. The allocation unit and the load pipes first stopped in pin placement,
   because two-track pin spacing does not fit their pins around their small
-  cores, so pins may now sit on every track (``PLACE_PINS_ARGS``). The issue
-  unit, the store-set predictor, the store-address pipe and the allocation unit
-  are routed and clean. The CSR, atomics unit, miss table and both load pipes
-  were still in detailed routing when these notes were written.
+  cores, so pins may now sit on every track (``PLACE_PINS_ARGS``). Seven runs
+  are routed and clean. The atomics unit and the miss table were still in
+  detailed routing when these notes were written. The two load pipe runs give
+  the same figures, and whether ``PipeIndex`` 1 reached the second run's
+  synthesis was not checked.
 
 The gate-level checks ran on the netlist of ``make gls-synth``. Verilator was
 still reading the 129,292-cell netlist with the testbench after 45 minutes, so

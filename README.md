@@ -346,13 +346,13 @@ own registers.
 
 The whole reduced block has 129,292 cells after synthesis (`make gls-synth`),
 and the largest runs are the SQ (34,851 cells), the LQ (32,971) and the CSB
-(24,671), as synthesized by `make pnr`. Four runs are routed and clean by `make
-pnr-report`: the issue unit (4,180 cells, 250.9 ps of setup slack at WC), the
-store-set predictor, the store-address pipe and the allocation unit, each with
-no unrouted net, no router violation and positive setup and hold slack at WC
-and BC. The LQ, SQ and CSB runs stopped before routing, and the CSR, atomics
-unit, miss table and load pipe runs were still in detailed routing when these
-notes were written (see `doc/pnr.rst`).
+(24,671), as synthesized by `make pnr`. Seven runs are routed and clean by
+`make pnr-report`: the issue unit (4,180 cells, 250.9 ps of setup slack at
+WC), the CSR, the store-set predictor, both load pipes, the store-address pipe
+and the allocation unit, each with no unrouted net, no router violation and
+positive setup and hold slack at WC and BC. The LQ, SQ and CSB runs stopped
+before routing, and the atomics unit and miss table runs were still in
+detailed routing when these notes were written (see `doc/pnr.rst`).
 
 `make gls-synth` synthesizes the whole reduced block for the gate-level checks.
 `make gls-reset` passes on that netlist: started from X in Icarus, every
