@@ -135,26 +135,36 @@ a notice all occur. Rumur treats a cover point that is never hit as an error.
 Results
 -------
 
-Both models pass with Rumur 2025.02.02, the version of the Debian package ``rumur``. Times are
-wall-clock on 8 hardware threads shared with other jobs, at a load average of 3 to 11, and they
-include the liveness check. The whole of ``make model``, with the generation and compilation of
-both verifiers, took 111 seconds.
+Both models pass with Rumur 2025.02.02, the version of the Debian package ``rumur``. The figures
+below are from one run of ``make model``, which checks the two models in turn. Each can also be
+run alone through its target in ``model/Makefile``. Times are wall-clock on 8 hardware threads
+shared with other jobs, at a load average of 9 to 26, and they include the liveness check. The
+whole of ``make model``, with the generation and compilation of both verifiers, took 255 seconds.
 
 .. list-table::
    :header-rows: 1
 
    * - Model
+     - Target
+     - Result
      - States
      - Rules fired
      - Seconds
    * - Protocol
+     - ``make -C model blsu_protocol``
+     - no error found
      - 599,936
      - 1,790,056
-     - 23
+     - 39
    * - Pipeline
+     - ``make -C model blsu_pipeline``
+     - no error found
      - 231,895
      - 1,382,291
-     - 62
+     - 159
+
+Note that the pipeline run took about half of the five-minute limit at this load, so a more
+heavily loaded machine can fail ``make model`` by time alone.
 
 Every property was also run against a copy of the model with one rule broken, to show that it
 can fail. The directed tests below list these runs with the counterexample Rumur reported. The

@@ -183,10 +183,11 @@ rewritten, and rows 32 and 34 when the atomics unit took one sequencer per
 thread. Row 35, in the atomics unit, survives and is waived as equivalent, with
 its reason in the table.
 
-`make model` runs both Murphi models with Rumur to completion with no error:
-the protocol model explores 599,936 states in 23 s and the pipeline model
-231,895 states in 62 s, and the whole target takes 111 s with the builds of
-both verifiers, on the shared machine. `make formal` proves
+`make model` runs both Murphi models with Rumur to completion with no error
+found: the protocol model explores 599,936 states with 1,790,056 rules fired in
+39 s and the pipeline model 231,895 states with 1,382,291 rules fired in 159 s,
+and the whole target takes 255 s with the builds of both verifiers, on the
+shared machine. `make formal` proves
 allocation exclusivity and the reserve guarantee (allocation queue at 8
 entries) and per-thread drain order and the write-port wait (CSB at full size)
 by k-induction, with the atomics unit's ports of the CSB tied off, and checks
