@@ -21,9 +21,10 @@ For the allocation queue and the CSB, the reference model and both forms of the
 properties live in one property module per unit, ``blsu_alloc_queue_sva`` and
 ``blsu_csb_sva``. The harness instantiates it beside the unit and adds the input
 constraints, the supporting invariants of the induction and the cover
-statements. The top-level testbench binds the same module into the units (see
-Properties in the top-level testbench). The ``.sby`` scripts define
-``FORMAL``, which leaves the temporal form out of the proof.
+statements. These read the reference model inside the property module, and the
+harness keeps no model of its own. The top-level testbench binds the same
+module into the units (see Properties in the top-level testbench). The ``.sby``
+scripts define ``FORMAL``, which leaves the temporal form out of the proof.
 
 Allocation queue
 ----------------

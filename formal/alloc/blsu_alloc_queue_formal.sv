@@ -1,4 +1,4 @@
-// Formal harness of one allocation queue with a reference model of the held entries.
+// Formal harness of one allocation queue and its property module.
 module blsu_alloc_queue_formal
   import blsu_pkg::*;
 #(
@@ -89,17 +89,9 @@ module blsu_alloc_queue_formal
       .held_i        (u_queue.held_q)
   );
 
-  logic [Entries-1:0] held_q;
-  logic [Entries-1:0] owner_q;  // thread 1 when set
-  logic [NumThreads-1:0][CountW-1:0] held_count;
-  logic [NumThreads-1:0] below_reserve;
   logic [NumThreads-1:0][1:0] take_count;
 
-  assign held_q        = u_sva.model_held_q;
-  assign owner_q       = u_sva.model_owner_q;
-  assign held_count    = u_sva.model_count;
-  assign below_reserve = u_sva.below_reserve;
-  assign quiet         = held_q == '0;
+  assign quiet = u_sva.model_held_q == '0;
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
@@ -148,7 +140,7 @@ module blsu_alloc_queue_formal
   end
 
   a_release_held :
-  assume property (@(posedge clk_i) (release_i & ~held_q) == '0);
+  assume property (@(posedge clk_i) (release_i & ~u_sva.model_held_q) == '0);
 
   // SUPPORTING INVARIANTS
   // Induction needs the pool bound and, in strict mode, that each thread holds only
@@ -164,19 +156,20 @@ module blsu_alloc_queue_formal
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_support
     p_pool_bound :
     assert property (@(posedge clk_i)
-        !rst_ni || (held_count[thread] <= CountW'(Entries - Reserve)));
+        !rst_ni || (u_sva.model_count[thread] <= CountW'(Entries - Reserve)));
   end
 
   p_strict_halves :
   assert property (@(posedge clk_i)
       !rst_ni || !strict_q
-      || ((held_q & ((owner_q & lower_half) | (~owner_q & ~lower_half))) == '0));
+      || ((u_sva.model_held_q & ((u_sva.model_owner_q & lower_half)
+          | (~u_sva.model_owner_q & ~lower_half))) == '0));
 
   // COVER
   c_both_threads_two :
   cover property (@(posedge clk_i) rst_ni && (take_count[0] == 2'd2) && (take_count[1] == 2'd2));
   c_full :
-  cover property (@(posedge clk_i) rst_ni && (held_q == '1));
+  cover property (@(posedge clk_i) rst_ni && (u_sva.model_held_q == '1));
   c_strict_take :
   cover property (@(posedge clk_i) rst_ni && strict_q && (take_count[1] != 2'd0));
 
@@ -185,7 +178,7 @@ module blsu_alloc_queue_formal
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_cover
     c_reserve_late :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
-        below_reserve[thread] && !credit_one[thread] ##1 credit_one[thread]);
+        u_sva.below_reserve[thread] && !credit_one[thread] ##1 credit_one[thread]);
   end
 `endif
 

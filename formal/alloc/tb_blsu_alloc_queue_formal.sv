@@ -67,11 +67,11 @@ module tb_blsu_alloc_queue_formal;
       @(negedge clk);
       release_rate = ((cycle / 400) % 3 == 0) ? 2 : ((cycle / 400) % 3 == 1) ? 8 : 30;
 
-      mode_write = ($urandom_range(0, 299) == 0);
-      mode_value = 1'($urandom);
+      mode_write   = ($urandom_range(0, 299) == 0);
+      mode_value   = 1'($urandom);
       if ($urandom_range(0, 99) == 0) pool_cap = NumThreads'($urandom);
 
-      shy_phase = (cycle / 250) % 2 == 1;
+      shy_phase  = (cycle / 250) % 2 == 1;
       shy_thread = 1'((cycle / 500) % 2);
       if (shy_phase) begin
         release_rate = 30;
@@ -79,10 +79,11 @@ module tb_blsu_alloc_queue_formal;
 
       release_entries = '0;
       for (int entry = 0; entry < Entries; entry++) begin
-        if (shy_phase && (u_harness.owner_q[entry] == shy_thread)) begin
-          release_entries[entry] = u_harness.held_q[entry] && ($urandom_range(0, 3) == 0);
-        end else if (u_harness.held_q[entry] && ($urandom_range(0, release_rate - 1) == 0)) begin
-          release_entries[entry] = 1'b1;
+        if (shy_phase && (u_harness.u_sva.model_owner_q[entry] == shy_thread)) begin
+          release_entries[entry] = u_harness.u_sva.model_held_q[entry] &&
+              ($urandom_range(0, 3) == 0);
+        end else if (u_harness.u_sva.model_held_q[entry]) begin
+          release_entries[entry] = $urandom_range(0, release_rate - 1) == 0;
         end
       end
 
@@ -136,13 +137,14 @@ module tb_blsu_alloc_queue_formal;
       late_credit <= 0;
       pool_taken  <= 0;
     end else begin
-      pool_taken <= pool_taken + 32'(((u_harness.held_count[0] == CountW'(Reserve - 1))
-          && (u_harness.held_count[1] == CountW'(Entries - Reserve)))
-          || ((u_harness.held_count[1] == CountW'(Reserve - 1))
-          && (u_harness.held_count[0] == CountW'(Entries - Reserve))));
+      pool_taken <= pool_taken + 32'(((u_harness.u_sva.model_count[0] == CountW'(Reserve - 1))
+          && (u_harness.u_sva.model_count[1] == CountW'(Entries - Reserve)))
+          || ((u_harness.u_sva.model_count[1] == CountW'(Reserve - 1))
+          && (u_harness.u_sva.model_count[0] == CountW'(Entries - Reserve))));
       switches <= switches + 32'(u_harness.pending && u_harness.quiet);
-      full_cycles <= full_cycles + 32'(u_harness.held_q == '1);
-      late_credit <= late_credit + 32'((u_harness.below_reserve & ~u_harness.credit_one) != '0);
+      full_cycles <= full_cycles + 32'(u_harness.u_sva.model_held_q == '1);
+      late_credit <= late_credit
+          + 32'((u_harness.u_sva.below_reserve & ~u_harness.credit_one) != '0);
     end
   end
 

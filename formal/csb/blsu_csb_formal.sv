@@ -1,4 +1,4 @@
-// Formal harness of the committed-store buffer with a reference model of its entries.
+// Formal harness of the committed-store buffer and its property module.
 module blsu_csb_formal
   import blsu_pkg::*;
 (
@@ -23,7 +23,6 @@ module blsu_csb_formal
   localparam logic [1:0] HeadWriting = 2'd1;
 
   typedef logic [SeqW-1:0] seq_t;
-  typedef logic [CsbEntries-1:0] csb_vec_t;
 
   logic          [NumThreads-1:0]                xfer_ready;
   csb_found_t    [ LoadPipes-1:0]                found;
@@ -106,29 +105,6 @@ module blsu_csb_formal
       .valid_i      (u_csb.valid_q)
   );
 
-  // Reference model state for the supporting invariants and covers
-  logic [NumThreads-1:0] answer_q;
-  logic [NumThreads-1:0] done;
-  csb_idx_t [NumThreads-1:0] granted_index_q;
-  logic [NumThreads-1:0][CsbEntries-1:0][SeqW-1:0] seq_q;
-  seq_t [NumThreads-1:0] alloc_seq_q;
-  seq_t [NumThreads-1:0] done_seq_q;
-  csb_vec_t [NumThreads-1:0] live_q;
-  csb_vec_t [NumThreads-1:0] written_q;
-  csb_vec_t [NumThreads-1:0] granted_q;
-  logic [NumThreads-1:0] write_waiting;
-
-  assign answer_q        = u_sva.answer_q;
-  assign done            = u_sva.done;
-  assign granted_index_q = u_sva.granted_index_q;
-  assign seq_q           = u_sva.seq_q;
-  assign alloc_seq_q     = u_sva.alloc_seq_q;
-  assign done_seq_q      = u_sva.done_seq_q;
-  assign live_q          = u_sva.live_q;
-  assign written_q       = u_sva.written_q;
-  assign granted_q       = u_sva.granted_q;
-  assign write_waiting   = u_sva.write_waiting;
-
   // ENVIRONMENT
   // Transfers follow the port rules: the word lies in the named line and at least
   // one byte is written. The mode changes only after a cycle in which both rings
@@ -168,27 +144,31 @@ module blsu_csb_formal
         !rst_ni || (u_csb.tail_q[t] == head[t] + csb_idx_t'(csb_count[t])));
     p_done_count :
     assert property (@(posedge clk_i)
-        !rst_ni || (alloc_seq_q[t] == done_seq_q[t] + seq_t'(csb_count[t])));
+        !rst_ni || (u_sva.alloc_seq_q[t] == u_sva.done_seq_q[t] + seq_t'(csb_count[t])));
     p_answer_state :
-    assert property (@(posedge clk_i) !rst_ni || (answer_q[t] == (u_csb.state_q[t] == HeadWriting)));
+    assert property (@(posedge clk_i)
+        !rst_ni || (u_sva.answer_q[t] == (u_csb.state_q[t] == HeadWriting)));
     p_answer_head :
-    assert property (@(posedge clk_i) !rst_ni || !answer_q[t] || (granted_index_q[t] == head[t]));
+    assert property (@(posedge clk_i)
+        !rst_ni || !u_sva.answer_q[t] || (u_sva.granted_index_q[t] == head[t]));
     p_busy_head_live :
-    assert property (@(posedge clk_i) !rst_ni || (u_csb.state_q[t] == HeadReady) || live_q[t][head[t]]);
+    assert property (@(posedge clk_i)
+        !rst_ni || (u_csb.state_q[t] == HeadReady) || u_sva.live_q[t][head[t]]);
     p_written_dead :
-    assert property (@(posedge clk_i) !rst_ni || ((written_q[t] & live_q[t]) == '0));
+    assert property (@(posedge clk_i) !rst_ni || ((u_sva.written_q[t] & u_sva.live_q[t]) == '0));
     p_sealed_granted :
     assert property (@(posedge clk_i)
-        !rst_ni || ((u_csb.sealed_q[t] & live_q[t]) == (granted_q[t] & live_q[t])));
+        !rst_ni
+        || ((u_csb.sealed_q[t] & u_sva.live_q[t]) == (u_sva.granted_q[t] & u_sva.live_q[t])));
 
     for (genvar k = 0; k < CsbEntries; k++) begin : g_position
       p_ring_live :
       assert property (@(posedge clk_i)
-          !rst_ni || (live_q[t][head[t]+csb_idx_t'(k)] == (k < int'(csb_count[t]))));
+          !rst_ni || (u_sva.live_q[t][head[t]+csb_idx_t'(k)] == (k < int'(csb_count[t]))));
       p_ring_seq :
       assert property (@(posedge clk_i)
-          !rst_ni || !live_q[t][head[t]+csb_idx_t'(k)]
-          || (seq_q[t][head[t]+csb_idx_t'(k)] == done_seq_q[t] + seq_t'(k)));
+          !rst_ni || !u_sva.live_q[t][head[t]+csb_idx_t'(k)]
+          || (u_sva.seq_q[t][head[t]+csb_idx_t'(k)] == u_sva.done_seq_q[t] + seq_t'(k)));
     end
   end
 
@@ -216,7 +196,7 @@ module blsu_csb_formal
       refused_q <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
-        if (answer_q[t] && (cache_wr_resp_i == WriteNotWritable)) begin
+        if (u_sva.answer_q[t] && (cache_wr_resp_i == WriteNotWritable)) begin
           refused_q[t] <= 1'b1;
         end
       end
@@ -224,13 +204,13 @@ module blsu_csb_formal
   end
 
   c_fourth_write :
-  cover property (@(posedge clk_i) rst_ni && done[0] && (done_seq_q[0] == seq_t'(3)));
+  cover property (@(posedge clk_i) rst_ni && u_sva.done[0] && (u_sva.done_seq_q[0] == seq_t'(3)));
   c_retry_done :
-  cover property (@(posedge clk_i) rst_ni && ((done & refused_q) != '0));
+  cover property (@(posedge clk_i) rst_ni && ((u_sva.done & refused_q) != '0));
   c_merge_after_write :
-  cover property (@(posedge clk_i) rst_ni && merged[0] && (done_seq_q[0] != '0));
+  cover property (@(posedge clk_i) rst_ni && merged[0] && (u_sva.done_seq_q[0] != '0));
   c_both_wait :
-  cover property (@(posedge clk_i) rst_ni && write_waiting[0] && grant[1]);
+  cover property (@(posedge clk_i) rst_ni && u_sva.write_waiting[0] && grant[1]);
 
   // TEMPORAL FORM
   // Harness rules outside the shared module, for the random run only
@@ -241,11 +221,12 @@ module blsu_csb_formal
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread_seq
     s_done_next :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) done[t] |=> (done_seq_q[t] == $past(
-        done_seq_q[t]
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_sva.done[t] |=> (u_sva.done_seq_q[t] == $past(
+        u_sva.done_seq_q[t]
     ) + SeqW'(1)));
     c_wait_then_grant :
-    cover property (@(posedge clk_i) disable iff (!rst_ni) write_waiting[t] ##1 grant[t]);
+    cover property (@(posedge clk_i) disable iff (!rst_ni) u_sva.write_waiting[t] ##1 grant[t]);
   end
 `endif
 

@@ -149,10 +149,11 @@ module tb_blsu_csb_formal;
       strict_cycles <= 0;
     end else begin
       grants <= grants + $countones(u_harness.grant);
-      dones <= dones + $countones(u_harness.done);
+      dones <= dones + $countones(u_harness.u_sva.done);
       merges <= merges + $countones(u_harness.merged);
-      waits <= waits + $countones(u_harness.write_waiting);
-      refusals <= refusals + 32'((u_harness.answer_q != '0) && (cache_wr_resp == WriteNotWritable));
+      waits <= waits + $countones(u_harness.u_sva.write_waiting);
+      refusals <= refusals
+          + 32'((u_harness.u_sva.answer_q != '0) && (cache_wr_resp == WriteNotWritable));
       full_cycles <= full_cycles + 32'((u_harness.csb_count[0] == CsbCountW'(CsbEntries))
           || (u_harness.csb_count[1] == CsbCountW'(CsbEntries)));
       strict_cycles <= strict_cycles + 32'(config_value.strict);
