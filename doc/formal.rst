@@ -26,6 +26,11 @@ harness keeps no model of its own. The top-level testbench binds the same
 module into the units (see Properties in the top-level testbench). The ``.sby``
 scripts define ``FORMAL``, which leaves the temporal form out of the proof.
 
+The CSB and miss table harnesses share one module of assumptions,
+``blsu_formal_mode``, which starts the run in reset and lets the mode change
+only after a cycle in which the unit was quiet. Each harness gives it its own
+condition for quiet.
+
 Allocation queue
 ----------------
 

@@ -44,29 +44,27 @@ ALLOC_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_find_first.sv ../rtl/blsu_popcount.s
   ../rtl/blsu_alloc_queue.sv alloc/blsu_alloc_queue_formal.sv alloc/blsu_alloc_queue_sva.sv \
   alloc/tb_blsu_alloc_queue_formal.sv
 CSB_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_csb.sv \
-  csb/blsu_csb_formal.sv csb/blsu_csb_sva.sv csb/tb_blsu_csb_formal.sv
-
+  common/blsu_formal_mode.sv csb/blsu_csb_formal.sv csb/blsu_csb_sva.sv csb/tb_blsu_csb_formal.sv
 MISS_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_find_first.sv \
   ../rtl/blsu_age_matrix.sv ../rtl/blsu_pick_oldest.sv ../rtl/blsu_miss.sv \
-  miss/blsu_miss_formal.sv miss/blsu_miss_sva.sv miss/tb_blsu_miss_formal.sv
+  common/blsu_formal_mode.sv miss/blsu_miss_formal.sv miss/blsu_miss_sva.sv \
+  miss/tb_blsu_miss_formal.sv
 
-sim: $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal $(BUILD)/sim_csb/Vtb_blsu_csb_formal \
+SIMS := $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal $(BUILD)/sim_csb/Vtb_blsu_csb_formal \
   $(BUILD)/sim_miss/Vtb_blsu_miss_formal
-	$(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal
-	$(BUILD)/sim_csb/Vtb_blsu_csb_formal
-	$(BUILD)/sim_miss/Vtb_blsu_miss_formal
+
+sim: $(SIMS)
+	@set -e; for binary in $(SIMS); do echo $$binary; $$binary; done
 
 $(BUILD)/sim_alloc/Vtb_blsu_alloc_queue_formal: $(ALLOC_SIM)
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_alloc_queue_formal \
-	  -Mdir $(BUILD)/sim_alloc -o Vtb_blsu_alloc_queue_formal $(ALLOC_SIM) > $(BUILD)/sim_alloc.log 2>&1
-
 $(BUILD)/sim_csb/Vtb_blsu_csb_formal: $(CSB_SIM)
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_csb_formal \
-	  -Mdir $(BUILD)/sim_csb -o Vtb_blsu_csb_formal $(CSB_SIM) > $(BUILD)/sim_csb.log 2>&1
-
 $(BUILD)/sim_miss/Vtb_blsu_miss_formal: $(MISS_SIM)
-	$(VERILATOR) $(SIM_FLAGS) --top-module tb_blsu_miss_formal \
-	  -Mdir $(BUILD)/sim_miss -o Vtb_blsu_miss_formal $(MISS_SIM) > $(BUILD)/sim_miss.log 2>&1
+
+# The top module is the binary's name without its V.
+$(SIMS):
+	@mkdir -p $(@D)
+	$(VERILATOR) $(SIM_FLAGS) --top-module $(patsubst V%,%,$(@F)) \
+	  -Mdir $(@D) -o $(@F) $^ > $(@D).log 2>&1
 
 # BROKEN-LINE CHECKS (not part of all)
 mutants:

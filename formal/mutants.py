@@ -64,9 +64,10 @@ SIM_RTL = {
     "csb": ["blsu_pkg.sv", "blsu_popcount.sv", "blsu_csb.sv"],
 }
 SIM_HARNESS = {
-    "alloc": ["blsu_alloc_queue_formal.sv", "blsu_alloc_queue_sva.sv",
-              "tb_blsu_alloc_queue_formal.sv"],
-    "csb": ["blsu_csb_formal.sv", "blsu_csb_sva.sv", "tb_blsu_csb_formal.sv"],
+    "alloc": ["alloc/blsu_alloc_queue_formal.sv", "alloc/blsu_alloc_queue_sva.sv",
+              "alloc/tb_blsu_alloc_queue_formal.sv"],
+    "csb": ["csb/blsu_csb_formal.sv", "csb/blsu_csb_sva.sv", "csb/tb_blsu_csb_formal.sv",
+            "common/blsu_formal_mode.sv"],
 }
 
 
@@ -109,8 +110,8 @@ def run(build: pathlib.Path, name, proof, rtl_file, old, new, prop):
 
     # The random run on the same copy, with the unit's own assertions left out
     sources = [str(work / "rtl" / f) for f in SIM_RTL[proof]]
-    sources += [str(HERE / proof / f) for f in SIM_HARNESS[proof]]
-    top = "tb_" + SIM_HARNESS[proof][0].removesuffix(".sv")
+    sources += [str(HERE / f) for f in SIM_HARNESS[proof]]
+    top = "tb_" + pathlib.Path(SIM_HARNESS[proof][0]).stem
     build_sim = subprocess.run(
         ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
          "-Wno-style", "-DSYNTHESIS", f"-I{work / 'rtl'}", "--top-module", top,

@@ -109,23 +109,14 @@ module blsu_csb_formal
   // Transfers follow the port rules: the word lies in the named line and at least
   // one byte is written. The mode changes only after a cycle in which both rings
   // were empty and nothing was transferred, as the register block requires.
-  logic started_q;
-  logic strict_q;
-  logic quiet_q;
-
-  // The run starts in reset, which needs an initial value in this harness.
-  initial started_q = 1'b0;
-
-  always @(posedge clk_i) begin
-    started_q <= 1'b1;
-    strict_q  <= config_i.strict;
-    quiet_q   <= (&empty) && !xfer_i[0].valid && !xfer_i[1].valid;
-  end
-
-  a_start_in_reset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-  a_mode_change_quiet :
-  assume property (@(posedge clk_i) !started_q || (config_i.strict == strict_q) || quiet_q);
+  blsu_formal_mode u_mode (
+      .clk_i,
+      .rst_ni,
+      .strict_i (config_i.strict),
+      .quiet_i  ((&empty) && !xfer_i[0].valid && !xfer_i[1].valid),
+      .started_o(),
+      .strict_o ()
+  );
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_env
     a_xfer_line :

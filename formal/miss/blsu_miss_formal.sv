@@ -91,24 +91,18 @@ module blsu_miss_formal
   // The L2 fills only entries whose request it has taken, or a free entry left over
   // from before a reset. The mode changes only after a cycle with an empty table and
   // no request, as the register block waits for every thread to be quiet.
-  logic started_q;
-  logic strict_q;
-  logic quiet_q;
+  logic started;
+  logic last_strict;
 
-  // The run starts in reset, which needs an initial value in this harness.
-  initial started_q = 1'b0;
+  blsu_formal_mode u_mode (
+      .clk_i,
+      .rst_ni,
+      .strict_i (config_i.strict),
+      .quiet_i  ((held_q == '0) && !req_i[0].valid && !req_i[1].valid && !req_i[2].valid),
+      .started_o(started),
+      .strict_o (last_strict)
+  );
 
-  always @(posedge clk_i) begin
-    started_q <= 1'b1;
-    strict_q <= config_i.strict;
-    quiet_q   <= (held_q == '0) && (req_i[0].valid == 1'b0) && (req_i[1].valid == 1'b0)
-        && (req_i[2].valid == 1'b0);
-  end
-
-  a_start_in_reset :
-  assume property (@(posedge clk_i) started_q || !rst_ni);
-  a_mode_change_quiet :
-  assume property (@(posedge clk_i) !started_q || (config_i.strict == strict_q) || quiet_q);
   a_fill_sent :
   assume property (@(posedge clk_i) !fill_valid_i || !held_q[fill_mshr_i] || sent_q[fill_mshr_i]);
 
@@ -154,7 +148,7 @@ module blsu_miss_formal
   p_sent_held :
   assert property (@(posedge clk_i) !rst_ni || ((sent_q & ~held_q) == '0));
   p_quiet_strict :
-  assert property (@(posedge clk_i) !rst_ni || !started_q || (config_i.strict == strict_q)
+  assert property (@(posedge clk_i) !rst_ni || !started || (config_i.strict == last_strict)
       || (held_q == '0));
 
   // COVER
