@@ -197,7 +197,10 @@ most of the rest. With the simulations already built, it took 1.9 minutes at a
 load average of about 7.
 Each SymbiYosys task is stopped after 600 s (``PROOF_TIMEOUT``), and a task
 stopped this way fails ``make formal``, so a heavily loaded CI machine can fail
-the proofs without a fault in the RTL.
+the proofs without a fault in the RTL. We have seen this once, at a load average
+of about 45 with the memory nearly full: the induction of the allocation proof
+was stopped at 600 s, and the same files proved in 43 s later at a load average
+of about 40.
 
 Every cover statement of the allocation and CSB harnesses is reached within
 10 cycles (both threads taking two entries, a full queue, a take in strict
