@@ -287,7 +287,7 @@ To show that each property can fail, ``make -C formal mutants`` copies the RTL
 into the build directory, changes one line in the copy, and runs a bounded check
 (depth 16) with only the property under test. Every change below is caught by
 its property, and the random run of the same copy fires both forms of the
-property in every case. The ten changes took 11 minutes on the shared
+property in every case. The ten changes took 213 seconds on the shared
 machine.
 
 ==============================================  ======================  ==========
@@ -296,7 +296,7 @@ Change in the copy                              Property that fails     Step
 taken entries stay in the free vector           ``p_take_free``         3
 pool of one entry offered to both threads       ``p_take_distinct``     4
 "can take one" needs two entries available      ``p_reserve_one``       5
-reserve owed computed one short                 ``p_reserve_one``       7
+reserve owed computed one short                 ``p_reserve_one``       6
 releases not subtracted from the held count     ``p_held_count``        4
 entry freed on a refused write                  ``p_drain_oldest``      6
 a lone request of the last writer not granted   ``p_write_wait``        4
@@ -304,6 +304,13 @@ head not advanced after a completed write       ``p_no_rewrite``        5
 granted entry not sealed against merging        ``p_no_late_merge``     4
 ownership hold keeps back a notice of any line  ``p_ready_other_line``  5
 ==============================================  ======================  ==========
+
+Two of the changes were also run through the full prove task, in a scratch copy
+of the RTL and the proofs. With the granted entry left unsealed, the base case
+of the CSB proof fails the supporting invariant ``p_sealed_granted`` at step 4.
+With releases left out of the held count, the allocation proof's base case
+passes to its depth of 4 and the induction fails on ``p_held_count``, so the
+task ends undecided, which fails ``make formal`` as well.
 
 What is not proved
 ------------------
