@@ -21,9 +21,15 @@ For the allocation queue and the CSB, the reference model and both forms of the
 properties live in one property module per unit, ``blsu_alloc_queue_sva`` and
 ``blsu_csb_sva``. The harness instantiates it beside the unit and adds the input
 constraints, the supporting invariants of the induction and the cover
-statements. The top-level testbench binds the same module into the units (see
-Properties in the top-level testbench). The ``.sby`` scripts define
-``FORMAL``, which leaves the temporal form out of the proof.
+statements. These read the reference model inside the property module, and the
+harness keeps no model of its own. The top-level testbench binds the same
+module into the units (see Properties in the top-level testbench). The ``.sby``
+scripts define ``FORMAL``, which leaves the temporal form out of the proof.
+
+The CSB and miss table harnesses share one module of assumptions,
+``blsu_formal_mode``, which starts the run in reset and lets the mode change
+only after a cycle in which the unit was quiet. Each harness gives it its own
+condition for quiet.
 
 Allocation queue
 ----------------
@@ -191,7 +197,10 @@ most of the rest. With the simulations already built, it took 1.9 minutes at a
 load average of about 7.
 Each SymbiYosys task is stopped after 600 s (``PROOF_TIMEOUT``), and a task
 stopped this way fails ``make formal``, so a heavily loaded CI machine can fail
-the proofs without a fault in the RTL.
+the proofs without a fault in the RTL. We have seen this once, at a load average
+of about 45 with the memory nearly full: the induction of the allocation proof
+was stopped at 600 s, and the same files proved in 43 s later at a load average
+of about 40.
 
 Every cover statement of the allocation and CSB harnesses is reached within
 10 cycles (both threads taking two entries, a full queue, a take in strict
@@ -278,7 +287,7 @@ To show that each property can fail, ``make -C formal mutants`` copies the RTL
 into the build directory, changes one line in the copy, and runs a bounded check
 (depth 16) with only the property under test. Every change below is caught by
 its property, and the random run of the same copy fires both forms of the
-property in every case. The ten changes took 11 minutes on the shared
+property in every case. The ten changes took 213 seconds on the shared
 machine.
 
 ==============================================  ======================  ==========
@@ -287,7 +296,7 @@ Change in the copy                              Property that fails     Step
 taken entries stay in the free vector           ``p_take_free``         3
 pool of one entry offered to both threads       ``p_take_distinct``     4
 "can take one" needs two entries available      ``p_reserve_one``       5
-reserve owed computed one short                 ``p_reserve_one``       7
+reserve owed computed one short                 ``p_reserve_one``       6
 releases not subtracted from the held count     ``p_held_count``        4
 entry freed on a refused write                  ``p_drain_oldest``      6
 a lone request of the last writer not granted   ``p_write_wait``        4
@@ -295,6 +304,13 @@ head not advanced after a completed write       ``p_no_rewrite``        5
 granted entry not sealed against merging        ``p_no_late_merge``     4
 ownership hold keeps back a notice of any line  ``p_ready_other_line``  5
 ==============================================  ======================  ==========
+
+Two of the changes were also run through the full prove task, in a scratch copy
+of the RTL and the proofs. With the granted entry left unsealed, the base case
+of the CSB proof fails the supporting invariant ``p_sealed_granted`` at step 4.
+With releases left out of the held count, the allocation proof's base case
+passes to its depth of 4 and the induction fails on ``p_held_count``, so the
+task ends undecided, which fails ``make formal`` as well.
 
 What is not proved
 ------------------
