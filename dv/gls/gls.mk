@@ -15,9 +15,9 @@ GLS_CELL_COPIES := $(addprefix $(GLS_BUILD)/cells/,AO.v OA.v SIMPLE.v INVBUF.v)
 GLS_TB_FILES := $(GLS_BUILD)/tb.f $(GLS_BUILD)/tb_top.sv $(GLS_BUILD)/tb_tests_snoop_gls.svh
 GLS_TIMES := $(GLS_BUILD)/gls_times.txt
 
-# Verilator takes hours to inline the library's cells, one module instance each, so the build reads a
-# copy of the netlist in which every combinational cell output is one assignment, composed from the
-# gates of the cell's model. The flip-flops stay cells, and the units keep their modules.
+# Verilator does not finish deciding how to inline the netlist's cells, one module instance each, so
+# the build reads a copy in which every combinational cell output is one assignment, composed from
+# the gates of the cell's model. The flip-flops stay cells, and the units keep their modules.
 GLS_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(GLS_JOBS) \
   --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top --stats \
   +define+BLSU_REDUCED +define+BLSU_GLS +incdir+rtl +incdir+dv/gls +incdir+$(GLS_BUILD) \
@@ -71,11 +71,12 @@ $(GLS_TB_FILES): dv/tb/tb.f dv/tb/tb_top.sv dv/tb/tb_tests_snoop.svh
 	test "$$(grep -c 'gls_fair.svh\|gls_corner.svh\|tb_tests_snoop_gls.svh' $(GLS_BUILD)/tb_top.sv)" = 3
 	! grep -q 'u_dut\.' $(GLS_BUILD)/tb_tests_snoop_gls.svh
 
-# $(1) netlist, $(2) object folder, $(3) binary, $(4) step name
+# $(1) netlist, $(2) object folder, $(3) binary, $(4) step name, $(5) command run before the compile
 define gls_verilate
 @mkdir -p $(2)
 $(call gls_time,$(4)-verilate,$(TB_VERILATOR) $(GLS_VFLAGS) -Mdir $(2) rtl/blsu_pkg.sv $(1) dv/gls/asap7_seq_verilator.v \
   -f $(GLS_BUILD)/tb.f $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c)
+$(5)
 $(call gls_time,$(4)-compile,$(MAKE) -C $(2) -f Vtb_top.mk $(GLS_OPT) -j$(GLS_JOBS))
 cp $(2)/tb_sim $(3)
 endef
@@ -101,9 +102,10 @@ $(GLS_FAULT_FLAT): $(GLS_FLAT) dv/gls/plant_fault.py
 	@mkdir -p $(@D)
 	$(TB_PYTHON) dv/gls/plant_fault.py $< $@ --module blsu_csb --port cache_wr_o --bit 64
 
-$(GLS_FAULT_BIN): $(GLS_FAULT_FLAT) dv/gls/asap7_seq_verilator.v dv/gls/gls_fair.svh dv/gls/gls_corner.svh $(GLS_TB_FILES) \
-  $(TB_SOURCES) rtl/blsu_pkg.sv
-	$(call gls_verilate,$(GLS_FAULT_FLAT),$(GLS_BUILD)/fault/obj,$@,fault)
+# The objects of the clean build whose sources came out the same are taken over, so only the
+# files that hold the inverted gate are compiled again
+$(GLS_FAULT_BIN): $(GLS_FAULT_FLAT) $(GLS_BIN) dv/gls/reuse_objects.py
+	$(call gls_verilate,$(GLS_FAULT_FLAT),$(GLS_BUILD)/fault/obj,$@,fault,$(TB_PYTHON) dv/gls/reuse_objects.py $(GLS_BUILD)/obj $(GLS_BUILD)/fault/obj)
 
 gls-fault: $(GLS_FAULT_BIN)
 	@mkdir -p $(GLS_BUILD)/fault/logs

@@ -12,10 +12,12 @@ def module_span(text, name):
 
 
 def port_net(module, port, bit):
+    if re.search(rf"^\s*assign {port}\[{bit}\] = ", module, re.MULTILINE):
+        return f"{port}[{bit}]"
     width = re.search(rf"^\s*output \[(\d+):0\] {port};", module, re.MULTILINE)
     concat = re.search(rf"^\s*assign {port} = \{{(.*?)\}};", module, re.MULTILINE | re.DOTALL)
     if not width or not concat:
-        sys.exit(f"plant-fault: {port} is not driven by one concatenation")
+        sys.exit(f"plant-fault: no gate drives {port}[{bit}]")
     nets = [net.strip() for net in concat.group(1).split(",")]
     if len(nets) != int(width.group(1)) + 1:
         sys.exit(f"plant-fault: {len(nets)} nets drive the {int(width.group(1)) + 1} bits of {port}")
