@@ -30,7 +30,7 @@ GLS_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 # One line per step, with its wall time in seconds
 gls_time = start=$$(date +%s); $(2); echo "$(1) $$(( $$(date +%s) - start ))" >> $(GLS_TIMES)
 
-.PHONY: gls gls-synth gls-flat gls-build gls-test gls-fault gls-reset
+.PHONY: gls gls-synth gls-flat gls-build gls-test gls-fault gls-reset gls-reset-sat
 
 gls: gls-reset gls-test gls-fault
 
@@ -131,3 +131,9 @@ gls-reset:
 	@grep -q '^reset-tb: FAIL' $(GLS_BUILD)/gls_reset_skipped.log
 	@! grep -q '^reset-tb: PASS$$' $(GLS_BUILD)/gls_reset_skipped.log
 	@echo "gls-reset: every control output is known after reset, and unknown without it"
+
+# A SAT query on load pipe 1 of the flat netlist, with every other flop and input free, shows
+# whether its TLB request is low while the pipe's P1 valid flops are, and can rise without them
+gls-reset-sat: $(GLS_FLAT)
+	$(TB_PYTHON) dv/gls/reset_sat.py $(GLS_FLAT) $(GLS_BUILD)/sat --module 'blsu_load_pipe$$blsu_top.g_load_pipe[1]' \
+	  --output tlb_req_valid_o --flop p1_valid_q --flop p1_high_q --models dv/gls/asap7_seq_verilator.v --yosys $(YOSYS)
