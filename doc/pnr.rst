@@ -161,21 +161,47 @@ left), and the CSB and SQ needed 2,210 and 6,983 hold buffers, about 5 % and
 Gate-level checks
 -----------------
 
-Both checks read a netlist of the whole block at the reduced sizes, which
+The gate-level checks read a netlist of the whole block at the reduced sizes, which
 ``make gls-synth`` writes with the synthesis settings of the layout runs
 (``GLS_WORK``, default ``/tmp/blsu-gls``).
 
-``make gls-test`` builds the top-level testbench against the netlist under
-Verilator, with the ASAP7 library's combinational models and flip-flop models of
-our own in ``dv/gls/asap7_seq_verilator.v``. Verilator ignores the library's
-timing checks, and the library's flip-flops take their inputs through the delayed
-signals of those checks, so they cannot run there. The generated C++ is compiled
-at ``-O0`` with ``GLS_JOBS`` parallel jobs. The run is ``csb_order`` with seed 36
-(``GLS_TEST``), checked by the reference model as in ``make test``. Some
-tests read the issue unit's internal state, which the netlist does not keep.
-The ``BLSU_GLS`` define makes ``fairness`` fail at once, and the build takes a
-copy of the testbench's top in which ``dv/gls/gls_fair.svh`` stands in for the
-fair-share tests and fails every one of them.
+``make gls-test`` runs one top-level test on the netlist under Verilator, checked
+by the reference model as in ``make test``. The netlist is used at the reduced
+sizes above. No smaller set was tried, because the build at these sizes takes
+minutes.
+
+Verilator cannot take the netlist as synthesized. On the netlist alone it was
+still deciding how to inline the cell instances after 15 minutes, and on a copy
+with every cell flattened into its gates by Yosys the testbench build reached
+3.1 GB and was stopped by the kernel for memory. ``make gls-flat`` therefore
+writes a copy of the netlist in which the output of every combinational cell is
+one assignment, composed from the gates of the library's own model of that cell
+(``dv/gls/cell_assigns.py``). The models are
+read from copies without their specify blocks and the unused sequential tables
+at the end of each file. The flip-flops stay cells and every unit keeps its
+module. ``dv/gls/flat_check.py`` then fails the build if a combinational cell is
+left or a flip-flop is missing. The flip-flops run on models of our own in
+``dv/gls/asap7_seq_verilator.v``, because the library's take their inputs through
+the delayed signals of timing checks, which Verilator ignores. The C++ is
+compiled at ``-O0`` with ``GLS_JOBS`` parallel jobs, and every step's wall time
+is written to ``gls_times.txt`` in the build folder.
+
+The run is ``csb_order`` with seed 36 (``GLS_TEST``), with every flip-flop
+started at a random value. Both threads drain runs of stores to a few lines,
+with some loads among them, and the run passes only if each thread's line writes
+follow its store order, every load value and completion matches the reference
+model, the final memory is the model's, the recorded execution obeys RVWMO and
+the load, store and dropped-operand counters agree.
+
+Some tests read internal state of the block, which the netlist does not keep,
+so the build takes a copy of the testbench's top in which those tests fail at
+once: the fair-share tests (``dv/gls/gls_fair.svh``), the corner tests
+(``dv/gls/gls_corner.svh``) and the snoop test that reads the LQ's violation
+request. The ``BLSU_GLS`` define makes ``fairness`` fail the same way.
+
+``make gls-fault`` shows that the run can fail. It inverts the gate that drives
+data bit 0 of the CSB's line write in a scratch copy of the flat netlist
+(``dv/gls/plant_fault.py``), builds that copy and requires the same run to fail.
 
 ``make gls-reset`` generates a small Icarus testbench from the netlist's ports.
 Icarus starts every register at X and runs the library's own models, UDP tables
@@ -258,14 +284,49 @@ core per thread. What was run:
   the same figures, and whether ``PipeIndex`` 1 reached the second run's
   synthesis was not checked.
 
-The gate-level checks ran on the netlist of ``make gls-synth``. Verilator was
-still reading the 129,292-cell netlist with the testbench after 45 minutes, so
-``make gls-test`` has no result.
+The gate-level checks ran on a netlist of ``make gls-synth`` from the sources of
+commit 0ef4a60: 131,099 cells (16,033 um2), 11,076 of them flip-flops, with
+312.2 ps of setup slack at WC and no negative slack (``make timing-unit``, ideal
+clocks). The layout runs above were synthesized from earlier sources, and a
+netlist of later sources will differ.
 
-===========================================  ==============================
-Check                                        Result
-===========================================  ==============================
-``make gls-reset``                           passes, 13 control outputs known
-``make gls-reset`` without reset             204 unknown output reports
-``make gls-test`` (``csb_order``, seed 36)   no result, build not finished
-===========================================  ==============================
+==============================================  ==========================================
+Step                                            Result
+==============================================  ==========================================
+``make gls-synth``                              41.5 minutes in Yosys
+``make gls-flat``                               2 s, 120,023 cells as assignments
+Verilator on the flat netlist and testbench     130 s, 1,131 MB peak
+C++ compile at ``-O0``, two jobs                921 s
+``make gls-test`` (``csb_order``, seed 36)      passes, 478 cycles in 0.9 s
+``make gls-fault``                              329 s with the build, the run fails
+``make gls-reset``                              fails, 48 unknown output reports
+==============================================  ==========================================
+
+The times were taken on a shared machine with a load average of 33 to 45, so
+they are upper bounds. The ``csb_order`` run wrote back 20 loads, committed 211
+stores and loads and made 183 line writes, and every check of the reference
+model passed. On the copy with the planted fault the run fails in cycle 23,
+where a line write of thread 1 matches none of its committed stores. That build
+took 188 s in Verilator and 139 s of compile, because only the two compile
+groups that hold the inverted gate differed from the clean build's. The clean
+binary also passes six more runs of the top-level list, started with
+``dv/scripts/run_tests.py`` on those lines alone: ``random`` runs 2, 7 (miss
+profile) and 11 (strict mode), and run 1 of ``reset``, ``miss`` and
+``write_miss``.
+
+``make gls-reset`` no longer passes on this netlist. At the end of reset Icarus
+reports ``tlb_req_valid_o`` of load pipe 1 unknown. After reset it stays
+unknown for all 16 checked cycles, as does ``cache_rd_valid_o`` of the same
+pipe, and ``load_wb_valid_o`` is unknown in 15 of them. Synthesis merged the
+pipe's P1 valid with its flush compare, which reads ROB IDs from payload flops
+that are not reset, and Icarus cannot resolve the resulting unknowns.
+
+``make gls-reset-sat`` runs a Yosys SAT query on the flat netlist's load pipe 1
+module (``dv/gls/reset_sat.py``). It proves that ``tlb_req_valid_o`` is low
+whenever ``p1_valid_q`` and ``p1_high_q`` are low, whatever the other flops and
+inputs hold, and it finds that the output can rise without those two values, so
+the query can fail. The unknown at the end of reset is therefore pessimism of
+the four-state simulation rather than a missing reset. We did not trace the
+unknowns after reset, which are likely the same value clocked into the P2
+stage. Run on its own, the bench without reset reports 204 unknown outputs. The
+same check passed on the netlist of an earlier revision (129,292 cells).

@@ -354,11 +354,14 @@ positive setup and hold slack at WC and BC. The LQ, SQ and CSB runs stopped
 before routing, and the atomics unit and miss table runs were still in
 detailed routing when these notes were written (see `doc/pnr.rst`).
 
-`make gls-synth` synthesizes the whole reduced block for the gate-level checks.
-`make gls-reset` passes on that netlist: started from X in Icarus, every
-control output is known after reset. The top-level test on the netlist (`make
-gls-test`, `csb_order`) has no result, because Verilator was still reading the
-netlist with the testbench after 45 minutes. `doc/pnr.rst` gives the sizes, the split, the constraints and every run's
+`make gls-synth` synthesizes the whole reduced block for the gate-level checks
+(131,099 cells at commit 0ef4a60). `make gls-test` passes `csb_order` on that
+netlist under Verilator with the reference model's checks, and `make gls-fault`
+shows that the same run fails when one gate of the CSB's line write data is
+inverted. `make gls-reset` fails on it, because Icarus cannot resolve load pipe
+1's valid outputs through logic that synthesis merged with unreset payload
+flops, and `make gls-reset-sat` proves that pipe's TLB request low in reset.
+`doc/pnr.rst` gives the sizes, the split, the constraints and every run's
 figures.
 
 ## Documents
@@ -404,7 +407,11 @@ make lint elab test mutants formal coverage
 | `make pnr-report` | cells after synthesis, routed nets, router violations and setup and hold slack at both corners of every run, failing on any figure that is missing or not clean |
 | `make pnr-lint` | lint and elaboration checks of the reduced build |
 | `make gls-synth` | synthesis of the whole reduced block in `GLS_WORK` (default `/tmp/blsu-gls`) for the gate-level checks (outside CI) |
-| `make gls` | `make gls-reset` and `make gls-test` on that netlist (outside CI) |
+| `make gls-test` | one top-level run (`GLS_TEST`) on that netlist under Verilator, built from a copy in which every combinational cell is an assignment (`make gls-flat`) (outside CI) |
+| `make gls-fault` | the same run on a scratch copy of the netlist with one gate inverted, which must fail (outside CI) |
+| `make gls-reset` | every control output known after reset from X in Icarus, and unknown without reset (outside CI) |
+| `make gls-reset-sat` | a SAT query on load pipe 1 of the flat netlist: its TLB request is low while its P1 valid flops are (outside CI) |
+| `make gls` | `make gls-reset`, `make gls-test` and `make gls-fault` (outside CI) |
 
 The top-level testbench is built with coverage, and `make test` gives each of
 its runs its own data file in `build/tb/coverage`. A run started by hand
