@@ -291,27 +291,29 @@ clocks). The layout runs above were synthesized from earlier sources, and a
 netlist of later sources will differ.
 
 ==============================================  ==========================================
-Step                                            Result
+Step                                            Result (first build, second build)
 ==============================================  ==========================================
 ``make gls-synth``                              41.5 minutes in Yosys
-``make gls-flat``                               2 s, 120,023 cells as assignments
-Verilator on the flat netlist and testbench     130 s, 1,131 MB peak
-C++ compile at ``-O0``, two jobs                921 s
-``make gls-test`` (``csb_order``, seed 36)      passes, 478 cycles in 0.9 s
-``make gls-fault``                              329 s with the build, the run fails
-``make gls-reset``                              fails, 48 unknown output reports
+``make gls-flat``                               2 s and 3 s, 120,023 cells as assignments
+Verilator on the flat netlist and testbench     130 s and 143 s, 1,131 MB peak
+C++ compile at ``-O0``, two jobs                921 s and 413 s
+``make gls-test`` (``csb_order``, seed 36)      passes, 478 cycles in 0.9 s and 2.2 s
+``make gls-fault``                              the run fails, build 327 s and 356 s
+``make gls-reset``                              fails, 48 unknown output reports, 81 s
+``make gls-reset-sat``                          proved, 10 s
 ==============================================  ==========================================
 
-The times were taken on a shared machine with a load average of 33 to 45, so
-they are upper bounds. The ``csb_order`` run wrote back 20 loads, committed 211
+Both builds read the same netlist, the second in an empty build folder. The
+times were taken on a shared machine with a load average of 23 to 45, so they
+are upper bounds. The ``csb_order`` run wrote back 20 loads, committed 211
 stores and loads and made 183 line writes, and every check of the reference
 model passed. On the copy with the planted fault the run fails in cycle 23,
 where a line write of thread 1 matches none of its committed stores. That build
-took 188 s in Verilator and 139 s of compile, because only the two compile
-groups that hold the inverted gate differed from the clean build's. The clean
-binary also passes six more runs of the top-level list, started with
-``dv/scripts/run_tests.py`` on those lines alone: ``random`` runs 2, 7 (miss
-profile) and 11 (strict mode), and run 1 of ``reset``, ``miss`` and
+takes about 3 minutes in Verilator and 2 to 3 minutes of compile, because only
+the two compile groups that hold the inverted gate differ from the clean
+build's. The clean binary also passes six more runs of the top-level list,
+started with ``dv/scripts/run_tests.py`` on those lines alone: ``random`` runs
+2, 7 (miss profile) and 11 (strict mode), and run 1 of ``reset``, ``miss`` and
 ``write_miss``.
 
 ``make gls-reset`` no longer passes on this netlist. At the end of reset Icarus
