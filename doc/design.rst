@@ -995,7 +995,9 @@ strict mode only the entries of the cycle's owner take part in the pick, and
 ``miss_ready_i`` is read as the answer to that owner's request. A request the
 L2 refuses is withdrawn at the end of the slot and the owner's oldest entry is
 presented again in its next slot, so one thread's backpressure never holds back
-the other thread's requests.
+the other thread's requests. An entry whose line the other thread's atomic
+claims takes no part in the pick until the claim ends (see Atomics, Strict
+mode), and younger entries of its thread go out past it.
 
 Fill done frees the entry and wakes its waiters. A load that found no MSHR
 within quota waits for an entry to be freed. In shared mode any fill done ends
@@ -1375,19 +1377,50 @@ slots, so one ALU serves both.
 Two windows must never overlap on one line, or one thread's write could land
 between the other thread's read and write. A read whose line lies in the other
 thread's open window is therefore answered as if the bank were busy, and the
-thread reads again in its next frame. A line that both threads use also
-couples them through ownership fills, which move the line between the
-threads' ways with no notice. One thread's fill can take the line out of the
-other thread's ways inside that thread's window, so its write is answered not
-writable and it asks for ownership again. Two AMO streams on one line, or an
-AMO beside the other thread's loads of its line, can then keep taking the line
-from each other without end. A claim of the line from the first read to the
-completion, with the other thread's reads and miss requests for that line held
-back, would remove this. It needs the miss table to hold requests by line, and
-it is not built.
+thread reads again in its next frame.
+
+A line that both threads use also couples them through fills, which move the
+line between the threads' ways with no notice. Without more, one thread's fill
+can take the line out of the other thread's ways between that thread's
+ownership fill and its retried read, or inside its window, so two AMO streams
+on one line, or an AMO beside the other thread's loads of its line, keep taking
+the line from each other and no write is ever answered done. Each thread
+therefore claims the line of its op:
+
+* The claim starts with the op's first read that is not answered busy for the
+  other thread's window or claim, hit or miss, and is registered, so it stands
+  from the next cycle (``claim_valid_o``, ``claim_line_o``).
+* It ends with the write answered done, or with the ALU step of an LR or a
+  failed SC, or when its count reaches ``LineClaimCycles`` (32). A refused
+  write keeps it. The op claims only once (``claimed_q``), so the other
+  thread waits at most 32 cycles per op.
+* The miss table keeps back every pending entry of the other thread whose
+  line is the claimed line, and picks the owner's oldest entry among the rest.
+  The entries stay allocated, so loads, CSB heads and atomics of the other
+  thread join them as usual and wake on their fill.
+* A read whose line lies in the other thread's claim is answered as busy like
+  one in its window, so two claims never stand on one line.
+
+The 32 cycles are four frames. They cover the first read and the reads of the
+three frames after it, each with its write answer, which falls in slot 5 for
+thread 0 and in slot 0 of the next frame for thread 1. With ownership fills two
+cycles after the request, an op that misses, retries, and has its write
+refused once because of a fill that the other thread asked for before the
+claim reads for the last time in the fourth frame. A claim that ended on a
+miss answer would not cover the ownership wait (review finding E-1). The claim
+depends only on the claiming thread's own op and fills, and it delays only
+requests for its own line, so it couples the threads only through a line that
+both use.
+
+The claim compare in the miss table (16 entries against two claimed lines, 42
+bits each) lies between the registered pending bits and the oldest pick, in
+front of the miss request port. The claims come from flops of the atomics unit.
 
 The cost is the wait for the start slot, up to seven cycles, and the fill hold
 of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.
+On a line that both threads use, the other thread's misses for the line wait
+up to 32 cycles for the claim, and its atomic reads of the line are made again
+until the claim ends.
 The write, the ownership request and every cache access of an atomic belong
 to the cycle's owner. The held pick only stops the owner's own loads on pipe 0
 and on the atomic's bank, because in strict mode the pickers pick for the next
@@ -1421,7 +1454,10 @@ cycle after its start slot whenever its op is offered, its sequencer is free
 and it waits on no ownership, whatever the other thread does, that reads fall
 in slot t and writes in slot 4 or 7 of the frame, that the window output shows
 the window of the thread that does not own the cycle, and that a read of a
-line in the other thread's window is made again. No atomic write may be
+line in the other thread's window or claim is made again. It keeps the claim
+in its own model and checks ``claim_valid_o`` and ``claim_line_o`` of both
+threads in every cycle, exactly, including claims that end at the bound and
+claims that last over a refused write. No atomic write may be
 offered in the cycle of an atomic write answer. The reservation is kept in a
 model and each SC outcome is checked against it. A first run of this testbench
 found that a write answered not writable asked for ownership of the line of an
@@ -1441,6 +1477,8 @@ atomics unit testbench against 3 faults put into a  each fails through the
 copy of the RTL (every flush clears the             testbench's own checks
 reservation, LR window through the ALU step,
 LR/SC hold one cycle short)
+atomics unit testbench with the line claim, seeds   1,450,000 to 1,480,000 checks
+1, 3, 4, 6, 9, 10, 11 and 14                        each, all passed
 top-level ``atomic_*`` (4 runs),                    passed
 ``r2_atomic_interrupt``, ``r3_atomic_read_cycle``,
 ``r5_atomic_ownership``, ``dr1_atomic_forward``,

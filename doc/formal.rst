@@ -131,6 +131,8 @@ The inputs are free except for these rules:
 * The mode changes only after a cycle with an empty table and no request. The
   register block waits for both threads to be quiet, and the MSHR counts are
   part of quiet.
+* A line claim of either thread stands only in strict mode. Its line and its
+  length are free otherwise.
 
 Properties:
 
@@ -146,6 +148,8 @@ Property                  Rule
                           not left before
 ``p_valid_matches``       the valid bits are exactly the held entries
 ``p_pending_matches``     the pending bits are exactly the held entries not yet sent
+``p_claim_kept_back``     no miss request is presented for a line that the other thread
+                          claims
 ========================  ==============================================================
 
 Neither k-induction with smtbmc (no answer in 5 minutes at step 2) nor abc pdr
@@ -153,13 +157,15 @@ Neither k-induction with smtbmc (no answer in 5 minutes at step 2) nor abc pdr
 by bounded model checking with abc bmc3 to a depth of 8 cycles from reset. The
 cover run reaches three allocations in one cycle (step 2), one line held by both
 threads in strict mode (step 3) and a join on an entry whose request has left
-(step 4). Three allocations a cycle can fill the 16 entries within 6 cycles,
+(step 4), and a pending entry of the slot owner kept back by a claim (step 3).
+The bound of a claim comes from the atomics unit, so the harness leaves it free
+and the unit's assertion ``a_claim_hold_bound`` checks it in simulation. Three allocations a cycle can fill the 16 entries within 6 cycles,
 but a cover of the full table did not finish within 2 minutes at step 8, so it
 is not part of the run.
 
 The temporal forms are in ``blsu_miss_sva``, and a random run of 6,000 cycles
-with mode changes, quota writes and miss-port backpressure checks both forms
-under Verilator. They are not bound into the top-level testbench. There the
+with mode changes, quota writes, miss-port backpressure and strict-mode claims
+of at most 32 cycles checks both forms under Verilator. They are not bound into the top-level testbench. There the
 unit's own assertions state the nearest rules: ``a_one_entry_per_line``,
 ``a_miss_pending`` and ``a_grant_names_entry`` (which checks that the entry is
 held or allocated, but not its line).

@@ -304,7 +304,9 @@ Port                   Dir    Content
 The block allocates the cache's 16 MSHRs. An index has at most one request
 outstanding. In shared mode a request is held until ready. In strict mode a
 request is presented only in its owner's slot, so it is withdrawn when the slot
-ends and presented again in the owner's next slot. In strict mode
+ends and presented again in the owner's next slot. A request for a line that the
+other thread's atomic claims (see Atomics) is not presented while the claim
+stands, and the owner's requests for other lines are presented past it. In strict mode
 ``miss_ready_i`` answers the request of its own cycle, which is the owner's, and
 must not depend on the other thread's requests. The cache must therefore decide
 ready in the cycle of the request. The cache presents fill done for an index only after its request
@@ -640,15 +642,33 @@ Its write goes out only in slot 4 of the frame for thread 0 and slot 7 for
 thread 1 (n mod 8). An AMO or a successful SC completes two cycles after its
 write is granted (one cycle in shared mode), so a thread's atomics complete
 only in its own slots.
-A read whose line lies in the other thread's open window is made again in the
-thread's next read slot, so the two threads' windows never overlap on one line.
-Apart from that case and from ownership fills of the other thread on the line
-(which move it between the threads' ways), both of which need a line that
-both threads use, a thread's atomics start, read, write, complete and hold
-notices in the same cycles whether or not the other thread runs atomics. Two
-threads whose atomics or loads use one line in strict mode can keep taking it
-from each other, so an atomic on that line is not bound to complete (see the
-known issues).
+
+In strict mode an atomic also claims its line, so that the other thread's fills
+cannot move the line out of its ways between its reads, its ownership fills and
+its write. The claim starts in the cycle after the op's first read that is not
+made again for the other thread (below), whether that read hits, misses or is
+answered busy. It ends after the cycle in which the op's write is answered done,
+or after the completion cycle of an LR or a failed SC, and it lasts at most 32
+cycles. A write answered not writable does not end it. An op claims once, so an
+op whose claim has ended at the bound goes on without one. While the claim
+stands, the block presents no miss request of the other thread for the claimed
+line, whether it comes from a load, the CSB or an atomic (see Miss request and
+fill). The claim lasts four frames from the first read, so it covers every read
+of the op in those frames with its write and write answer. With every ownership
+request accepted when first presented and filled two cycles later, an op that
+misses once and then meets one fill of a request that the other thread made
+before the claim completes within its claim.
+
+A read whose line lies in the other thread's open window or claim is made again
+in the thread's next read slot, so the two threads' windows never overlap on one
+line and two claims never stand on one line. Apart from these cases and from
+ownership fills of the other thread on the line (which move it between the
+threads' ways), all of which need a line that both threads use, a thread's
+atomics start, read, write, complete, claim and hold notices in the same cycles
+whether or not the other thread runs atomics. The claim starts and ends with
+the claiming thread's own op and fills, so the other thread's requests for the
+line wait for at most 32 cycles per op, and its requests for other lines do not
+wait.
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then
@@ -806,13 +826,18 @@ outcome.
        read
      - The SC fails and writes nothing.
    * - Strict mode, atomic reads of both threads on one line in one frame
-     - Thread 0's read in slot 0 comes first. Thread 1's read in slot 1
-       meets thread 0's window and is made again in its next frame.
-   * - Strict mode, an atomic's window and a miss request or fill of the
-       other thread for the same line
+     - Thread 0's read in slot 0 comes first and claims the line. Thread 1's
+       read in slot 1 meets thread 0's window or claim and is made again in
+       its next frame.
+   * - Strict mode, an atomic's claim and a miss request of the other thread
+       for the same line (load, CSB or atomic)
+     - The request is not presented until the claim has ended. The other
+       thread's requests for other lines are presented as usual.
+   * - Strict mode, an atomic's claim and a fill of a request for the same
+       line that the other thread made before the claim
      - Not held. The fill can move the line out of the atomic's ways, and
-       the atomic's write is then answered not writable and made again. An
-       atomic on such a line is not bound to complete (see Atomics).
+       the atomic's next read misses or its write is answered not writable.
+       It asks for ownership again within its claim.
    * - An atomic's write answered done and the other thread's reservation on
        that line
      - The reservation is cleared.

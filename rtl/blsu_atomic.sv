@@ -32,6 +32,8 @@ module blsu_atomic
     input  logic           [NumThreads-1:0]                     write_done_i,
     input  line_addr_t                                          write_line_i,
     output logic                                                inval_hold_o,
+    output logic           [NumThreads-1:0]                     claim_valid_o,  // strict mode
+    output line_addr_t     [NumThreads-1:0]                     claim_line_o,
     output atomic_done_t                                        done_o,
     output logic           [NumThreads-1:0]                     atomic_busy_o
 );
@@ -43,6 +45,7 @@ module blsu_atomic
   localparam int unsigned LeadStrict = 2;
   localparam int unsigned LeadW = 2;
   localparam int unsigned LrScCountW = $clog2(LrScHoldCycles);
+  localparam int unsigned ClaimCountW = $clog2(LineClaimCycles);
 
   // Strict-mode frame of eight slots. Thread t starts in slot StartSlot + t and reads in slot t.
   localparam int unsigned PairW = 2;
@@ -105,6 +108,12 @@ module blsu_atomic
   logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_d;
   logic        [NumThreads-1:0]                 lrsc_start;
   logic        [NumThreads-1:0]                 lrsc_notice_held;
+  logic        [NumThreads-1:0]                 claim_q;
+  logic        [NumThreads-1:0]                 claim_d;
+  logic        [NumThreads-1:0]                 claimed_q;  // the op has made its one claim
+  logic        [NumThreads-1:0]                 claimed_d;
+  logic        [NumThreads-1:0][ClaimCountW-1:0] claim_count_q;
+  logic        [NumThreads-1:0][ClaimCountW-1:0] claim_count_d;
 
   logic unused_config;
   assign unused_config = ^{config_i.mode_pending,
@@ -243,7 +252,8 @@ module blsu_atomic
   // A failed SC needs no line. The clears of the read cycle are already in the reservation,
   // and the window keeps every later one away.
   // In strict mode both threads can be in flight. A read of a line that lies in the other
-  // thread's window is answered like a busy bank, so two windows never overlap on one line.
+  // thread's window or claim is answered like a busy bank, so two windows never overlap on
+  // one line and two claims never stand on one line.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       op_line[t] = op_q[t].pa[PaW-1:LineOffW];
@@ -251,7 +261,7 @@ module blsu_atomic
       reading[t] = step_q[t] == StepRead;
       held[t] = armed[t] && arm_first_q[t];
       answering[t] = step_q[t] == StepAnswer;
-      line_taken[t] = reading[t] && window[1-t] && (op_line[1-t] == op_line[t]);
+      line_taken[t] = reading[t] && (window[1-t] || claim_q[1-t]) && (op_line[1-t] == op_line[t]);
       reservation_match[t] = reserved_q[t] && (reserved_line_q[t] == op_line[t]);
       answer_sc_fail[t] = answering[t] && (op_q[t].op == OpSc) && !reservation_match[t];
       answer_hit[t] = answering[t] && !answer_sc_fail[t] && !line_taken_q[t]
@@ -564,6 +574,31 @@ module blsu_atomic
     end
   end
 
+  // LINE CLAIM
+  // Strict mode. The first read of an op that is not made again for the other thread claims
+  // the op's line, hit or miss. While the claim stands the miss table keeps back the other
+  // thread's requests for the line, because their fills would move the line out of this
+  // thread's ways between its read, its ownership fill and its write. The claim ends with the
+  // write answered done, with the completion of an LR or a failed SC, or after
+  // LineClaimCycles cycles, and an op claims once, so the other thread's requests wait at
+  // most LineClaimCycles cycles for each op.
+  logic [NumThreads-1:0] claim_start;
+  logic [NumThreads-1:0] claim_end;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      claim_start[t] = config_i.strict && reading[t] && !line_taken[t] && !claimed_q[t];
+      claim_end[t] = write_done[t] || (computing[t] && ((op_q[t].op == OpLr) || sc_fail_q[t]))
+          || (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1));
+      claim_d[t] = claim_start[t] || (claim_q[t] && !claim_end[t]);
+      claim_count_d[t] = claim_start[t] ? '0 : claim_count_q[t] + ClaimCountW'(claim_q[t]);
+      claimed_d[t] = (claimed_q[t] || claim_start[t]) && !done[t];
+    end
+  end
+
+  assign claim_valid_o = claim_q;
+  assign claim_line_o  = op_line;
+
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -583,6 +618,9 @@ module blsu_atomic
       strict_q      <= 1'b0;
       lrsc_hold_q   <= '0;
       lrsc_count_q  <= '0;
+      claim_q       <= '0;
+      claimed_q     <= '0;
+      claim_count_q <= '0;
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
@@ -602,6 +640,9 @@ module blsu_atomic
       strict_q     <= config_i.strict;
       lrsc_hold_q  <= lrsc_hold_d;
       lrsc_count_q <= lrsc_count_d;
+      claim_q       <= claim_d;
+      claimed_q     <= claimed_d;
+      claim_count_q <= claim_count_d;
     end
   end
 
@@ -644,6 +685,8 @@ module blsu_atomic
   `BLSU_ASSERT_KNOWN(a_busy_known, atomic_busy_o)
   `BLSU_ASSERT_ONEHOT0(a_one_start, start)
   `BLSU_ASSERT_ONEHOT0(a_one_own_request, own_sel)
+  // two claims never stand on one line
+  `BLSU_ASSERT(a_claims_apart, (&claim_q) |-> (op_line[0] != op_line[1]))
 
   // the threads never meet at a port, and shared mode runs one access at a time
   `BLSU_ASSERT_ONEHOT0(a_one_read, reading)
@@ -676,6 +719,18 @@ module blsu_atomic
                  (!lrsc_hold_q[t] || (lrsc_count_q[t] == $past(lrsc_count_q[t]) + LrScCountW'(1))))
     `BLSU_COVER(c_lrsc_hold_to_bound,
                 lrsc_hold_q[t] && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1)))
+    // a claim counts every cycle, ends at the bound and stands in strict mode only
+    `BLSU_ASSERT(a_claim_bound,
+                 (claim_q[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1))) |=>
+                 !claim_q[t])
+    `BLSU_ASSERT(a_claim_counts,
+                 claim_q[t] |=>
+                 (!claim_q[t] || (claim_count_q[t] == $past(claim_count_q[t]) + ClaimCountW'(1))))
+    `BLSU_ASSERT(a_claim_strict, claim_q[t] |-> config_i.strict)
+    `BLSU_ASSERT(a_claim_busy, claim_q[t] |-> busy_q[t])
+    `BLSU_COVER(c_claim_to_bound,
+                claim_q[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1)))
+    `BLSU_COVER(c_read_in_claim, line_taken[t] && claim_q[1-t] && !window[1-t])
     // strict mode: reads in the thread's frame slot, everything else in its own slots
     `BLSU_ASSERT(a_strict_own_slot, (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
     `BLSU_ASSERT(a_strict_read_slot,

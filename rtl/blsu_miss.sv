@@ -11,6 +11,8 @@ module blsu_miss
     input  mshr_req_t  [Requesters-1:0]                 req_i,
     output mshr_resp_t [Requesters-1:0]                 resp_o,
     output logic       [Requesters-1:0]                 fill_join_o,  // granted entry filled now
+    input  logic       [NumThreads-1:0]                 claim_valid_i,  // strict mode, by an atomic
+    input  line_addr_t [NumThreads-1:0]                 claim_line_i,
     output logic                                        filled_o,  // a held entry is filled now
     output line_addr_t                                  filled_line_o,
     output logic                                        miss_valid_o,
@@ -232,11 +234,29 @@ module blsu_miss
       .older_o       (older)
   );
 
+  // LINE CLAIMS
+  // Strict mode. An entry on a line that the other thread's atomic has claimed keeps its
+  // request back until the claim ends, because its fill would move the line out of the
+  // atomic's ways. Younger entries of the thread go out past it.
+  mshr_vec_t claim_held;
+
+  always_comb begin
+    for (int e = 0; e < MshrEntries; e++) begin
+      claim_held[e] = 1'b0;
+      for (int t = 0; t < NumThreads; t++) begin
+        if (claim_valid_i[t] && (owner_q[e] != thread_t'(t)) && (line_q[e] == claim_line_i[t])) begin
+          claim_held[e] = 1'b1;
+        end
+      end
+    end
+  end
+
   // OLDEST PENDING REQUEST
   // In strict mode only the slot owner's entries may go out.
   always_comb begin
     for (int e = 0; e < MshrEntries; e++) begin
-      candidate[e] = pending_q[e] && (!config_i.strict || (owner_q[e] == slot_thread_i));
+      candidate[e] = pending_q[e]
+          && (!config_i.strict || ((owner_q[e] == slot_thread_i) && !claim_held[e]));
     end
   end
 
@@ -353,6 +373,24 @@ module blsu_miss
     end
   end
 
+  // cycles in a row that each pending entry has been kept back by a claim
+  localparam int unsigned ClaimAgeW = $clog2(LineClaimCycles + 2);
+  logic [MshrEntries-1:0][ClaimAgeW-1:0] claim_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_age_q <= '0;
+    end else begin
+      for (int e = 0; e < MshrEntries; e++) begin
+        if (!(pending_q[e] && claim_held[e] && config_i.strict)) begin
+          claim_age_q[e] <= '0;
+        end else if (claim_age_q[e] <= ClaimAgeW'(LineClaimCycles)) begin
+          claim_age_q[e] <= claim_age_q[e] + ClaimAgeW'(1);
+        end
+      end
+    end
+  end
+
   // one entry per line, per thread in strict mode
   `BLSU_ASSERT(a_one_entry_per_line, !same_line_twice)
 
@@ -385,6 +423,13 @@ module blsu_miss
   `BLSU_ASSERT(a_miss_hold, miss_held_q |-> (miss_valid_o && (miss_o == miss_q)))
   `BLSU_ASSERT(a_miss_pending, miss_valid_o |-> pending_q[miss_o.mshr])
   `BLSU_ASSERT(a_miss_slot, (miss_valid_o && config_i.strict) |-> (miss_o.thread == slot_thread_i))
+
+  // a claimed line's entry stays back, for at most LineClaimCycles cycles in a row
+  `BLSU_ASSERT(a_claim_kept_back, (miss_valid_o && config_i.strict) |-> !claim_held[send_index])
+  for (genvar e = 0; e < MshrEntries; e++) begin : g_claim_assert
+    `BLSU_ASSERT(a_claim_hold_bound, claim_age_q[e] <= ClaimAgeW'(LineClaimCycles))
+  end
+  `BLSU_ASSERT(a_claim_strict, (|claim_valid_i) |-> config_i.strict)
   `BLSU_ASSERT_KNOWN(a_miss_known, miss_valid_o)
 
   `BLSU_COVER(c_same_cycle_merge, |(follower & req_valid))
@@ -392,6 +437,7 @@ module blsu_miss
   `BLSU_COVER(c_three_alloc, &alloc)
   `BLSU_COVER(c_upgrade, |upgrade)
   `BLSU_COVER(c_quota_refusal, req_i[0].valid && !resp_o[0].granted)
+  `BLSU_COVER(c_claim_held, config_i.strict && |(pending_q & claim_held))
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

@@ -53,6 +53,7 @@ package blsu_pkg;
   localparam int unsigned OwnershipHoldCycles = 4;
   localparam int unsigned LrScHoldCycles = 32;  // notices on a reserved line held after an LR
   localparam int unsigned HeadHoldCycles = 32;  // notices on a head load's line held after its fill
+  localparam int unsigned LineClaimCycles = 32;  // strict mode, the other thread's misses held for an atomic
 
   localparam int unsigned RobIdW = 8;  // wrap bit and 7-bit index
   localparam int unsigned XlenW = 64;

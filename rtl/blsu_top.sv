@@ -185,6 +185,8 @@ module blsu_top
   logic                                                 atomic_grant;
   atomic_window_t                                       atomic_window;
   logic                                                 atomic_inval_hold;
+  logic         [NumThreads-1:0]                        atomic_claim_valid;
+  line_addr_t   [NumThreads-1:0]                        atomic_claim_line;
 
   // CACHE READ PORTS OF THE PIPES
   logic         [LoadPipes-1:0]                         pipe_rd_valid;
@@ -550,6 +552,8 @@ module blsu_top
     .write_done_i     (csb_write_done),
     .write_line_i     (csb_write_line),
     .inval_hold_o     (atomic_inval_hold),
+    .claim_valid_o    (atomic_claim_valid),
+    .claim_line_o     (atomic_claim_line),
     .done_o           (atomic_done),
     .atomic_busy_o
   );
@@ -565,6 +569,8 @@ module blsu_top
     .req_i         (mshr_req),
     .resp_o        (mshr_resp),
     .fill_join_o   (mshr_fill_join),
+    .claim_valid_i (atomic_claim_valid),
+    .claim_line_i  (atomic_claim_line),
     .filled_o      (mshr_filled),
     .filled_line_o (mshr_filled_line),
     .miss_valid_o,

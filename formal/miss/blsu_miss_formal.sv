@@ -9,6 +9,8 @@ module blsu_miss_formal
     input config_t                    config_i,
     input thread_t                    slot_thread_i,
     input mshr_req_t [Requesters-1:0] req_i,
+    input logic      [NumThreads-1:0] claim_valid_i,
+    input line_addr_t [NumThreads-1:0] claim_line_i,
     input logic                       miss_ready_i,
     input logic                       fill_valid_i,
     input mshr_idx_t                  fill_mshr_i
@@ -32,6 +34,8 @@ module blsu_miss_formal
       .slot_thread_i,
       .req_i,
       .resp_o      (resp),
+      .claim_valid_i,
+      .claim_line_i,
       .miss_valid_o(miss_valid),
       .miss_o      (miss),
       .miss_ready_i,
@@ -112,6 +116,10 @@ module blsu_miss_formal
   a_fill_sent :
   assume property (@(posedge clk_i) !fill_valid_i || !held_q[fill_mshr_i] || sent_q[fill_mshr_i]);
 
+  // An atomic claims a line only in strict mode
+  a_claim_strict :
+  assume property (@(posedge clk_i) (claim_valid_i == '0) || config_i.strict);
+
   // Four lines are enough to meet on a line and to miss it, and keep the proof small.
   for (genvar r = 0; r < Requesters; r++) begin : g_env
     a_few_lines :
@@ -146,6 +154,22 @@ module blsu_miss_formal
   p_pending_matches :
   assert property (@(posedge clk_i) !rst_ni || (u_miss.pending_q == (held_q & ~sent_q)));
 
+  // LINE CLAIMS
+  // No request goes out for a line that the other thread claims
+  logic miss_claimed;
+
+  always_comb begin
+    miss_claimed = 1'b0;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (claim_valid_i[t] && (miss.thread != thread_t'(t)) && (miss.line == claim_line_i[t])) begin
+        miss_claimed = 1'b1;
+      end
+    end
+  end
+
+  p_claim_kept_back :
+  assert property (@(posedge clk_i) !rst_ni || !miss_valid || !miss_claimed);
+
   // SUPPORTING INVARIANTS
   for (genvar e = 0; e < MshrEntries; e++) begin : g_range
     p_line_range :
@@ -162,6 +186,9 @@ module blsu_miss_formal
   cover property (@(posedge clk_i) rst_ni && (u_miss.alloc == '1));
   c_join_sent :
   cover property (@(posedge clk_i) rst_ni && resp[0].granted && sent_q[resp[0].index]);
+  c_claim_held :
+  cover property (@(posedge clk_i) rst_ni && u_miss.pending_q[0] && u_miss.claim_held[0]
+      && (u_miss.owner_q[0] == slot_thread_i));
   c_same_line_strict :
   cover property (@(posedge clk_i) rst_ni && config_i.strict && held_q[0] && held_q[1]
       && (u_miss.line_q[0] == u_miss.line_q[1]));

@@ -11,6 +11,9 @@ module tb_blsu_miss_formal;
   config_t config_value;
   thread_t slot_thread;
   mshr_req_t [Requesters-1:0] req;
+  logic [NumThreads-1:0] claim_valid;
+  line_addr_t [NumThreads-1:0] claim_line;
+  int unsigned claim_age[NumThreads];
   logic miss_ready;
   logic fill_valid;
   mshr_idx_t fill_mshr;
@@ -23,6 +26,8 @@ module tb_blsu_miss_formal;
       .config_i     (config_value),
       .slot_thread_i(slot_thread),
       .req_i        (req),
+      .claim_valid_i(claim_valid),
+      .claim_line_i (claim_line),
       .miss_ready_i (miss_ready),
       .fill_valid_i (fill_valid),
       .fill_mshr_i  (fill_mshr)
@@ -42,6 +47,7 @@ module tb_blsu_miss_formal;
   int unsigned fills;
   int unsigned refusals;
   int unsigned strict_cycles;
+  int unsigned claim_cycles;
   int unsigned request_rate;
   logic draining;
   logic quiet_seen;
@@ -74,6 +80,8 @@ module tb_blsu_miss_formal;
     config_value.mshr_quota_1 = MshrCountW'(MshrQuotaMax);
     slot_thread = '0;
     req = '0;
+    claim_valid = '0;
+    claim_line = '0;
     miss_ready = 1'b0;
     fill_valid = 1'b0;
     fill_mshr = '0;
@@ -112,6 +120,22 @@ module tb_blsu_miss_formal;
         req[r].kind   = ($urandom_range(0, 3) == 0) ? MissOwn : MissRead;
       end
 
+      // strict-mode claims of a line, each for at most LineClaimCycles cycles
+      for (int t = 0; t < NumThreads; t++) begin
+        if (!config_value.strict) begin
+          claim_valid[t] = 1'b0;
+        end else if (!claim_valid[t] && ($urandom_range(0, 19) == 0)) begin
+          claim_valid[t] = 1'b1;
+          claim_line[t]  = line_addr_t'($urandom_range(0, 3));
+          claim_age[t]   = 1;
+        end else if (claim_valid[t] && ((claim_age[t] == LineClaimCycles)
+                                        || ($urandom_range(0, 15) == 0))) begin
+          claim_valid[t] = 1'b0;
+        end else begin
+          claim_age[t]++;
+        end
+      end
+
       miss_ready = ((cycle / 400) % 2 == 0) ?
           ($urandom_range(0, 3) != 0) : ($urandom_range(0, 3) == 0);
       pick_fill();
@@ -119,9 +143,10 @@ module tb_blsu_miss_formal;
 
     $display("miss random run: %0d cycles, %0d allocations, %0d joins, %0d refusals", Cycles,
              allocations, joins, refusals);
-    $display("  %0d requests sent, %0d fills, %0d strict cycles", sends, fills, strict_cycles);
+    $display("  %0d requests sent, %0d fills, %0d strict cycles, %0d held by a claim", sends,
+             fills, strict_cycles, claim_cycles);
     if (allocations == 0 || joins == 0 || refusals == 0 || sends == 0 || fills == 0
-        || strict_cycles == 0) begin
+        || strict_cycles == 0 || claim_cycles == 0) begin
       $error("run did not exercise the table");
     end
     $finish;
@@ -136,6 +161,7 @@ module tb_blsu_miss_formal;
       fills         <= 0;
       refusals      <= 0;
       strict_cycles <= 0;
+      claim_cycles  <= 0;
     end else begin
       allocations <= allocations + $countones(u_harness.u_miss.alloc);
       joins <= joins + $countones(u_harness.u_miss.table_join & u_harness.u_miss.req_valid);
@@ -145,6 +171,7 @@ module tb_blsu_miss_formal;
           + 32'(req[1].valid && !u_harness.resp[1].granted)
           + 32'(req[2].valid && !u_harness.resp[2].granted);
       strict_cycles <= strict_cycles + 32'(config_value.strict);
+      claim_cycles <= claim_cycles + 32'(|(u_harness.u_miss.pending_q & u_harness.u_miss.claim_held));
     end
   end
 

@@ -43,6 +43,8 @@ module tb_blsu_atomic;
   logic           [NumThreads-1:0]                 write_done_i;
   line_addr_t                                      write_line_i;
   logic                                            inval_hold_o;
+  logic           [NumThreads-1:0]                 claim_valid_o;
+  line_addr_t     [NumThreads-1:0]                 claim_line_o;
   atomic_done_t                                    done_o;
   logic           [NumThreads-1:0]                 atomic_busy_o;
 
@@ -77,6 +79,8 @@ module tb_blsu_atomic;
       .write_done_i,
       .write_line_i,
       .inval_hold_o,
+      .claim_valid_o,
+      .claim_line_o,
       .done_o,
       .atomic_busy_o
   );
@@ -110,6 +114,9 @@ module tb_blsu_atomic;
     SeenNoticeBesideWindow,
     SeenLineTaken,
     SeenStrictOverlap,
+    SeenClaimTaken,
+    SeenClaimBound,
+    SeenClaimRefusedWrite,
     SeenCount
   } seen_e;
 
@@ -269,6 +276,16 @@ module tb_blsu_atomic;
   bit external_pending;
   thread_t external_thread;
   line_addr_t external_line;
+
+  // LINE CLAIM MODEL
+  // Strict mode: from the cycle after the op's first read that is not made again for the
+  // other thread, through its write answer done or its LR or failed-SC completion, for at most
+  // LineClaimCycles cycles, once per op
+  bit claim[NumThreads];
+  longint claim_from[NumThreads];
+  bit claimed[NumThreads];
+  bit claim_start[NumThreads];
+  bit claim_stop[NumThreads];
 
   function automatic atomic_req_t make_op(bit t, op_class_e op, amo_func_e func, mem_size_e size,
                                           int line_pick, int word_pick, bit upper,
@@ -536,10 +553,12 @@ module tb_blsu_atomic;
       read_taken = 1'b0;
       if (!config_i.strict) begin
         check(!in_window[~t], "read while the other thread is in its window");
-      end else if (in_window[~t] && current[~t].req.pa[PaW-1:LineOffW] ==
+      end else if ((in_window[~t] || claim[~t]) && current[~t].req.pa[PaW-1:LineOffW] ==
                    current[t].req.pa[PaW-1:LineOffW]) begin
         read_taken = 1'b1;
+        if (!in_window[~t]) seen[SeenClaimTaken]++;
       end
+      if (config_i.strict && !read_taken && !claimed[t]) claim_start[t] = 1'b1;
       check(!own_wait[t], "read while waiting for ownership");
       check(!config_i.strict || slot % 8 == t, $sformatf("strict read in frame slot %0d", slot % 8));
       check(pick_block_at[t] == cycle - lead, $sformatf("pick block %0d cycles before the read",
@@ -567,6 +586,18 @@ module tb_blsu_atomic;
 
     check(atomic_busy_o == busy_expected, $sformatf("atomic_busy %b expected %b", atomic_busy_o,
                                                     busy_expected));
+
+    for (int t = 0; t < NumThreads; t++) begin
+      check(claim_valid_o[t] == claim[t], $sformatf("thread %0d claim %b expected %b", t,
+                                                    claim_valid_o[t], claim[t]));
+      if (claim[t]) begin
+        check(claim_line_o[t] == current[t].req.pa[PaW-1:LineOffW], "claim names the op's line");
+        if (cycle - claim_from[t] == LineClaimCycles - 1) begin
+          claim_stop[t] = 1'b1;
+          seen[SeenClaimBound]++;
+        end
+      end
+    end
 
     // strict mode shows the window of the thread that does not own the cycle
     for (int t = 0; t < NumThreads; t++) begin
@@ -775,16 +806,21 @@ module tb_blsu_atomic;
         check(!config_i.strict || slot_thread_i == t, "strict completion slot");
         if (current[t].req.op == OpLr || (current[t].req.op == OpSc && !current[t].expect_pass)) begin
           check(cycle == current[t].read_cycle + 2, "LR or failed SC done two cycles after the read");
+          claim_stop[t] = 1'b1;
         end else begin
           check(cycle == grant_at[t] + (config_i.strict ? 2 : 1),
                 $sformatf("done %0d cycles after the write grant", config_i.strict ? 2 : 1));
         end
         seq_busy[t] = 1'b0;
+        claimed[t] = 1'b0;
         current[t].done = 1'b1;
         current[t].done_cycle = cycle;
         current[t].commit_cycle = cycle + 1 + $urandom_range(0, 4);
       end
     end
+
+    if (answer_pending && !refuse_write) claim_stop[answer_thread] = 1'b1;
+    if (answer_pending && refuse_write && claim[answer_thread]) seen[SeenClaimRefusedWrite]++;
 
     // a refused write sends the op back to ownership
     if (answer_pending && refuse_write) begin
@@ -854,6 +890,16 @@ module tb_blsu_atomic;
     answer_pending = write_grant_i;
     answer_thread = write_o.thread;
     external_pending = external_now;
+    for (int t = 0; t < NumThreads; t++) begin
+      if (claim_stop[t]) claim[t] = 1'b0;
+      if (claim_start[t]) begin
+        claim[t] = 1'b1;
+        claimed[t] = 1'b1;
+        claim_from[t] = cycle + 1;
+      end
+      claim_start[t] = 1'b0;
+      claim_stop[t] = 1'b0;
+    end
   endtask
 
   // PHASES
@@ -1085,6 +1131,11 @@ module tb_blsu_atomic;
       lrsc_from[t] = -1;
       lrsc_to[t] = -1;
       threads_on[t] = 1'b0;
+      claim[t] = 1'b0;
+      claimed[t] = 1'b0;
+      claim_start[t] = 1'b0;
+      claim_stop[t] = 1'b0;
+      claim_from[t] = -1;
       gap_until[t] = 0;
     end
     config_i = '0;
