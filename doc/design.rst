@@ -1377,7 +1377,10 @@ slots, so one ALU serves both.
 Two windows must never overlap on one line, or one thread's write could land
 between the other thread's read and write. A read whose line lies in the other
 thread's open window is therefore answered as if the bank were busy, and the
-thread reads again in its next frame.
+thread reads again in its next frame. Such a read opens no window of its own.
+If it did, thread 0's read made again in slot 0 would hold its window through
+slot 1 and refuse thread 1's read of the line in the same frame, so a thread
+whose claim stands (below) could not make its retried read.
 
 A line that both threads use also couples them through fills, which move the
 line between the threads' ways with no notice. Without more, one thread's fill

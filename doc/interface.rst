@@ -661,7 +661,7 @@ before the claim completes within its claim.
 
 A read whose line lies in the other thread's open window or claim is made again
 in the thread's next read slot, so the two threads' windows never overlap on one
-line and two claims never stand on one line. Apart from these cases and from
+line and two claims never stand on one line. Such a read opens no window. Apart from these cases and from
 ownership fills of the other thread on the line (which move it between the
 threads' ways), all of which need a line that both threads use, a thread's
 atomics start, read, write, complete, claim and hold notices in the same cycles

@@ -221,13 +221,21 @@ module blsu_atomic
 
   // WINDOW
   // The window runs from the read through the cycle of the write grant, and for an LR or a
-  // failed SC through the answer
+  // failed SC through the answer. A read made again for the other thread opens none, or the
+  // reads of slots 0 and 1 could each meet the other's and neither thread would read. The
+  // two threads never read in one cycle, so the other thread's window is checked from its
+  // answer on.
+  logic [NumThreads-1:0] window_after_read;
   logic [NumThreads-1:0] window;
+  logic [NumThreads-1:0] line_taken;
+  logic [NumThreads-1:0] line_taken_q;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      window[t] = (step_q[t] inside {StepRead, StepAnswer, StepWrite})
+      window_after_read[t] = ((step_q[t] == StepAnswer) && !line_taken_q[t])
+          || (step_q[t] == StepWrite)
           || ((step_q[t] == StepAlu) && (op_q[t].op != OpLr) && !sc_fail_q[t]);
+      window[t] = ((step_q[t] == StepRead) && !line_taken[t]) || window_after_read[t];
     end
   end
 
@@ -237,8 +245,6 @@ module blsu_atomic
   logic       [NumThreads-1:0] reading;
   logic       [NumThreads-1:0] held;
   logic       [NumThreads-1:0] answering;
-  logic       [NumThreads-1:0] line_taken;
-  logic       [NumThreads-1:0] line_taken_q;
   logic       [NumThreads-1:0] reservation_match;
   logic       [NumThreads-1:0] answer_hit;
   logic       [NumThreads-1:0] answer_miss;
@@ -261,7 +267,8 @@ module blsu_atomic
       reading[t] = step_q[t] == StepRead;
       held[t] = armed[t] && arm_first_q[t];
       answering[t] = step_q[t] == StepAnswer;
-      line_taken[t] = reading[t] && (window[1-t] || claim_q[1-t]) && (op_line[1-t] == op_line[t]);
+      line_taken[t] = reading[t] && (window_after_read[1-t] || claim_q[1-t])
+          && (op_line[1-t] == op_line[t]);
       reservation_match[t] = reserved_q[t] && (reserved_line_q[t] == op_line[t]);
       answer_sc_fail[t] = answering[t] && (op_q[t].op == OpSc) && !reservation_match[t];
       answer_hit[t] = answering[t] && !answer_sc_fail[t] && !line_taken_q[t]
@@ -695,6 +702,7 @@ module blsu_atomic
   `BLSU_ASSERT_ONEHOT0(a_one_alu, computing)
   `BLSU_ASSERT_ONEHOT0(a_one_done, done)
   `BLSU_ASSERT(a_read_apart_from_held, !(cache_rd_valid_o && pick_block_o))
+  `BLSU_ASSERT(a_taken_read_no_window, (|line_taken) |-> !(|(window & reading)))
   `BLSU_ASSERT(a_shared_one_access, !config_i.strict |-> $onehot0(~idle))
   `BLSU_ASSERT(a_grant_of_a_write, write_grant_i |-> write_o.valid)
 

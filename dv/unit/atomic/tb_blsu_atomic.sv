@@ -572,7 +572,8 @@ module tb_blsu_atomic;
       if (current[t].req.op == OpLr) lr_read_cycle[t] = cycle;
       if (lrsc_to[t] > cycle) lrsc_to[t] = cycle;
       busy_expected[t] = 1'b1;
-      in_window[t] = 1'b1;
+      // a read made again for the other thread opens no window
+      in_window[t] = !read_taken;
       next_read_thread = t;
       next_read_data = read_word(cache_rd_o.pa[PaW-1:WordOffW]);
       if ($urandom_range(99) < p_busy) begin
