@@ -52,10 +52,13 @@ Module              Job
 ``blsu_sta_pipe``   S0 to S3 of the store-address pipe
 ``blsu_storeset``   SSIT and LFST of the store-set predictor, training
 ``blsu_csb``        per-thread line buffers, coalescing, forwarding, write-port arbiter,
-                    write misses, ownership hold
-``blsu_miss``       MSHR table, same-line merging, quotas, miss requests, fills
+                    write misses
+``blsu_ownership``  ownership sequence of a writer per thread (request, fill wait, hold
+                    after the fill), one instance in the CSB and one in the atomics unit
+``blsu_miss``       MSHR table, same-line merging, quotas, miss requests, fills, line
+                    claims
 ``blsu_atomic``     AMO, LR and SC at the ROB head, ALU, reservations, read-write window,
-                    ownership retry, atomic-busy
+                    line claim, ownership retry, atomic-busy
 ``blsu_csr``        register map, counters, mode switch, strict-mode slot, status
 ==================  ===================================================================
 
@@ -796,7 +799,10 @@ granted within two cycles. In strict mode a thread writes only in its own slot.
 The cache answers a write in the next cycle. On done the entry is freed at the
 end of that cycle, so it is visible to forwarding until the cycle after its
 write. On not writable the entry requests an MSHR for ownership under its
-thread's quota, waits for the fill and tries again. The other thread keeps
+thread's quota, waits for the fill and tries again. The request, the wait and
+the hold below are kept in ``blsu_ownership``, the same module that serves the
+atomics unit, with a bound of ``OwnershipHoldCycles`` on the hold and the
+atomic window as its restart. The other thread keeps
 draining meanwhile. From the cycle of the fill done that the head waits on, the
 invalidation port's ready is held low for a notice of the head's line until the
 head has tried its write once, at most 4 cycles after the fill, so the line
@@ -1271,9 +1277,10 @@ head whose ownership hold is open while a window holds its line starts the hold
 again when the window closes.
 
 A miss (need-writable on a line that is absent or not writable) sends the op to
-an ownership request on the unit's own miss-table port. The request is chosen
-like the CSB's, alternating in shared mode and in the owner's slot in strict
-mode. From the cycle of the fill done it waits on, a thread holds back notices
+an ownership request on the unit's own miss-table port. The unit's own instance
+of ``blsu_ownership`` chooses the request as the CSB's does, alternating in
+shared mode and in the owner's slot in strict mode, and holds with no bound of
+its own, because the retried read ends the hold. From the cycle of the fill done it waits on, a thread holds back notices
 of its line until its next read, and notices of other lines pass. In shared
 mode the thread may start again in the fill cycle, so with the unit free its
 read comes 3 cycles after the fill, within the 4 cycles of the CSB head's
@@ -1480,8 +1487,14 @@ atomics unit testbench against 3 faults put into a  each fails through the
 copy of the RTL (every flush clears the             testbench's own checks
 reservation, LR window through the ALU step,
 LR/SC hold one cycle short)
-atomics unit testbench with the line claim, seeds   1,450,000 to 1,480,000 checks
-1, 3, 4, 6, 9, 10, 11 and 14                        each, all passed
+atomics unit testbench with the line claim and      1,409,000 to 1,436,000 checks
+the ownership sequence in ``blsu_ownership``,       each, all passed
+seeds 1, 3, 4, 6, 9, 10, 11 and 14
+lockstep simulation of ``blsu_csb`` and             no cycle with a differing output
+``blsu_atomic`` against their versions before       (21,033 atomic and 56,800 CSB
+``blsu_ownership``, 400,000 cycles of random        ownership requests), and 323
+inputs, half in strict mode                         cycles on a copy whose hold ends
+                                                    one cycle early
 top-level ``atomic_*`` (4 runs),                    passed
 ``r2_atomic_interrupt``, ``r3_atomic_read_cycle``,
 ``r5_atomic_ownership``, ``dr1_atomic_forward``,

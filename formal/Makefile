@@ -43,7 +43,7 @@ SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -I../rtl ../rtl/lint/wa
 ALLOC_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_find_first.sv ../rtl/blsu_popcount.sv \
   ../rtl/blsu_alloc_queue.sv alloc/blsu_alloc_queue_formal.sv alloc/blsu_alloc_queue_sva.sv \
   alloc/tb_blsu_alloc_queue_formal.sv
-CSB_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_csb.sv \
+CSB_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_ownership.sv ../rtl/blsu_csb.sv \
   csb/blsu_csb_formal.sv csb/blsu_csb_sva.sv csb/tb_blsu_csb_formal.sv
 
 MISS_SIM := ../rtl/blsu_pkg.sv ../rtl/blsu_popcount.sv ../rtl/blsu_find_first.sv \

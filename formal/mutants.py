@@ -54,14 +54,14 @@ MUTANTS = [
      "p_no_late_merge"),
     ("csb_hold_every_line", "csb", "blsu_csb.sv",
      "assign inval_ready_o = rst_ni && !(|hold_line);",
-     "assign inval_ready_o = rst_ni && !(|hold_q) && !(|hold_start);",
+     "assign inval_ready_o = rst_ni && !(|hold) && !(|hold_start);",
      "p_ready_other_line"),
 ]
 
 
 SIM_RTL = {
     "alloc": ["blsu_pkg.sv", "blsu_find_first.sv", "blsu_popcount.sv", "blsu_alloc_queue.sv"],
-    "csb": ["blsu_pkg.sv", "blsu_popcount.sv", "blsu_csb.sv"],
+    "csb": ["blsu_pkg.sv", "blsu_popcount.sv", "blsu_ownership.sv", "blsu_csb.sv"],
 }
 SIM_HARNESS = {
     "alloc": ["blsu_alloc_queue_formal.sv", "blsu_alloc_queue_sva.sv",

@@ -16,6 +16,7 @@ rtl/blsu_sq.sv
 rtl/blsu_storeset.sv
 rtl/blsu_load_pipe.sv
 rtl/blsu_sta_pipe.sv
+rtl/blsu_ownership.sv
 rtl/blsu_csb.sv
 rtl/blsu_atomic.sv
 rtl/blsu_miss.sv

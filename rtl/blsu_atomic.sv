@@ -67,12 +67,6 @@ module blsu_atomic
     StepDone        = 3'd7   // strict mode, completion in the thread's own slot
   } step_e;
 
-  typedef enum logic [1:0] {
-    OwnNone     = 2'd0,
-    OwnNeed     = 2'd1,  // asking the miss table
-    OwnWaitFill = 2'd2
-  } own_state_e;
-
   // SEQUENCERS
   step_e       [NumThreads-1:0]                 step_q;
   step_e       [NumThreads-1:0]                 step_d;
@@ -89,12 +83,9 @@ module blsu_atomic
   logic        [     PairW-1:0]                 pair_d;
 
   // OWNERSHIP, HOLDS AND RESERVATIONS
-  own_state_e  [NumThreads-1:0]                 own_q;
-  own_state_e  [NumThreads-1:0]                 own_d;
-  mshr_idx_t   [NumThreads-1:0]                 mshr_q;
+  logic        [NumThreads-1:0]                 own_pending;  // asking or waiting for the fill
   line_addr_t  [NumThreads-1:0]                 own_line_q;
-  logic        [NumThreads-1:0]                 fill_hold_q;
-  logic        [NumThreads-1:0]                 fill_hold_d;
+  logic        [NumThreads-1:0]                 fill_hold;
   logic        [NumThreads-1:0]                 busy_q;
   logic        [NumThreads-1:0]                 busy_d;
   sq_idx_t     [NumThreads-1:0]                 busy_index_q;
@@ -204,8 +195,8 @@ module blsu_atomic
     for (int t = 0; t < NumThreads; t++) begin
       idle[t] = step_q[t] == StepIdle;
       lrsc_sc[t] = lrsc_hold_q[t] && (request_i[t].op == OpSc);
-      eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
-          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t] || lrsc_sc[t])
+      eligible[t] = request_i[t].valid && (!own_pending[t] || hold_start[t])
+          && (arm_ok_i[t] || hold_start[t] || fill_hold[t] || lrsc_sc[t])
           && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]));
     end
     start = '0;
@@ -426,68 +417,37 @@ module blsu_atomic
   assign done_o.data = computing[done_thread] ? result : result_q[done_thread];
 
   // OWNERSHIP
-  logic [NumThreads-1:0] own_req;
-  logic [NumThreads-1:0] own_sel;
-  thread_t               own_thread;
-  logic [NumThreads-1:0] own_grant;
-  logic [NumThreads-1:0] fill_now;
-  logic [NumThreads-1:0] fill_later;
-  thread_t               last_own_q;
+  // A miss or a refused write asks for ownership of the op's line, and the fill hold lasts
+  // from the fill the op waits on until the thread's next read, with no bound of its own.
+  // Both threads can wait on one fill, and each keeps its own hold until it has read.
+  logic [NumThreads-1:0] own_refused;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      own_req[t] = own_q[t] == OwnNeed;
-    end
-    own_sel    = thread_grant(config_i.strict, slot_thread_i, own_req, last_own_q);
-    own_thread = thread_t'(own_sel[1]);
-  end
-
-  assign mshr_req_o.valid = |own_sel;
-  assign mshr_req_o.thread = own_thread;
-  assign mshr_req_o.line = own_line_q[own_thread];
-  assign mshr_req_o.kind = MissOwn;
-
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      own_grant[t]  = own_sel[t] && mshr_resp_i.granted;
-      fill_now[t]   = own_sel[t] && mshr_fill_i;
-      fill_later[t] = (own_q[t] == OwnWaitFill) && fill_valid_i && (fill_mshr_i == mshr_q[t]);
-      hold_start[t] = fill_now[t] || fill_later[t];
-
-      own_d[t] = own_q[t];
-      case (own_q[t])
-        OwnNone: begin
-          if (answer_miss[t] || write_refused[t]) begin
-            own_d[t] = OwnNeed;
-          end
-        end
-        OwnNeed: begin
-          if (own_grant[t]) begin
-            own_d[t] = fill_now[t] ? OwnNone : OwnWaitFill;
-          end
-        end
-        default: begin
-          if (fill_later[t]) begin
-            own_d[t] = OwnNone;
-          end
-        end
-      endcase
+      own_refused[t] = answer_miss[t] || write_refused[t];
     end
   end
 
-  // FILL HOLD
-  // From the fill the op waits on until the thread's next read, as for the CSB head. Both
-  // threads can wait on one fill, and each keeps its own hold until it has read.
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      fill_hold_d[t] = fill_hold_q[t];
-      if (hold_start[t]) begin
-        fill_hold_d[t] = 1'b1;
-      end else if (reading[t]) begin
-        fill_hold_d[t] = 1'b0;
-      end
-    end
-  end
+  blsu_ownership #(
+      .HoldCycles(0)
+  ) u_ownership (
+      .clk_i,
+      .rst_ni,
+      .strict_i     (config_i.strict),
+      .slot_thread_i,
+      .refused_i    (own_refused),
+      .line_i       (own_line_q),
+      .mshr_req_o,
+      .mshr_resp_i,
+      .mshr_fill_i,
+      .fill_valid_i,
+      .fill_mshr_i,
+      .retry_i      (reading),
+      .restart_i    ('0),
+      .pending_o    (own_pending),
+      .fill_o       (hold_start),
+      .hold_o       (fill_hold)
+  );
 
   // The windows and the fill holds keep back only notices of their own lines
   logic [NumThreads-1:0] window_notice_held;
@@ -496,7 +456,7 @@ module blsu_atomic
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       window_notice_held[t] = window[t] && (inval_line_i == op_line[t]);
-      fill_notice_held[t] = (fill_hold_q[t] || hold_start[t]) && (inval_line_i == own_line_q[t]);
+      fill_notice_held[t] = (fill_hold[t] || hold_start[t]) && (inval_line_i == own_line_q[t]);
     end
   end
 
@@ -611,15 +571,12 @@ module blsu_atomic
     if (!rst_ni) begin
       for (int t = 0; t < NumThreads; t++) begin
         step_q[t] <= StepIdle;
-        own_q[t]  <= OwnNone;
       end
       lead_q        <= '0;
       arm_first_q   <= '0;
       line_taken_q  <= '0;
       last_thread_q <= '0;
-      last_own_q    <= '0;
       pair_q        <= '0;
-      fill_hold_q   <= '0;
       busy_q        <= '0;
       reserved_q    <= '0;
       strict_q      <= 1'b0;
@@ -636,12 +593,7 @@ module blsu_atomic
       if (|start) begin
         last_thread_q <= start_thread;
       end
-      if (mshr_req_o.valid) begin
-        last_own_q <= own_thread;
-      end
       pair_q       <= pair_d;
-      own_q        <= own_d;
-      fill_hold_q  <= fill_hold_d;
       busy_q       <= busy_d;
       reserved_q   <= reserved_d;
       strict_q     <= config_i.strict;
@@ -671,9 +623,6 @@ module blsu_atomic
       if (answer_miss[t] || write_refused[t]) begin
         own_line_q[t] <= op_line[t];
       end
-      if (own_grant[t]) begin
-        mshr_q[t] <= mshr_resp_i.index;
-      end
       if (reading[t]) begin
         busy_index_q[t]  <= op_q[t].index;
         busy_rob_id_q[t] <= op_q[t].rob_id;
@@ -691,7 +640,6 @@ module blsu_atomic
   `BLSU_ASSERT_KNOWN(a_step_known, step_q)
   `BLSU_ASSERT_KNOWN(a_busy_known, atomic_busy_o)
   `BLSU_ASSERT_ONEHOT0(a_one_start, start)
-  `BLSU_ASSERT_ONEHOT0(a_one_own_request, own_sel)
   // two claims never stand on one line
   `BLSU_ASSERT(a_claims_apart, (&claim_q) |-> (op_line[0] != op_line[1]))
 
@@ -713,7 +661,7 @@ module blsu_atomic
                  (request_i[t].valid && (request_i[t].index == op_q[t].index)))
     `BLSU_ASSERT(a_no_flush_when_busy,
                  (busy_q[t] && flush_valid_i[t]) |-> !rob_killed(busy_rob_id_q[t], flush_rob_id_i[t]))
-    `BLSU_ASSERT(a_waiting_thread_idle, (own_q[t] != OwnNone) |-> idle[t])
+    `BLSU_ASSERT(a_waiting_thread_idle, own_pending[t] |-> idle[t])
     `BLSU_ASSERT(a_done_once, done[t] |=> !done[t])
     `BLSU_ASSERT(a_aligned, !(idle[t] || (step_q[t] == StepArm)) |-> !unaligned(
                  op_q[t].size, op_q[t].pa[WordOffW-1:0]))
@@ -740,7 +688,6 @@ module blsu_atomic
                 claim_q[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1)))
     `BLSU_COVER(c_read_in_claim, line_taken[t] && claim_q[1-t] && !window[1-t])
     // strict mode: reads in the thread's frame slot, everything else in its own slots
-    `BLSU_ASSERT(a_strict_own_slot, (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
     `BLSU_ASSERT(a_strict_read_slot,
                  (config_i.strict && reading[t]) |-> (frame_slot == FrameW'(t)))
     `BLSU_ASSERT(a_strict_done_slot, (config_i.strict && done[t]) |-> (slot_thread_i == thread_t'(t)))
@@ -753,8 +700,7 @@ module blsu_atomic
 
   `BLSU_COVER(c_sc_fail, |answer_sc_fail)
   `BLSU_COVER(c_miss_retry, |answer_miss)
-  `BLSU_COVER(c_fill_in_grant_cycle, |fill_now)
-  `BLSU_COVER(c_both_wait_fill, &fill_hold_q)
+  `BLSU_COVER(c_both_wait_fill, &fill_hold)
   `BLSU_COVER(c_both_eligible, &eligible && &idle)
   `BLSU_COVER(c_kill_armed, |(armed & op_killed))
   `BLSU_COVER(c_flush_keeps_reservation, |(flush_valid_i & reserved_q))

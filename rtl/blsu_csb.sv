@@ -32,17 +32,13 @@ module blsu_csb
 
   `include "blsu_assert.svh"
 
-  localparam int unsigned HoldW = $clog2(OwnershipHoldCycles + 1);
-
   typedef logic [CsbEntries-1:0] csb_vec_t;
   typedef logic [Banks-1:0][XlenW-1:0] line_data_t;
   typedef logic [Banks-1:0][WordBytes-1:0] line_mask_t;
 
-  typedef enum logic [1:0] {
-    HeadReady    = 2'd0,  // may ask for the write port
-    HeadWriting  = 2'd1,  // write answer arrives this cycle
-    HeadNeedOwn  = 2'd2,  // asking the miss table for ownership
-    HeadWaitFill = 2'd3
+  typedef enum logic {
+    HeadReady   = 1'b0,  // may ask for the write port unless ownership is pending
+    HeadWriting = 1'b1   // write answer arrives this cycle
   } head_state_e;
 
   // ENTRIES
@@ -63,16 +59,8 @@ module blsu_csb
   // HEAD CONTROL
   head_state_e [NumThreads-1:0]                 state_q;
   head_state_e [NumThreads-1:0]                 state_d;
-  mshr_idx_t   [NumThreads-1:0]                 mshr_q;
-  mshr_idx_t   [NumThreads-1:0]                 mshr_d;
   thread_t                                      last_write_q;
   thread_t                                      last_write_d;
-  thread_t                                      last_own_q;
-  thread_t                                      last_own_d;
-  logic        [NumThreads-1:0]                 hold_q;
-  logic        [NumThreads-1:0]                 hold_d;
-  logic        [NumThreads-1:0][     HoldW-1:0] hold_age_q;
-  logic        [NumThreads-1:0][     HoldW-1:0] hold_age_d;
 
   // PER-THREAD DECISIONS
   csb_idx_t    [NumThreads-1:0]                 youngest;
@@ -93,13 +81,10 @@ module blsu_csb
   logic        [NumThreads-1:0]                 write_answer;
   logic        [NumThreads-1:0]                 write_done;
   logic        [NumThreads-1:0]                 write_refused;
-  logic        [NumThreads-1:0]                 own_req;
-  logic        [NumThreads-1:0]                 own_sel;
-  thread_t                                      own_thread;
-  logic        [NumThreads-1:0]                 own_grant;
-  logic        [NumThreads-1:0]                 fill_now;
-  logic        [NumThreads-1:0]                 fill_later;
+  logic        [NumThreads-1:0]                 own_pending;  // asking or waiting for the fill
   logic        [NumThreads-1:0]                 hold_start;
+  logic        [NumThreads-1:0]                 hold;
+  line_addr_t  [NumThreads-1:0]                 head_line;
   logic        [NumThreads-1:0]                 hold_line;  // the notice names the held head line
   logic        [NumThreads-1:0]                 merge_ok;
   logic        [NumThreads-1:0]                 accept;
@@ -154,9 +139,10 @@ module blsu_csb
       window_held[t] = atomic_window_i.valid && (atomic_window_i.thread != thread_t'(t))
           && (atomic_window_i.line == line_q[t][head_q[t]]);
       head_open[t] = open_q[t] && (head_q[t] == youngest[t]);
-      write_req[t] = nonempty[t] && (state_q[t] == HeadReady) && !window_held[t] && !head_open[t];
+      write_req[t] = nonempty[t] && (state_q[t] == HeadReady) && !own_pending[t]
+          && !window_held[t] && !head_open[t];
       atomic_req[t] = atomic_write_i.valid && (atomic_write_i.thread == thread_t'(t));
-      own_req[t]   = state_q[t] == HeadNeedOwn;
+      head_line[t] = line_q[t][head_q[t]];
     end
   end
 
@@ -218,81 +204,39 @@ module blsu_csb
   assign write_line_o  = atomic_answer_q ? atomic_line_q :
       line_q[answer_thread][head_q[answer_thread]];
 
-  // OWNERSHIP REQUEST PORT
-  always_comb begin
-    own_sel    = thread_grant(config_i.strict, slot_thread_i, own_req, last_own_q);
-    own_thread = thread_t'(own_sel[1]);
-  end
-
-  assign mshr_req_o.valid  = |own_sel;
-  assign mshr_req_o.thread = own_thread;
-  assign mshr_req_o.line   = line_q[own_thread][head_q[own_thread]];
-  assign mshr_req_o.kind   = MissOwn;
-
-  // A joined MSHR can be filled in the cycle of the grant, so that fill is caught here.
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      own_grant[t]  = own_sel[t] && mshr_resp_i.granted;
-      fill_now[t]   = own_sel[t] && mshr_fill_i;
-      fill_later[t] = (state_q[t] == HeadWaitFill) && fill_valid_i && (fill_mshr_i == mshr_q[t]);
-      hold_start[t] = fill_now[t] || fill_later[t];
-    end
-  end
+  // OWNERSHIP
+  // A head answered not writable asks for ownership of its line and writes again after the
+  // fill. A notice of the head's line waits from the fill until the retried write, for at
+  // most OwnershipHoldCycles cycles, so the fresh line cannot be taken away before the
+  // retry. An atomic window on the line holds the retry and the invalidation port alike, so
+  // the hold starts again behind it.
+  blsu_ownership #(
+      .HoldCycles(OwnershipHoldCycles)
+  ) u_ownership (
+      .clk_i,
+      .rst_ni,
+      .strict_i     (config_i.strict),
+      .slot_thread_i,
+      .refused_i    (write_refused),
+      .line_i       (head_line),
+      .mshr_req_o,
+      .mshr_resp_i,
+      .mshr_fill_i,
+      .fill_valid_i,
+      .fill_mshr_i,
+      .retry_i      (write_grant),
+      .restart_i    (window_held),
+      .pending_o    (own_pending),
+      .fill_o       (hold_start),
+      .hold_o       (hold)
+  );
 
   // HEAD STATE
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      state_d[t] = state_q[t];
-      mshr_d[t]  = mshr_q[t];
-      case (state_q[t])
-        HeadReady: begin
-          if (write_grant[t]) begin
-            state_d[t] = HeadWriting;
-          end
-        end
-        HeadWriting: begin
-          state_d[t] = write_refused[t] ? HeadNeedOwn : HeadReady;
-        end
-        HeadNeedOwn: begin
-          if (own_grant[t]) begin
-            mshr_d[t]  = mshr_resp_i.index;
-            state_d[t] = fill_now[t] ? HeadReady : HeadWaitFill;
-          end
-        end
-        default: begin
-          if (fill_later[t]) begin
-            state_d[t] = HeadReady;
-          end
-        end
-      endcase
+      state_d[t] = write_grant[t] ? HeadWriting : HeadReady;
     end
-  end
-
-  always_comb begin
     last_write_d = cache_wr_valid_o ? write_thread : last_write_q;
-    last_own_d   = mshr_req_o.valid ? own_thread : last_own_q;
-  end
-
-  // OWNERSHIP HOLD
-  // A notice of the head's line waits from the cycle after an ownership fill until the head
-  // has sent its retried write, so the fresh line cannot be taken away before the retry.
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      hold_d[t]     = hold_q[t];
-      hold_age_d[t] = hold_age_q[t];
-      // An atomic window on the line holds the retry and the invalidation port alike, so
-      // the hold starts again behind it.
-      if (hold_start[t] || (hold_q[t] && window_held[t])) begin
-        hold_d[t]     = 1'b1;
-        hold_age_d[t] = HoldW'(1);
-      end else if (hold_q[t]) begin
-        if (write_grant[t] || (hold_age_q[t] == HoldW'(OwnershipHoldCycles))) begin
-          hold_d[t] = 1'b0;
-        end else begin
-          hold_age_d[t] = hold_age_q[t] + HoldW'(1);
-        end
-      end
-    end
   end
 
   // The hold covers the fill cycle too, or an invalidation taken with the fill would
@@ -300,7 +244,7 @@ module blsu_csb
   // thread's hold never delays a notice of the other thread's lines.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      hold_line[t] = (hold_q[t] || hold_start[t]) && (line_q[t][head_q[t]] == inval_line_i);
+      hold_line[t] = (hold[t] || hold_start[t]) && (head_line[t] == inval_line_i);
     end
   end
 
@@ -368,11 +312,7 @@ module blsu_csb
       for (int t = 0; t < NumThreads; t++) begin
         state_q[t] <= HeadReady;
       end
-      mshr_q       <= '0;
       last_write_q <= '0;
-      last_own_q   <= '0;
-      hold_q       <= '0;
-      hold_age_q   <= '0;
       atomic_answer_q <= 1'b0;
       atomic_thread_q <= '0;
     end else begin
@@ -386,11 +326,7 @@ module blsu_csb
       tail_q       <= tail_d;
       open_q       <= open_d;
       state_q      <= state_d;
-      mshr_q       <= mshr_d;
       last_write_q <= last_write_d;
-      last_own_q   <= last_own_d;
-      hold_q       <= hold_d;
-      hold_age_q   <= hold_age_d;
     end
   end
 
@@ -480,7 +416,6 @@ module blsu_csb
   logic       [NumThreads-1:0][          31:0]           stores_out_q;
   logic       [NumThreads-1:0][          31:0]           stores_held;
   logic       [NumThreads-1:0]                           write_waited_q;
-  logic       [NumThreads-1:0]                           own_waited_q;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
@@ -503,11 +438,9 @@ module blsu_csb
       stores_in_q    <= '0;
       stores_out_q   <= '0;
       write_waited_q <= '0;
-      own_waited_q   <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
         write_waited_q[t] <= write_req[t] && !write_grant[t];
-        own_waited_q[t]   <= own_req[t] && !own_sel[t];
         if (write_done[t]) begin
           done_seq_q[t] <= done_seq_q[t] + SeqW'(1);
           stores_out_q[t] <= stores_out_q[t] + 32'(stores_q[t][head_q[t]]);
@@ -546,19 +479,11 @@ module blsu_csb
                  )))
     `BLSU_ASSERT(a_no_overwrite, (accept[t] && !merge[t]) |-> !valid_q[t][tail_q[t]])
 
-    // bounded waits at the write and ownership ports
+    // bounded wait at the write port, in strict mode for the own slot
     `BLSU_ASSERT(a_write_wait_bound, !(write_waited_q[t] && write_req[t] && !write_grant[t]))
-    `BLSU_ASSERT(a_own_wait_bound, !(own_waited_q[t] && own_req[t] && !own_sel[t]))
     `BLSU_ASSERT(a_strict_write_slot,
                  (config_i.strict && write_grant[t]) |-> (slot_thread_i == thread_t'(t)))
-    `BLSU_ASSERT(a_strict_own_slot,
-                 (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
-
-    // the retried write goes out inside the ownership hold
-    `BLSU_ASSERT(a_hold_bound, hold_q[t] |-> (hold_age_q[t] <= HoldW'(OwnershipHoldCycles)))
-    `BLSU_ASSERT(a_hold_retry_in_time,
-                 (hold_q[t] && !window_held[t] && (hold_age_q[t] == HoldW'(OwnershipHoldCycles)))
-                 |-> write_grant[t])
+    `BLSU_ASSERT(a_refused_head_pending, write_refused[t] |=> own_pending[t])
 
     // an atomic writes with its own ring empty, and the other ring keeps off its line
     `BLSU_ASSERT(a_atomic_ring_empty, atomic_req[t] |-> !nonempty[t])
@@ -582,7 +507,6 @@ module blsu_csb
   `BLSU_ASSERT(a_atomic_no_answer_overlap, atomic_write_i.valid |-> !atomic_answer_q)
   `BLSU_ASSERT_ONEHOT0(a_one_grant, write_grant)
   `BLSU_ASSERT_KNOWN(a_write_known, cache_wr_valid_o)
-  `BLSU_ASSERT_KNOWN(a_own_known, mshr_req_o.valid)
   `BLSU_ASSERT_KNOWN(a_answer_known, (|write_answer) ? cache_wr_resp_i : WriteDone)
 
   `BLSU_COVER(c_merge, |merge)
@@ -590,9 +514,8 @@ module blsu_csb
   `BLSU_COVER(c_second_half_joins_head, merge[0] && open_q[0] && (head_q[0] == youngest[0]))
   `BLSU_COVER(c_both_request, &write_req)
   `BLSU_COVER(c_refused, |write_refused)
-  `BLSU_COVER(c_fill_in_grant_cycle, |fill_now)
   `BLSU_COVER(c_inval_held, inval_valid_i && !inval_ready_o)
-  `BLSU_COVER(c_inval_past_hold, inval_valid_i && inval_ready_o && |hold_q)
+  `BLSU_COVER(c_inval_past_hold, inval_valid_i && inval_ready_o && |hold)
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

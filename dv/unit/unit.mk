@@ -9,7 +9,7 @@ UNIT_SRC_lq := rtl/blsu_pkg.sv rtl/blsu_popcount.sv rtl/blsu_pick_oldest.sv rtl/
 UNIT_SRC_sq := rtl/blsu_pkg.sv rtl/blsu_pick_oldest.sv rtl/blsu_popcount.sv \
   rtl/blsu_sq_entry.sv rtl/blsu_sq_forward.sv rtl/blsu_sq.sv
 UNIT_SRC_storeset := rtl/blsu_pkg.sv rtl/blsu_storeset.sv
-UNIT_SRC_atomic := rtl/blsu_pkg.sv rtl/blsu_atomic.sv
+UNIT_SRC_atomic := rtl/blsu_pkg.sv rtl/blsu_ownership.sv rtl/blsu_atomic.sv
 UNIT_NAMES := issue lq sq storeset atomic
 UNIT_LIST := $(UNIT_BUILD)/units.txt
 

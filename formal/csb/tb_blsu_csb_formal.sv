@@ -111,8 +111,8 @@ module tb_blsu_csb_formal;
       case ($urandom_range(
           0, 3
       ))
-        0: fill_mshr = u_harness.u_csb.mshr_q[0];
-        1: fill_mshr = u_harness.u_csb.mshr_q[1];
+        0: fill_mshr = u_harness.u_csb.u_ownership.mshr_q[0];
+        1: fill_mshr = u_harness.u_csb.u_ownership.mshr_q[1];
         2: fill_mshr = mshr_resp.index;
         default: fill_mshr = mshr_idx_t'($urandom);
       endcase
