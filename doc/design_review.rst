@@ -358,8 +358,9 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - Fixed for threads that keep to their own lines. The window holds the
        ready only for a notice on its own line, and in strict mode each
        thread has its own atomic sequencer on fixed slots of an eight-slot
-       frame (finding B-3). A line that both threads use still couples them
-       and can livelock (finding E-1).
+       frame (finding B-3). A line that both threads use still couples them,
+       and the line claim keeps that coupling from livelocking (finding
+       E-1).
      - Atomics unit testbench, strict phase: each held pick exactly one
        cycle after the thread's start slot whenever the thread may start,
        whatever the other thread does. ``strict_trace`` with atomics on both
@@ -794,39 +795,47 @@ quiet count and hold budget, with the findings F-1 to F-7.
        inside that thread's window, so every write is answered not writable
        and the reads that follow miss or meet the other window.
      - high
-     - Not fixed. The window retry keeps the windows apart but not the line
-       in the reader's ways. The proposed claim of the line from the first
-       read to the completion, with the other thread's reads and miss
-       requests for that line held back, needs the miss table to hold
-       requests by line. A version that held only the other thread's atomic
-       reads hung the atomics unit testbench's strict phase and was withdrawn.
-       A second version held the other thread's atomic ownership request for
-       the line from the atomic's read until its write answer, the claim
-       ending with a read answered busy or miss. It passed the
-       atomics unit testbench at every seed of the unit list, but a
-       top-level run of both threads' AMO streams on one line, with ownership
-       fills four cycles after the request, failed in the same cycle
-       with and without it, and was withdrawn. In that run no read ever hits.
-       A thread's fill lands in slot 6 and its retried read waits for slot 0
-       of the frame after next, 10 cycles later. The other thread misses in
-       slot 1, and its request and fill move the line back in slot 7, one
-       cycle before that read. A claim that ends at the miss answer
-       therefore never covers the ownership wait. The claim must last from
-       the first read, hit or miss, through the ownership wait to the write
-       answer, as proposed above. The livelock does not need the per-thread
-       sequencers: with one sequencer for both threads the two threads also
-       request ownership of the line in turn and neither AMO writes.
-     - ``review_amo_streams`` run 1, which fails and is listed with the
-       known issue ``strict-atomics-shared-line``.
+     - Fixed in the specification and the RTL. In strict mode an atomic
+       claims its line from its first read that is not made again for the
+       other thread, hit or miss, through its ownership waits to its write
+       answered done, or to the completion of an LR or a failed SC. The claim
+       lasts at most 32 cycles (four frames) and an op claims once. While it
+       stands the miss table presents no miss request of the other thread
+       for the line, and a read of the other thread's atomic on the line is
+       made again like one in a window. Two earlier versions were withdrawn.
+       One held only the other thread's atomic reads and hung the atomics
+       unit testbench's strict phase. The other held the other thread's
+       atomic ownership request from the read to the write answer and ended
+       with a read answered busy or miss. In a top-level run of both
+       threads' AMO streams, with ownership fills four cycles after the
+       request, no read ever hit: a thread's fill landed in slot 6, its
+       retried read waited 10 cycles for slot 0 of the frame after next, and
+       the other thread's read miss in slot 1 moved the line back in slot 7.
+       The first run with the present claim also failed, because a read made
+       again opened a window. Thread 0's refused read in slot 0 then kept
+       thread 1, which held the claim, from its retried read in slot 1, and
+       neither thread read until the claim's bound. A read made again now
+       opens no window.
+     - ``review_amo_streams`` run 1 (24 AMOs per thread on one line, each
+       within 74 cycles of its turn, 48 ownership fills and no write answered
+       not writable), which passes. Atomics unit testbench at every seed of
+       the unit list, which checks the claim in every cycle against its own
+       model. Assertions ``a_claim_bound`` and ``a_claims_apart`` in the
+       atomics unit, ``a_claim_kept_back`` and ``a_claim_hold_bound`` in the
+       miss table, and ``p_claim_kept_back`` of the miss table's bounded
+       proof.
    * - E-2
      - Strict mode. An AMO that releases a lock never completes while the
        other thread spins on the lock word with loads, whose read fills move
        the line away before each write. This predates the per-thread
        sequencers.
      - high
-     - Not fixed, as E-1.
-     - ``review_lock_release`` run 1, which fails and is listed with the
-       known issue ``strict-atomics-shared-line``.
+     - Fixed with E-1. While the swap's claim stands, the read misses of the
+       spinning loads wait in the miss table, so their fills no longer move
+       the lock line before the swap's write.
+     - ``review_lock_release`` run 1 (the swap within 74 cycles of its
+       dispatch, the loads reading the old value and then only the new one),
+       which passes.
    * - E-3
      - An SC can read several times, and the text named one read for its
        outcome and did not say when the SC's own clear takes effect.
@@ -841,7 +850,8 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - medium
      - Fixed in part. The design notes describe the strict-mode checks of
        the unit testbench, and the verification notes list the runs on the
-       new RTL. The shared-line cases of E-1 and E-2 have no test.
+       new RTL. The shared-line cases of E-1 and E-2 are reached by
+       ``review_amo_streams`` and ``review_lock_release``.
      - Verification notes, SC outcomes and per-thread strict atomics.
    * - E-5
      - The interface's table of meeting requests has no rows for the

@@ -959,6 +959,44 @@ entries beside any of the five kinds. The two-LSU litmus runs with atomics (``mp
 134 to 138) pass on this RTL, ``lrsc_counter`` with 87 outcomes in 200
 iterations.
 
+Strict-mode atomics on a shared line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``review_amo_streams`` runs 24 AMOs on each thread to their own words of one
+line in strict mode, with ownership fills two cycles after the request, and
+fails when an AMO has not completed 74 cycles after its turn.
+``review_lock_release`` has thread 1 spin with loads on a lock word in its own
+ways while thread 0 releases the lock with an ``amoswap``, and checks the
+swap's bound and that the loads see the old value and then only the new one.
+Both failed on the RTL before the line claim. The first RTL with the claim
+still failed ``review_amo_streams``, where thread 1, holding the claim, had its
+retried read refused by the window of thread 0's read made again in the slot
+before, and that read now opens no window.
+
+We ran, on the RTL with the line claim and the shared ownership-sequence
+module (``make tb-build`` without coverage):
+
+=============================================  ==================================
+Run                                            Result
+=============================================  ==================================
+``make lint elab``                             clean
+``review_amo_streams`` 1,                      both passed, 48 ownership fills
+``review_lock_release`` 1                      and no write answered not writable
+                                               in the AMO streams
+atomics runs (every run whose name holds       45 passed, 0 failed, with the
+``atomic``), ``strict_trace`` 1 to 3,          program traces of ``make
+                                               iss-traces``
+``strict_trace_atomics`` 1 to 3,
+``csb_order``, every ``snoop_*`` run,
+``miss``, ``write_miss``, ``mode_switch``,
+``random`` 11 to 15 and 18
+``strict_trace`` and ``strict_trace_atomics``  0 differences in all six runs
+atomics unit testbench, seeds 1, 3, 4, 6, 9,   1,409,000 to 1,436,000 checks
+10, 11 and 14                                  each, all passed
+=============================================  ==================================
+
+The rest of the top-level runs were not made on this RTL.
+
 Loads passing stores
 ~~~~~~~~~~~~~~~~~~~~
 

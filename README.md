@@ -83,11 +83,14 @@ independent of the other's.
   LR's line for LR/SC progress, and atomic-busy up to the commit. In shared
   mode one atomic access runs at a time for both threads. In strict mode each
   thread has its own sequencer on an eight-slot frame, so one thread's atomics
-  keep their cycles whatever the other thread runs. Misaligned atomics raise
-  address-misaligned without a cache access.
+  keep their cycles whatever the other thread runs, and an atomic claims its
+  line for up to 32 cycles, during which the other thread's misses for that
+  line wait, so two threads on one line no longer livelock. Misaligned atomics
+  raise address-misaligned without a cache access.
 - The CSB with 8 line entries per thread, coalescing, in-order drain per
   thread, alternating write-port arbitration, write misses with ownership
-  retry and the invalidation hold after the fill.
+  retry and the invalidation hold after the fill, through the same
+  ownership-sequence module as the atomics unit.
 - The miss table with same-line merging across both pipes and the CSB,
   per-thread quotas, oldest-first miss requests and fill wake-ups.
 - Strict mode in which every TLB request, cache read, cache write and miss
@@ -104,11 +107,6 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- Livelock in strict mode: atomics of both threads on one line, or an atomic
-  beside the other thread's loads of its line, can move the line between the
-  threads' ways so that the atomic never writes (review rows E-1 and E-2, runs
-  `review_amo_streams` and `review_lock_release`). This is a hang and blocks a
-  release.
 - Head-load progress is bounded only in strict mode and only for a load on
   one line that the other thread does not fill, with a cache that does not
   answer its retries busy without end. A crossing head load
@@ -121,7 +119,6 @@ its runs, so a listed run does not fail `make test`. In short:
   owed pick (F-6). Two fixes have no run that reaches their case (F-1, F-3).
 - A split load whose second half waits on store data that arrives in its P3
   waits until the store leaves the SQ (G-1).
-- The atomics unit and the CSB head each keep their own ownership sequence.
 - Timing is not met on the last timed RTL and the present RTL has not been
   timed at full size (see Timing).
 - Place and route has no routed figures yet, paths between units are checked
