@@ -1425,6 +1425,12 @@ both use.
 The claim compare in the miss table (16 entries against two claimed lines, 42
 bits each) lies between the registered pending bits and the oldest pick, in
 front of the miss request port. The claims come from flops of the atomics unit.
+``make synth-unit UNIT=blsu_miss UNIT_PARAMS="Requesters 4"`` gives 455 ps of
+slack from the claim inputs to the miss port, with the block's 500 ps budgets
+on both ports, and a worst slack of 4.5 ps on a path from ``req_i`` to
+``resp_o`` that the claim does not touch (-66.7 ps on the RTL before the claim,
+from the same target). ``make synth-unit UNIT=blsu_atomic`` gives 1,071.7 ps of
+worst slack.
 
 The cost is the wait for the start slot, up to seven cycles, and the fill hold
 of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.

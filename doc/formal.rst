@@ -74,7 +74,9 @@ The buffer is proved at the full package size, 8 line entries per thread with
 the properties and the line addresses only decide merging. The reference model
 numbers every new entry of a thread in transfer order (a 4-bit number per
 entry, twice the ring size), counts the completed writes, and marks entries
-that have been granted the port or have been written.
+that have been granted the port or have been written. The heads' ownership
+sequence is the CSB's instance of ``blsu_ownership``, which the proof reads
+with the CSB.
 
 The inputs are free except for these rules:
 

@@ -993,9 +993,14 @@ atomics runs (every run whose name holds       45 passed, 0 failed, with the
 ``strict_trace`` and ``strict_trace_atomics``  0 differences in all six runs
 atomics unit testbench, seeds 1, 3, 4, 6, 9,   1,409,000 to 1,436,000 checks
 10, 11 and 14                                  each, all passed
+``make formal``                                passed, with ``p_claim_kept_back``
+                                               in the miss table's bounded proof
+formal broken line ``csb_hold_every_line``     caught at step 5 and by the random
+on the CSB with ``blsu_ownership``             run
 =============================================  ==================================
 
-The rest of the top-level runs were not made on this RTL.
+The rest of the top-level runs and the other mutants were not made on this
+RTL.
 
 Loads passing stores
 ~~~~~~~~~~~~~~~~~~~~
