@@ -2022,6 +2022,13 @@ cache keeps a notice presented outside its slot, as a cache breaking the slot
 rule would. The block's data must stay right with such a cache, and the hold
 after the fill is what keeps the retry's line.
 
+Row 15 left the table when the CSB's hold moved into ``blsu_ownership``, the
+module that the CSB and the atomics unit share. The draw with the seed
+``blsu-mutants-4`` gave the CSB row 36 in its place (``merge`` taking ``||``
+for ``&&``). Built alone into a copy of the RTL, it fails ``csb_order`` 1 on the
+CSB assertion ``a_stores_conserved``, and the unmutated build passes that run.
+The whole campaign was not run again after this change.
+
 The campaign was measured with ``time make BUILD=/tmp/mutants-build JOBS=3
 TB_JOBS=3 mutants`` from an empty build folder, on a shared 8-core machine at a
 load average of 20 to 36. It took 26 min 4 s of wall time and killed all 30
