@@ -32,6 +32,8 @@ module blsu_atomic
     input  logic           [NumThreads-1:0]                     write_done_i,
     input  line_addr_t                                          write_line_i,
     output logic                                                inval_hold_o,
+    output logic           [NumThreads-1:0]                     claim_valid_o,  // strict mode
+    output line_addr_t     [NumThreads-1:0]                     claim_line_o,
     output atomic_done_t                                        done_o,
     output logic           [NumThreads-1:0]                     atomic_busy_o
 );
@@ -43,6 +45,7 @@ module blsu_atomic
   localparam int unsigned LeadStrict = 2;
   localparam int unsigned LeadW = 2;
   localparam int unsigned LrScCountW = $clog2(LrScHoldCycles);
+  localparam int unsigned ClaimCountW = $clog2(LineClaimCycles);
 
   // Strict-mode frame of eight slots. Thread t starts in slot StartSlot + t and reads in slot t.
   localparam int unsigned PairW = 2;
@@ -64,12 +67,6 @@ module blsu_atomic
     StepDone        = 3'd7   // strict mode, completion in the thread's own slot
   } step_e;
 
-  typedef enum logic [1:0] {
-    OwnNone     = 2'd0,
-    OwnNeed     = 2'd1,  // asking the miss table
-    OwnWaitFill = 2'd2
-  } own_state_e;
-
   // SEQUENCERS
   step_e       [NumThreads-1:0]                 step_q;
   step_e       [NumThreads-1:0]                 step_d;
@@ -86,12 +83,9 @@ module blsu_atomic
   logic        [     PairW-1:0]                 pair_d;
 
   // OWNERSHIP, HOLDS AND RESERVATIONS
-  own_state_e  [NumThreads-1:0]                 own_q;
-  own_state_e  [NumThreads-1:0]                 own_d;
-  mshr_idx_t   [NumThreads-1:0]                 mshr_q;
+  logic        [NumThreads-1:0]                 own_pending;  // asking or waiting for the fill
   line_addr_t  [NumThreads-1:0]                 own_line_q;
-  logic        [NumThreads-1:0]                 fill_hold_q;
-  logic        [NumThreads-1:0]                 fill_hold_d;
+  logic        [NumThreads-1:0]                 fill_hold;
   logic        [NumThreads-1:0]                 busy_q;
   logic        [NumThreads-1:0]                 busy_d;
   sq_idx_t     [NumThreads-1:0]                 busy_index_q;
@@ -105,6 +99,12 @@ module blsu_atomic
   logic        [NumThreads-1:0][LrScCountW-1:0] lrsc_count_d;
   logic        [NumThreads-1:0]                 lrsc_start;
   logic        [NumThreads-1:0]                 lrsc_notice_held;
+  logic        [NumThreads-1:0]                 claim_q;
+  logic        [NumThreads-1:0]                 claim_d;
+  logic        [NumThreads-1:0]                 claimed_q;  // the op has made its one claim
+  logic        [NumThreads-1:0]                 claimed_d;
+  logic        [NumThreads-1:0][ClaimCountW-1:0] claim_count_q;
+  logic        [NumThreads-1:0][ClaimCountW-1:0] claim_count_d;
 
   logic unused_config;
   assign unused_config = ^{config_i.mode_pending,
@@ -195,8 +195,8 @@ module blsu_atomic
     for (int t = 0; t < NumThreads; t++) begin
       idle[t] = step_q[t] == StepIdle;
       lrsc_sc[t] = lrsc_hold_q[t] && (request_i[t].op == OpSc);
-      eligible[t] = request_i[t].valid && ((own_q[t] == OwnNone) || hold_start[t])
-          && (arm_ok_i[t] || hold_start[t] || fill_hold_q[t] || lrsc_sc[t])
+      eligible[t] = request_i[t].valid && (!own_pending[t] || hold_start[t])
+          && (arm_ok_i[t] || hold_start[t] || fill_hold[t] || lrsc_sc[t])
           && !(flush_valid_i[t] && rob_killed(request_i[t].rob_id, flush_rob_id_i[t]));
     end
     start = '0;
@@ -212,13 +212,21 @@ module blsu_atomic
 
   // WINDOW
   // The window runs from the read through the cycle of the write grant, and for an LR or a
-  // failed SC through the answer
+  // failed SC through the answer. A read made again for the other thread opens none, or the
+  // reads of slots 0 and 1 could each meet the other's and neither thread would read. The
+  // two threads never read in one cycle, so the other thread's window is checked from its
+  // answer on.
+  logic [NumThreads-1:0] window_after_read;
   logic [NumThreads-1:0] window;
+  logic [NumThreads-1:0] line_taken;
+  logic [NumThreads-1:0] line_taken_q;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      window[t] = (step_q[t] inside {StepRead, StepAnswer, StepWrite})
+      window_after_read[t] = ((step_q[t] == StepAnswer) && !line_taken_q[t])
+          || (step_q[t] == StepWrite)
           || ((step_q[t] == StepAlu) && (op_q[t].op != OpLr) && !sc_fail_q[t]);
+      window[t] = ((step_q[t] == StepRead) && !line_taken[t]) || window_after_read[t];
     end
   end
 
@@ -228,8 +236,6 @@ module blsu_atomic
   logic       [NumThreads-1:0] reading;
   logic       [NumThreads-1:0] held;
   logic       [NumThreads-1:0] answering;
-  logic       [NumThreads-1:0] line_taken;
-  logic       [NumThreads-1:0] line_taken_q;
   logic       [NumThreads-1:0] reservation_match;
   logic       [NumThreads-1:0] answer_hit;
   logic       [NumThreads-1:0] answer_miss;
@@ -243,7 +249,8 @@ module blsu_atomic
   // A failed SC needs no line. The clears of the read cycle are already in the reservation,
   // and the window keeps every later one away.
   // In strict mode both threads can be in flight. A read of a line that lies in the other
-  // thread's window is answered like a busy bank, so two windows never overlap on one line.
+  // thread's window or claim is answered like a busy bank, so two windows never overlap on
+  // one line and two claims never stand on one line.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       op_line[t] = op_q[t].pa[PaW-1:LineOffW];
@@ -251,7 +258,8 @@ module blsu_atomic
       reading[t] = step_q[t] == StepRead;
       held[t] = armed[t] && arm_first_q[t];
       answering[t] = step_q[t] == StepAnswer;
-      line_taken[t] = reading[t] && window[1-t] && (op_line[1-t] == op_line[t]);
+      line_taken[t] = reading[t] && (window_after_read[1-t] || claim_q[1-t])
+          && (op_line[1-t] == op_line[t]);
       reservation_match[t] = reserved_q[t] && (reserved_line_q[t] == op_line[t]);
       answer_sc_fail[t] = answering[t] && (op_q[t].op == OpSc) && !reservation_match[t];
       answer_hit[t] = answering[t] && !answer_sc_fail[t] && !line_taken_q[t]
@@ -409,68 +417,37 @@ module blsu_atomic
   assign done_o.data = computing[done_thread] ? result : result_q[done_thread];
 
   // OWNERSHIP
-  logic [NumThreads-1:0] own_req;
-  logic [NumThreads-1:0] own_sel;
-  thread_t               own_thread;
-  logic [NumThreads-1:0] own_grant;
-  logic [NumThreads-1:0] fill_now;
-  logic [NumThreads-1:0] fill_later;
-  thread_t               last_own_q;
+  // A miss or a refused write asks for ownership of the op's line, and the fill hold lasts
+  // from the fill the op waits on until the thread's next read, with no bound of its own.
+  // Both threads can wait on one fill, and each keeps its own hold until it has read.
+  logic [NumThreads-1:0] own_refused;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      own_req[t] = own_q[t] == OwnNeed;
-    end
-    own_sel    = thread_grant(config_i.strict, slot_thread_i, own_req, last_own_q);
-    own_thread = thread_t'(own_sel[1]);
-  end
-
-  assign mshr_req_o.valid = |own_sel;
-  assign mshr_req_o.thread = own_thread;
-  assign mshr_req_o.line = own_line_q[own_thread];
-  assign mshr_req_o.kind = MissOwn;
-
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      own_grant[t]  = own_sel[t] && mshr_resp_i.granted;
-      fill_now[t]   = own_sel[t] && mshr_fill_i;
-      fill_later[t] = (own_q[t] == OwnWaitFill) && fill_valid_i && (fill_mshr_i == mshr_q[t]);
-      hold_start[t] = fill_now[t] || fill_later[t];
-
-      own_d[t] = own_q[t];
-      case (own_q[t])
-        OwnNone: begin
-          if (answer_miss[t] || write_refused[t]) begin
-            own_d[t] = OwnNeed;
-          end
-        end
-        OwnNeed: begin
-          if (own_grant[t]) begin
-            own_d[t] = fill_now[t] ? OwnNone : OwnWaitFill;
-          end
-        end
-        default: begin
-          if (fill_later[t]) begin
-            own_d[t] = OwnNone;
-          end
-        end
-      endcase
+      own_refused[t] = answer_miss[t] || write_refused[t];
     end
   end
 
-  // FILL HOLD
-  // From the fill the op waits on until the thread's next read, as for the CSB head. Both
-  // threads can wait on one fill, and each keeps its own hold until it has read.
-  always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      fill_hold_d[t] = fill_hold_q[t];
-      if (hold_start[t]) begin
-        fill_hold_d[t] = 1'b1;
-      end else if (reading[t]) begin
-        fill_hold_d[t] = 1'b0;
-      end
-    end
-  end
+  blsu_ownership #(
+      .HoldCycles(0)
+  ) u_ownership (
+      .clk_i,
+      .rst_ni,
+      .strict_i     (config_i.strict),
+      .slot_thread_i,
+      .refused_i    (own_refused),
+      .line_i       (own_line_q),
+      .mshr_req_o,
+      .mshr_resp_i,
+      .mshr_fill_i,
+      .fill_valid_i,
+      .fill_mshr_i,
+      .retry_i      (reading),
+      .restart_i    ('0),
+      .pending_o    (own_pending),
+      .fill_o       (hold_start),
+      .hold_o       (fill_hold)
+  );
 
   // The windows and the fill holds keep back only notices of their own lines
   logic [NumThreads-1:0] window_notice_held;
@@ -479,7 +456,7 @@ module blsu_atomic
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       window_notice_held[t] = window[t] && (inval_line_i == op_line[t]);
-      fill_notice_held[t] = (fill_hold_q[t] || hold_start[t]) && (inval_line_i == own_line_q[t]);
+      fill_notice_held[t] = (fill_hold[t] || hold_start[t]) && (inval_line_i == own_line_q[t]);
     end
   end
 
@@ -564,25 +541,50 @@ module blsu_atomic
     end
   end
 
+  // LINE CLAIM
+  // Strict mode. The first read of an op that is not made again for the other thread claims
+  // the op's line, hit or miss. While the claim stands the miss table keeps back the other
+  // thread's requests for the line, because their fills would move the line out of this
+  // thread's ways between its read, its ownership fill and its write. The claim ends with the
+  // write answered done, with the completion of an LR or a failed SC, or after
+  // LineClaimCycles cycles, and an op claims once, so the other thread's requests wait at
+  // most LineClaimCycles cycles for each op.
+  logic [NumThreads-1:0] claim_start;
+  logic [NumThreads-1:0] claim_end;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      claim_start[t] = config_i.strict && reading[t] && !line_taken[t] && !claimed_q[t];
+      claim_end[t] = write_done[t] || (computing[t] && ((op_q[t].op == OpLr) || sc_fail_q[t]))
+          || (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1));
+      claim_d[t] = claim_start[t] || (claim_q[t] && !claim_end[t]);
+      claim_count_d[t] = claim_start[t] ? '0 : claim_count_q[t] + ClaimCountW'(claim_q[t]);
+      claimed_d[t] = (claimed_q[t] || claim_start[t]) && !done[t];
+    end
+  end
+
+  assign claim_valid_o = claim_q;
+  assign claim_line_o  = op_line;
+
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int t = 0; t < NumThreads; t++) begin
         step_q[t] <= StepIdle;
-        own_q[t]  <= OwnNone;
       end
       lead_q        <= '0;
       arm_first_q   <= '0;
       line_taken_q  <= '0;
       last_thread_q <= '0;
-      last_own_q    <= '0;
       pair_q        <= '0;
-      fill_hold_q   <= '0;
       busy_q        <= '0;
       reserved_q    <= '0;
       strict_q      <= 1'b0;
       lrsc_hold_q   <= '0;
       lrsc_count_q  <= '0;
+      claim_q       <= '0;
+      claimed_q     <= '0;
+      claim_count_q <= '0;
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
@@ -591,17 +593,15 @@ module blsu_atomic
       if (|start) begin
         last_thread_q <= start_thread;
       end
-      if (mshr_req_o.valid) begin
-        last_own_q <= own_thread;
-      end
       pair_q       <= pair_d;
-      own_q        <= own_d;
-      fill_hold_q  <= fill_hold_d;
       busy_q       <= busy_d;
       reserved_q   <= reserved_d;
       strict_q     <= config_i.strict;
       lrsc_hold_q  <= lrsc_hold_d;
       lrsc_count_q <= lrsc_count_d;
+      claim_q       <= claim_d;
+      claimed_q     <= claimed_d;
+      claim_count_q <= claim_count_d;
     end
   end
 
@@ -623,9 +623,6 @@ module blsu_atomic
       if (answer_miss[t] || write_refused[t]) begin
         own_line_q[t] <= op_line[t];
       end
-      if (own_grant[t]) begin
-        mshr_q[t] <= mshr_resp_i.index;
-      end
       if (reading[t]) begin
         busy_index_q[t]  <= op_q[t].index;
         busy_rob_id_q[t] <= op_q[t].rob_id;
@@ -643,7 +640,8 @@ module blsu_atomic
   `BLSU_ASSERT_KNOWN(a_step_known, step_q)
   `BLSU_ASSERT_KNOWN(a_busy_known, atomic_busy_o)
   `BLSU_ASSERT_ONEHOT0(a_one_start, start)
-  `BLSU_ASSERT_ONEHOT0(a_one_own_request, own_sel)
+  // two claims never stand on one line
+  `BLSU_ASSERT(a_claims_apart, (&claim_q) |-> (op_line[0] != op_line[1]))
 
   // the threads never meet at a port, and shared mode runs one access at a time
   `BLSU_ASSERT_ONEHOT0(a_one_read, reading)
@@ -652,6 +650,7 @@ module blsu_atomic
   `BLSU_ASSERT_ONEHOT0(a_one_alu, computing)
   `BLSU_ASSERT_ONEHOT0(a_one_done, done)
   `BLSU_ASSERT(a_read_apart_from_held, !(cache_rd_valid_o && pick_block_o))
+  `BLSU_ASSERT(a_taken_read_no_window, (|line_taken) |-> !(|(window & reading)))
   `BLSU_ASSERT(a_shared_one_access, !config_i.strict |-> $onehot0(~idle))
   `BLSU_ASSERT(a_grant_of_a_write, write_grant_i |-> write_o.valid)
 
@@ -662,7 +661,7 @@ module blsu_atomic
                  (request_i[t].valid && (request_i[t].index == op_q[t].index)))
     `BLSU_ASSERT(a_no_flush_when_busy,
                  (busy_q[t] && flush_valid_i[t]) |-> !rob_killed(busy_rob_id_q[t], flush_rob_id_i[t]))
-    `BLSU_ASSERT(a_waiting_thread_idle, (own_q[t] != OwnNone) |-> idle[t])
+    `BLSU_ASSERT(a_waiting_thread_idle, own_pending[t] |-> idle[t])
     `BLSU_ASSERT(a_done_once, done[t] |=> !done[t])
     `BLSU_ASSERT(a_aligned, !(idle[t] || (step_q[t] == StepArm)) |-> !unaligned(
                  op_q[t].size, op_q[t].pa[WordOffW-1:0]))
@@ -676,8 +675,19 @@ module blsu_atomic
                  (!lrsc_hold_q[t] || (lrsc_count_q[t] == $past(lrsc_count_q[t]) + LrScCountW'(1))))
     `BLSU_COVER(c_lrsc_hold_to_bound,
                 lrsc_hold_q[t] && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1)))
+    // a claim counts every cycle, ends at the bound and stands in strict mode only
+    `BLSU_ASSERT(a_claim_bound,
+                 (claim_q[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1))) |=>
+                 !claim_q[t])
+    `BLSU_ASSERT(a_claim_counts,
+                 claim_q[t] |=>
+                 (!claim_q[t] || (claim_count_q[t] == $past(claim_count_q[t]) + ClaimCountW'(1))))
+    `BLSU_ASSERT(a_claim_strict, claim_q[t] |-> config_i.strict)
+    `BLSU_ASSERT(a_claim_busy, claim_q[t] |-> busy_q[t])
+    `BLSU_COVER(c_claim_to_bound,
+                claim_q[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1)))
+    `BLSU_COVER(c_read_in_claim, line_taken[t] && claim_q[1-t] && !window[1-t])
     // strict mode: reads in the thread's frame slot, everything else in its own slots
-    `BLSU_ASSERT(a_strict_own_slot, (config_i.strict && own_sel[t]) |-> (slot_thread_i == thread_t'(t)))
     `BLSU_ASSERT(a_strict_read_slot,
                  (config_i.strict && reading[t]) |-> (frame_slot == FrameW'(t)))
     `BLSU_ASSERT(a_strict_done_slot, (config_i.strict && done[t]) |-> (slot_thread_i == thread_t'(t)))
@@ -690,8 +700,7 @@ module blsu_atomic
 
   `BLSU_COVER(c_sc_fail, |answer_sc_fail)
   `BLSU_COVER(c_miss_retry, |answer_miss)
-  `BLSU_COVER(c_fill_in_grant_cycle, |fill_now)
-  `BLSU_COVER(c_both_wait_fill, &fill_hold_q)
+  `BLSU_COVER(c_both_wait_fill, &fill_hold)
   `BLSU_COVER(c_both_eligible, &eligible && &idle)
   `BLSU_COVER(c_kill_armed, |(armed & op_killed))
   `BLSU_COVER(c_flush_keeps_reservation, |(flush_valid_i & reserved_q))
