@@ -44,9 +44,10 @@ include dv/unit/unit.mk
 include dv/mutants/mutants.mk
 include dv/mp/mp.mk
 
-# The simulators build in parallel, then every run goes through one runner
+# Every simulator builds in parallel, the top-level testbench first since it takes longest,
+# then every run goes through one runner
 test:
-	$(MAKE) --no-print-directory -j$(JOBS) unit-build tb-build iss-traces
+	$(MAKE) --no-print-directory -j$(JOBS) tb-build mp-build unit-build model-build iss-traces
 	$(MAKE) --no-print-directory tb-test
 
 # Merges the coverage data that the top-level runs of make test wrote
@@ -56,7 +57,7 @@ coverage:
 
 # PROOFS
 formal:
-	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
+	$(MAKE) -C formal -j$(JOBS) BUILD=$(abspath $(BUILD))/formal
 
 # MODELS (outside CI)
 model:

@@ -19,33 +19,26 @@ TB_COVERAGE_DATA := $(TB_BUILD)/coverage
 TB_COVERAGE ?= --coverage-line --coverage-user dv/tb/coverage.vlt
 
 # Random initial state needs unique X values; +verilator+rand+reset+2 picks them at run time.
-TB_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 $(TB_COVERAGE) \
-  --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
+# Output groups stay off, because a group that takes in the test sequences is compiled
+# at -O1 as a whole (see dv/tb/compile.mk).
+TB_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 --output-groups 0 \
+  $(TB_COVERAGE) --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_top \
   -CFLAGS "-I$(CURDIR)/dv/model" -Mdir $(TB_BUILD)/obj -o tb_sim
-# The slow (run-once) code is compiled at -O0. With coverage its largest group took gcc
-# over ten minutes at -O1.
-TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-# Verilator inlines every test task into one initial block, a C++ function of several
-# megabytes that gcc needs well over ten minutes for at -O1. Generated files that large are
-# compiled at -O0 ahead of the rest, without the precompiled header, which is built for -O1.
-# They hold the test sequences, not the per-cycle models.
-TB_LARGE_CPP := 4M
+# The runs spend their time in the per-cycle logic, so it stays at -O1 and only the
+# run-once code is compiled at -O0.
+TB_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TB_COMPILE := -f $(CURDIR)/dv/tb/compile.mk
 
 .PHONY: tb-build tb-test
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_RTL_FILES) $(TB_SOURCES)
+$(TB_BIN): $(TB_RTL_FILES) $(TB_SOURCES) dv/tb/compile.mk
 	@mkdir -p $(TB_BUILD)
 	$(TB_VERILATOR) $(TB_VFLAGS) $(TB_RTL_ARGS) $(TB_CHECKS) -f dv/tb/tb.f \
 	  $(CURDIR)/dv/model/blsu_ref.c $(CURDIR)/dv/model/blsu_iss_trace.c $(CURDIR)/dv/model/blsu_rvwmo.c
-	$(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) Vtb_top__pch.h.fast.gch Vtb_top__pch.h.slow.gch
-	large="$$(cd $(TB_BUILD)/obj && find . -maxdepth 1 -name 'Vtb_top*.cpp' -size +$(TB_LARGE_CPP) \
-	  | sed 's/\.cpp$$/.o/')"; \
-	  test -z "$$large" || $(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) OPT_FAST=-O0 OPT_SLOW=-O0 \
-	  VK_PCH_I_FAST= VK_PCH_I_SLOW= -j$(TB_JOBS) $$large
-	$(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_OPT) -j$(TB_JOBS)
+	$(MAKE) -C $(TB_BUILD)/obj -f Vtb_top.mk $(TB_COMPILE) $(TB_OPT) -j$(TB_JOBS)
 	cp $(TB_BUILD)/obj/tb_sim $@
 
 # One replay run per program trace, on one thread and on both. ISS_TRACES is

@@ -1,7 +1,8 @@
 # UNIT TESTBENCHES
 UNIT_BUILD ?= $(or $(BUILD),build)/unit
-UNIT_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 0 \
-  --x-assign unique --x-initial unique -Irtl -CFLAGS -O1
+# Built like the top-level testbench, with the test sequences at -O0 (see dv/tb/compile.mk)
+UNIT_VFLAGS := --binary --assert --timing -Wno-fatal -Wno-lint -Wno-style -j 0 --output-groups 0 \
+  --x-assign unique --x-initial unique -Irtl -MAKEFLAGS "$(TB_COMPILE) $(TB_OPT)"
 
 UNIT_SRC_issue := rtl/blsu_pkg.sv rtl/blsu_popcount.sv rtl/blsu_pick_oldest.sv \
   rtl/blsu_age_matrix.sv rtl/blsu_issue.sv
@@ -17,7 +18,7 @@ UNIT_LIST := $(UNIT_BUILD)/units.txt
 
 unit-build: $(UNIT_NAMES:%=$(UNIT_BUILD)/%/sim) $(UNIT_LIST)
 
-$(UNIT_BUILD)/%/sim: rtl/blsu_assert.svh dv/unit/$$*/tb_blsu_$$*.sv $$(UNIT_SRC_$$*)
+$(UNIT_BUILD)/%/sim: rtl/blsu_assert.svh dv/tb/compile.mk dv/unit/$$*/tb_blsu_$$*.sv $$(UNIT_SRC_$$*)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(UNIT_VFLAGS) --top-module tb_blsu_$* -Mdir $(@D)/obj -o ../sim \
 	  $(UNIT_SRC_$*) dv/unit/$*/tb_blsu_$*.sv
