@@ -1,9 +1,8 @@
-# Read after the makefile that Verilator writes into an object folder (make -f PREFIX.mk -f compile.mk)
-
 # TEST SEQUENCES
-# Verilator inlines every test task of a testbench into one coroutine, which gcc needs
-# most of an hour for at -O1 on two cores. A fast-path file over LARGE_CPP holds such a
-# coroutine and no per-cycle logic, so it is compiled at -O0 with the -O0 header.
+# Verilator inlines every test task of a testbench into one coroutine, which gcc had
+# not finished after half an hour at -O1 on two cores. A fast-path file over LARGE_CPP
+# holds such a coroutine and no per-cycle logic, so it is compiled at -O0 with the -O0
+# header. This file is read after the makefile Verilator writes (-f PREFIX.mk -f compile.mk).
 LARGE_CPP ?= 4M
 LARGE_OBJS := $(patsubst ./%.cpp,%.o,$(shell find . -maxdepth 1 -name '$(VM_PREFIX)_*.cpp' -size +$(LARGE_CPP)))
 
