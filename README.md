@@ -127,8 +127,8 @@ its runs, so a listed run does not fail `make test`. In short:
 - Place and route has no routed figures yet, paths between units are checked
   only against port budgets, and the top-level test on the netlist has no
   result (see Place and route).
-- On two cores the CI run is far past its half-hour aim and its total is not
-  measured (see Running).
+- On two cores the CI run takes 71 minutes, inside its 120-minute limit but
+  more than twice its half-hour aim (see Running).
 
 ## Measured results
 
@@ -411,13 +411,24 @@ its runs its own data file in `build/tb/coverage`. A run started by hand
 writes `coverage.dat` in the working folder unless
 `+verilator+coverage+file+PATH` names another file.
 
-CI aims at half an hour. `.ci/run` on a clean clone with an empty `HOME`, on
-an 8-core machine with the default jobs (8), passed in 1,445 s (24 minutes),
-with two syntheses running beside it. A second run pinned to two cores
-(`taskset -c 0,1`, `JOBS=2 TB_JOBS=2`) built the five unit testbenches in 10
-minutes but was still building the top-level testbench after 50 minutes, so
-on a two-core machine the whole run would take well over an hour and may come
-near the 120-minute limit. Its total was not measured.
+CI aims at half an hour and must finish inside 120 minutes. `.ci/run` on a
+clean clone with an empty `HOME`, pinned to two cores (`taskset -c 6,7`,
+`JOBS=2 TB_JOBS=2`), passed in 4,245 s (71 minutes) on the sources of commit
+ea1c8ce, on a shared machine whose memory ran short during part of the build.
+The simulator builds of `make test` took 32 minutes of it, the runs of `make
+test` 23, `make mutants` 14 (11 of them building the schemata copy), `make
+formal` 76 s and lint, elaboration and coverage 1.5 minutes. The two-LSU
+testbench was the longest build (27 minutes), because it is still compiled at
+-O1 throughout, in two output groups. The top-level testbench built in 12
+minutes beside it, and in 6.2 minutes (609 s of CPU time) alone.
+
+Before commit ea1c8ce, Verilator grouped its output files by the number of
+cores, and on two cores the test sequences of the top-level testbench went
+into a group compiled at -O1, which gcc had not finished when it was stopped
+after 36 minutes. The files are no longer grouped, and the test sequences are
+compiled at -O0 beside the rest. The 8-core figure, 1,445 s (24 minutes) with
+the default jobs and two syntheses running beside it, was measured before that
+change.
 
 Spike is not served by the package registries that this project can reach, so
 the program replay uses QEMU's user-mode emulator (`qemu-riscv64`) as the
