@@ -5,15 +5,16 @@ MP_LIST := dv/tests/mp_tests.txt
 MP_LITMUS := $(wildcard dv/tests/cases/litmus/*.litmus)
 MP_SOURCES := dv/mp/tb_mp.f $(wildcard dv/mp/*.sv dv/mp/*.svh) $(TB_SOURCES)
 
-MP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS) \
+# Built like the top-level testbench, with the test sequences at -O0 (see dv/tb/compile.mk)
+MP_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS) --output-groups 0 \
   --x-assign unique --x-initial unique --timescale 1ps/1ps --top-module tb_mp \
-  -CFLAGS "-O1 -I$(CURDIR)/dv/model" -Mdir $(MP_BUILD)/obj -o tb_mp_sim
+  -CFLAGS "-I$(CURDIR)/dv/model" -MAKEFLAGS "$(TB_COMPILE) $(TB_OPT)" -Mdir $(MP_BUILD)/obj -o tb_mp_sim
 
 .PHONY: mp-build mp-list-check
 
 mp-build: $(MP_BIN)
 
-$(MP_BIN): $(TB_RTL_FILES) $(MP_SOURCES)
+$(MP_BIN): $(TB_RTL_FILES) $(MP_SOURCES) dv/tb/compile.mk
 	@mkdir -p $(MP_BUILD)
 	$(TB_VERILATOR) $(MP_VFLAGS) $(TB_RTL_ARGS) -f dv/mp/tb_mp.f $(CURDIR)/dv/model/blsu_ref.c \
 	  $(CURDIR)/dv/model/blsu_rvwmo.c
