@@ -638,6 +638,48 @@ the retry's result is seen then. In shared mode the pick can wait behind older
 loads of the other thread and the fair share, so only the 32-cycle limit
 applies, and the hold then covers f to f+32.
 
+Kept half of a crossing head load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A head load that crosses from line A to line B waits on one fill at a time. If
+its retry after the fill of A hits on A and waits on B, the hold ends with that
+retry, and a notice of A before the fill of B would make the next retry miss
+on A. The L2 could repeat this with the lines swapped and the load would never
+finish. Pipe 0 therefore keeps the word of the half that has its value, per
+thread:
+
+=================  ==========================================================
+Register           Content
+=================  ==========================================================
+``keep_valid_q``   a half of the thread's head load is kept
+``keep_high_q``    the kept half is the second half
+``keep_index_q``   LQ index of the load
+``keep_rob_id_q``  ROB ID of the load
+``keep_data_q``    the half's source word in byte-lane position
+=================  ==========================================================
+
+* The word is written in P3 when the load is its thread's ROB head, both halves
+  translated, one half is done from the SQ, the CSB or the cache and the other
+  waits.
+* A later pass of the same LQ index and ROB ID takes the kept half as done with
+  the kept word, ahead of its SQ, CSB and cache answers. Pipe 0 replaces its own
+  source word or pipe 1's, and tells pipe 1 over ``kept_high_o`` that its half
+  is kept, so that half makes no miss request.
+* The word goes when the load is written back or killed.
+
+The word cannot go stale. Every older store of the head is committed and was
+resolved when the word was read, so the search of that pass saw every store of
+the thread that the half overlaps. Notices and the other thread's writes leave
+a head's value alone in any case, and the two halves of a load that crosses a
+word may be performed apart.
+
+The compare uses the P3 flops and the kept registers only, so it is ready early
+and adds one select level on each source word ahead of the 16-byte shift. The
+LQ assertion ``a_head_retry_bound`` checks the bound. A retry that reads within
+the hold misses at most once for a crossing head load and never for another
+head load, except in strict mode after a fill of the other thread for a held
+line.
+
 Load pipes
 ~~~~~~~~~~
 
@@ -857,7 +899,8 @@ The load waits as a whole on the one event that was chosen, and both halves run
 again when it is picked. A half that could go on is not kept, so a load whose
 halves wait on two different events waits twice. We chose this over per-half
 wait states because the LQ entry keeps one reason and one tag and every wake-up
-path stays as it is.
+path stays as it is. The thread's head load is the exception (see Kept half of
+a crossing head load).
 
 Both halves read the cache in the same cycles, so a split load is written back
 no later than a single load with the slower of the two outcomes. A split load

@@ -707,11 +707,16 @@ quiet count and hold budget, with the findings F-1 to F-7.
        lands before the fill of B. The next retry misses on A, and the L2 can
        repeat the pattern with the lines swapped.
      - high
-     - Not fixed. Keeping the word of the half that hit in a register per
-       thread for the next pass would fix it, but it changes the load pipes'
-       P3 merge. A longer hold cannot, because the second fill has no bound.
-       The specification gives no bound for such a load.
-     - Known issue ``head-progress-crossing``. No test.
+     - Fixed in the specification and the RTL. Pipe 0 keeps, per thread, the
+       word of the head's half that has its value while the other half waits,
+       and the next pass takes it in place of that half's answers, so only the
+       other half reads. A longer hold could not fix it, because the second
+       fill has no bound. The bound is the first retry after the fill of the
+       second line, with at most one held retry that misses.
+     - ``review_head_crossing`` run 1 (A filled first, then B present at the
+       first pass and removed before the fill of A), whose first round failed
+       on the RTL without the kept word. Assertions ``a_head_retry_bound`` in
+       the LQ and ``a_keep_is_head`` in the load pipe.
    * - D-2
      - The P3 answer that puts the head into its wait is a result of the held
        entry. With the fill in the next cycle, an end rule that counts it

@@ -574,10 +574,18 @@ line. Such a fill moves the line to the other thread's ways without a notice
 retries busy, so the bound holds only for a cache that does not. In shared mode
 older loads of the other thread and the fair share (see Partition modes) can
 delay the retry's pick, and a retry that reads after the hold has ended can be
-made to miss again, so no bound is given in shared mode. A head load that
-crosses a line and misses on both lines waits on one fill at a time, and its
-other line is not held while it waits, so a notice in that wait can make its
-retry miss again. The bound is not given for such a load.
+made to miss again, so no bound is given in shared mode.
+
+A head load that crosses a line keeps the value of a half that has it while the
+other half waits, and its later passes read only the other half. A notice of
+the kept half's line in that wait therefore has no effect on the load. When the
+load misses on both lines it waits on one fill at a time. Its retry after the
+first fill reads that line within the hold and keeps its half, and its retry
+after the fill of the other line writes back. Such a load therefore reaches its
+value at the first retry after the fill of its second line, with the same
+conditions as above (not busy, no TLB miss, read within the hold), and at most
+one retry that reads within the hold misses. In strict mode that retry comes in
+the same cycles as for a load on one line.
 
 For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
 names in c, at every stage of the load (P2, P3, the strict-mode hold stage and

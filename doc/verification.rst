@@ -1719,7 +1719,7 @@ Unit                 Cover points
                      ``c_split_wait_second`` ``c_forward_sq`` ``c_forward_csb``
                      ``c_wait_fwd_data`` ``c_wait_partial`` ``c_wait_no_mshr``
                      ``c_tlb_wake_seen`` ``c_kill_p3`` ``c_kill_hold``
-                     ``c_tlb_wake_in_hold``
+                     ``c_tlb_wake_in_hold`` ``c_keep_wb`` ``c_keep_second_wb``
 ``blsu_sta_pipe``    ``c_tlb_miss_wake_seen`` ``c_misaligned`` ``c_first_half``
                      ``c_second_fault`` ``c_split_resolve`` ``c_back_to_back``
                      ``c_resolve_back_to_back``
@@ -1728,6 +1728,7 @@ Unit                 Cover points
                      ``c_snoop_head_kept`` ``c_snoop_l2`` ``c_snoop_eviction``
                      ``c_snoop_write`` ``c_violation`` ``c_violation_dropped``
                      ``c_violation_several`` ``c_operand_drop`` ``c_head_hold_started``
+                     ``c_head_crossing_second_fill``
 ``blsu_lq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_wait`` ``c_store_wait_end``
                      ``c_kill_marked``
 ``blsu_sq``          ``c_xfer_second_half``

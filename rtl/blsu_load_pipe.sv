@@ -22,6 +22,8 @@ module blsu_load_pipe
     input  logic                            partner_tlb_hit_i,
     output load_half_t                      half_o,
     input  load_half_t                      partner_i,
+    output logic                            kept_high_o,       // P3 second half from the kept word
+    input  logic                            kept_i,            // this pipe's P3 half is kept
     input  logic           [NumThreads-1:0] flush_valid_i,
     input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
     input  sq_vec_t                         sq_release_i,
@@ -288,6 +290,37 @@ module blsu_load_pipe
   assign csb_search_o.word = p3_pa_q[PaW-1:WordOffW];
   assign csb_search_o.mask = p3_mask_q;
 
+  // KEPT HALF OF A CROSSING HEAD LOAD
+  // When one half of the thread's head load has its value and the other waits, pipe 0 keeps
+  // that half's word, so the next pass needs only the other half. Without it a notice of the
+  // first line while the second is being filled would make every pass miss again. Every older
+  // store of a head is committed and was searched, so no later store can change the word.
+  logic                             keep_hit;
+  logic                             keep_first;
+  logic                             keep_second;
+  logic                             p3_kept;
+  logic    [NumThreads-1:0]         keep_valid_d, keep_valid_q;
+  logic    [NumThreads-1:0]         keep_high_d, keep_high_q;  // the second half is kept
+  lq_idx_t [NumThreads-1:0]         keep_index_d, keep_index_q;
+  rob_id_t [NumThreads-1:0]         keep_rob_id_d, keep_rob_id_q;
+  xdata_t  [NumThreads-1:0]         keep_data_d, keep_data_q;
+
+  if (PipeIndex == 0) begin : g_keep
+    assign keep_hit = p3_valid_q && p3_paired_q && keep_valid_q[p3_op_q.thread]
+        && keep_index_q[p3_op_q.thread] == p3_index_q
+        && keep_rob_id_q[p3_op_q.thread] == p3_op_q.rob_id;
+    assign keep_first = keep_hit && !keep_high_q[p3_op_q.thread];
+    assign keep_second = keep_hit && keep_high_q[p3_op_q.thread];
+  end else begin : g_no_keep
+    assign keep_hit = 1'b0;
+    assign keep_first = 1'b0;
+    assign keep_second = 1'b0;
+  end
+
+  // Pipe 1 learns from pipe 0 that its second half is kept
+  assign p3_kept = keep_first || (kept_i && p3_high_q);
+  assign kept_high_o = keep_second;
+
   // P3 DECISION OF THIS HALF
   // A half whose partner missed in the TLB or faulted made no access. It counts as done here
   // and the partner's outcome decides.
@@ -317,6 +350,8 @@ module blsu_load_pipe
       p3_wake_tag  = QueueIdxW'(p3_walk_tag_q);
       p3_wake_seen = p3_wake_seen_q || tlb_wake_i[p3_op_q.thread][p3_walk_tag_q];
     end else if (!p3_pair_hit_q) begin
+      p3_done = 1'b1;
+    end else if (p3_kept) begin
       p3_done = 1'b1;
     end else if (sq_found_i.hit) begin
       // The source's wake of this cycle comes from the SQ's one-hot select rather than through
@@ -360,7 +395,7 @@ module blsu_load_pipe
 
   // The request skips the forwarding result and the flush to keep both off the miss
   // table path. A load that forwards or dies leaves its MSHR to finish, like a flushed one.
-  assign mshr_req_o.valid  = p3_translated && cache_rd_resp_i.status == CacheMiss;
+  assign mshr_req_o.valid  = p3_translated && !p3_kept && cache_rd_resp_i.status == CacheMiss;
   assign mshr_req_o.thread = p3_op_q.thread;
   assign mshr_req_o.line   = p3_pa_q[PaW-1:LineOffW];
   assign mshr_req_o.kind   = MissRead;
@@ -369,7 +404,9 @@ module blsu_load_pipe
   xdata_t source_data;
 
   always_comb begin
-    if (p3_from_sq) begin
+    if (p3_kept) begin
+      source_data = keep_data_q[p3_op_q.thread];
+    end else if (p3_from_sq) begin
       source_data = sq_found_i.data;
     end else if (p3_from_csb) begin
       source_data = csb_found_i.data;
@@ -459,10 +496,12 @@ module blsu_load_pipe
   // P3 ALIGN AND EXTEND
   // The two source words are shifted as one 16-byte value, so the merge is no deeper than
   // the shift of a single word.
+  xdata_t partner_data;
   xdata_t shifted_data;
   xdata_t load_data;
 
-  assign shifted_data = XlenW'({partner_i.data, source_data} >> {p3_op_q.va[WordOffW-1:0], 3'b000});
+  assign partner_data = keep_second ? keep_data_q[p3_op_q.thread] : partner_i.data;
+  assign shifted_data = XlenW'({partner_data, source_data} >> {p3_op_q.va[WordOffW-1:0], 3'b000});
 
   always_comb begin
     case (p3_op_q.size)
@@ -512,6 +551,37 @@ module blsu_load_pipe
   assign result_high_o.forwarded = merge && partner_i.forwarded;
   assign result_high_o.source_rob_id = partner_i.source_rob_id;
 
+  // KEPT WORD UPDATE
+  // A half is kept when the merged load waits on the other half. The word goes when the load
+  // is written back or killed.
+  logic keep_set;
+  logic keep_set_high;
+
+  assign keep_set = p3_live && merge && snoop_exempt(p3_op_q.thread, p3_op_q.rob_id) && !load_done
+      && p3_translated && (p3_done != partner_i.done);
+  assign keep_set_high = partner_i.done;
+
+  always_comb begin
+    keep_valid_d  = keep_valid_q;
+    keep_high_d   = keep_high_q;
+    keep_index_d  = keep_index_q;
+    keep_rob_id_d = keep_rob_id_q;
+    keep_data_d   = keep_data_q;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (PipeIndex == 0 && keep_set && p3_op_q.thread == thread_t'(t)) begin
+        keep_valid_d[t]  = 1'b1;
+        keep_high_d[t]   = keep_set_high;
+        keep_index_d[t]  = p3_index_q;
+        keep_rob_id_d[t] = p3_op_q.rob_id;
+        keep_data_d[t]   = keep_set_high ? partner_data : source_data;
+      end
+      if ((load_wb_valid_o && keep_hit && p3_op_q.thread == thread_t'(t))
+          || (flush_valid_i[t] && rob_killed(keep_rob_id_q[t], flush_rob_id_i[t]))) begin
+        keep_valid_d[t] = 1'b0;
+      end
+    end
+  end
+
   // EVENTS
   // Registered to keep the counters off the P3 decision path, so they count one cycle late
   always_comb begin
@@ -541,6 +611,7 @@ module blsu_load_pipe
       hold_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       p3_snoop_q <= 1'b0;
+      keep_valid_q <= '0;
       events_q <= '0;
     end else begin
       p1_valid_q <= p1_valid_d;
@@ -550,6 +621,7 @@ module blsu_load_pipe
       hold_valid_q <= hold_valid_d;
       p3_valid_q <= p3_valid_d;
       p3_snoop_q <= read_snoop;
+      keep_valid_q <= keep_valid_d;
       events_q <= events_d;
     end
   end
@@ -558,6 +630,10 @@ module blsu_load_pipe
   // Released SQ entries leave the older-store mask in every stage, as they do in the LQ
   always_ff @(posedge clk_i) begin
     flush_rob_id_q <= flush_rob_id_i;
+    keep_high_q <= keep_high_d;
+    keep_index_q <= keep_index_d;
+    keep_rob_id_q <= keep_rob_id_d;
+    keep_data_q <= keep_data_d;
     p1_index_q <= pick_i.index;
     p1_op_q <= read_i;
     p1_op_q.older_stores <= read_i.older_stores & ~sq_release_i;
@@ -695,6 +771,15 @@ module blsu_load_pipe
                                    && p3_cause_q == ExcNone |-> load_wb_o.tval == next_word_va(
                                    p3_op_q.va))
   `BLSU_ASSERT(a_snoop_translated, p3_snoop_q |-> p3_translated)
+
+  // A kept word belongs to its thread's ROB head, which commits only after its writeback
+  for (genvar t = 0; t < NumThreads; t++) begin : g_keep_assert
+    `BLSU_ASSERT(a_keep_is_head,
+                 keep_valid_q[t] && rob_head_valid_i[t] |-> rob_head_i[t] == keep_rob_id_q[t])
+  end
+  `BLSU_ASSERT(a_keep_no_miss_request, p3_kept |-> !mshr_req_o.valid)
+  `BLSU_COVER(c_keep_wb, load_wb_valid_o && keep_hit)
+  `BLSU_COVER(c_keep_second_wb, load_wb_valid_o && keep_second)
 
   `BLSU_COVER(c_snoop_cancel_p2, p3_live && p3_done && p3_snoop_q)
   `BLSU_COVER(c_snoop_cancel_p3, p3_live && p3_done && p3_snoop_now && !p3_snoop_q)

@@ -48,6 +48,9 @@ module blsu_lq
     input  logic                                                  fill_valid_i,
     input  mshr_idx_t                                             fill_mshr_i,
     input  logic           [  NumThreads-1:0]                     mshr_freed_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // read only by the head-load bound assertion
+    input  line_addr_t                                            fill_line_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [  NumThreads-1:0]                     csb_write_done_i,
     input  line_addr_t                                            csb_write_line_i,
     input  logic                                                  inval_valid_i,     // accepted
@@ -998,6 +1001,58 @@ module blsu_lq
     `BLSU_ASSERT(a_head_record_one, !(record_valid_q[t] && record_late_q[t]))
     `BLSU_COVER(c_head_hold_started, head_start[t])
   end
+
+`ifndef SYNTHESIS
+  // A retry that reads within the hold finds the held lines present. A load that crosses a
+  // line keeps the half that has its value, so at most one of its retries misses, on the
+  // other line, and a load that does not cross never misses. In strict mode a fill of the
+  // other thread moves a held line out of the head's ways, and that retry is left out.
+  logic [NumThreads-1:0] retry_miss_d, retry_miss_q;
+  logic [NumThreads-1:0] retry_moved_d, retry_moved_q;
+  logic [NumThreads-1:0] retry_missed_d, retry_missed_q;  // a retry of this head missed before
+  logic [NumThreads-1:0] retry_other_fill;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      retry_miss_d[t] = 1'b0;
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (head_hold_q[t] && head_picked_q[t] && result_i[p].valid
+            && result_i[p].index == head_index_q[t] && result_i[p].outcome == LoadWait) begin
+          retry_miss_d[t] = result_i[p].reason inside {WaitMiss, WaitNoMshr};
+        end
+      end
+
+      retry_other_fill[t] = config_i.strict && fill_valid_i && !mshr_freed_i[t] && (head_start[t]
+          ? record_line_q[t] == fill_line_i || record_split_q[t] && record_high_q[t] == fill_line_i
+          : head_hold_q[t] && (head_line_q[t] == fill_line_i
+          || head_split_q[t] && head_high_q[t] == fill_line_i));
+      retry_moved_d[t] = (retry_moved_q[t] && !head_start[t]) || retry_other_fill[t];
+
+      retry_missed_d[t] = retry_missed_q[t] && !head_gone[t]
+          && !(head_start[t] && record_index_q[t] != head_index_q[t]);
+      if (head_result_q[t] && retry_miss_q[t] && !retry_moved_q[t]) retry_missed_d[t] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_miss_q   <= '0;
+      retry_moved_q  <= '0;
+      retry_missed_q <= '0;
+    end else begin
+      retry_miss_q   <= retry_miss_d;
+      retry_moved_q  <= retry_moved_d;
+      retry_missed_q <= retry_missed_d;
+    end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_retry_assert
+    `BLSU_ASSERT(a_head_retry_bound, head_result_q[t] && retry_miss_q[t] && !retry_moved_q[t]
+                 && !head_gone[t] |-> head_split_q[t] && !retry_missed_q[t])
+    `BLSU_COVER(c_head_crossing_second_fill, head_result_q[t] && !retry_miss_q[t] && head_split_q[t]
+                && retry_missed_q[t])
+  end
+`endif
 
   `BLSU_ASSERT(a_snoop_mark_exempt, (snoop_mark & snoop_exempt) == '0)
   `BLSU_COVER(c_snoop_head_kept, |(snoop_line & entry_done & snoop_exempt))

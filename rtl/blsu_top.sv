@@ -133,6 +133,7 @@ module blsu_top
   lq_idx_t      [LoadPipes-1:0]                         p1_index;
   lq_read_t     [LoadPipes-1:0]                         p1_op;
   load_half_t   [LoadPipes-1:0]                         load_half;
+  logic         [LoadPipes-1:0]                         load_kept_high;
   sq_probe_t    [LoadPipes-1:0]                         sq_probe;
   sq_search_t   [LoadPipes-1:0]                         sq_search;
   sq_found_t    [LoadPipes-1:0]                         sq_found;
@@ -328,6 +329,7 @@ module blsu_top
     .fill_valid_i,
     .fill_mshr_i,
     .mshr_freed_i     (mshr_freed),
+    .fill_line_i      (mshr_filled_line),
     .csb_write_done_i (csb_write_done),
     .csb_write_line_i (csb_write_line),
     .inval_valid_i    (inval_take),
@@ -410,6 +412,8 @@ module blsu_top
       .partner_tlb_hit_i (tlb_resp_i[Partner].status == TlbHit),
       .half_o          (load_half[pipe]),
       .partner_i       (load_half[Partner]),
+      .kept_high_o     (load_kept_high[pipe]),
+      .kept_i          (load_kept_high[Partner]),
       .flush_valid_i,
       .flush_rob_id_i,
       .sq_release_i    (sq_release),

@@ -220,62 +220,80 @@ endfunction
 // A crossing head load of thread 0 misses on lines A and B. The L2 fills the two
 // lines apart and removes the one present while the other is outstanding, with its
 // notice 6 cycles after the fill. The load must be written back at most 4 cycles
-// after the fill done that gives it its second line.
+// after the fill done that gives it its second line. In the second round B is
+// present at the first pass and removed by a notice before the fill of A, so the
+// second half is the kept one.
 localparam int CrossingGap = 8;  // fill of one line to the release of the other's
 localparam int CrossingRounds = 10;
 
 task automatic test_review_head_crossing();
-  longint unsigned va;
-  longint unsigned pa;
-  longint unsigned line[2];
-  longint filled[2];
-  longint both;
-  int seen;
-  int fills;
-  int first;
-  tb_flight load;
   review_head_setup();
   env.set_split_crossing();
   snoop_start();
-  va = env.normal_pages[0][1] + 5 * LineBytes + LineBytes - 4;
-  pa = env.translate(0, va);
-  line[0] = pa >> LineOffW;
-  line[1] = line[0] + 1;
-  foreach (line[half]) env.l1.set_line(line[half], LineAbsent);
-  env.l1.fill_not_before[line[1]] = ReviewNever;
-  first = program_size(0);
-  env.add(0, env.load(va, SizeDouble));
-  while (!env.core.threads[0].incarnation.exists(first)) @(cycle_done);
-  load = flight_of(0, first);
+  for (int order = 0; order < 2; order++) begin
+    longint unsigned va;
+    longint unsigned pa;
+    longint unsigned line[2];
+    longint filled[2];
+    longint both;
+    int seen;
+    int fills;
+    int first;
+    int notices;
+    tb_flight load;
+    va = env.normal_pages[0][1] + longint'(5 + 4 * order) * LineBytes + LineBytes - 4;
+    pa = env.translate(0, va);
+    line[0] = pa >> LineOffW;
+    line[1] = line[0] + 1;
+    foreach (line[half]) env.l1.set_line(line[half], LineAbsent);
+    filled = '{-1, -1};
+    notices = env.l1.invalidations;
+    if (order == 0) begin
+      env.l1.fill_not_before[line[1]] = ReviewNever;
+    end else begin
+      env.l1.set_line(line[1], LineReadable);
+      env.l1.fill_not_before[line[0]] = cycle + 30;
+      review_notice(line[1], cycle + 15, 0, 0);
+      filled[1] = cycle;
+    end
+    first = program_size(0);
+    env.add(0, env.load(va, SizeDouble));
+    while (!env.core.threads[0].incarnation.exists(first)) @(cycle_done);
+    load = flight_of(0, first);
 
-  filled = '{-1, -1};
-  both = -1;
-  seen = env.l1.fill_log.size();
-  fills = 0;
-  while (load.done_cycle < 0) begin
-    @(cycle_done);
-    for (; seen < env.l1.fill_log.size(); seen++) begin
-      tb_miss_log_t fill;
-      fill = env.l1.fill_log[seen];
-      for (int half = 0; half < 2; half++) begin
-        if (fill.line != line[half]) continue;
-        filled[half] = fill.cycle;
-        fills++;
-        env.l1.fill_not_before[line[half]] = ReviewNever;
-        env.l1.fill_not_before[line[1 - half]] = fill.cycle + CrossingGap;
-        review_notice(line[half], fill.cycle + 6, 0, 0);
-        if (both < 0 && filled[1 - half] >= 0) both = fill.cycle;
+    both = -1;
+    seen = env.l1.fill_log.size();
+    fills = 0;
+    while (load.done_cycle < 0) begin
+      @(cycle_done);
+      for (; seen < env.l1.fill_log.size(); seen++) begin
+        tb_miss_log_t fill;
+        fill = env.l1.fill_log[seen];
+        for (int half = 0; half < 2; half++) begin
+          if (fill.line != line[half]) continue;
+          filled[half] = fill.cycle;
+          fills++;
+          env.l1.fill_not_before[line[half]] = ReviewNever;
+          env.l1.fill_not_before[line[1 - half]] = fill.cycle + CrossingGap;
+          review_notice(line[half], fill.cycle + 6, 0, 0);
+          if (both < 0 && filled[1 - half] >= 0) both = fill.cycle;
+        end
       end
+      if (both >= 0 && cycle > both + 4) begin
+        fail($sformatf("%0s not written back 4 cycles after the fill done in cycle %0d that gave it its second line (%0d fills, %0d misses)",
+                       load.text(), both, fills, review_misses(line[0], 0) + review_misses(line[1], 0)));
+      end
+      if (fills > CrossingRounds) fail($sformatf("%0s not written back after %0d fills", load.text(), fills));
     end
-    if (both >= 0 && cycle > both + 4) begin
-      fail($sformatf("%0s not written back 4 cycles after the fill done in cycle %0d that gave it its second line (%0d fills, %0d misses)",
-                     load.text(), both, fills, review_misses(line[0], 0) + review_misses(line[1], 0)));
+    if (order == 1 && (fills != 1 || env.l1.invalidations == notices)) begin
+      fail($sformatf("round 1: %0d fills, %0d notices taken, where one fill of A after the notice of B was the case",
+                     fills, env.l1.invalidations - notices));
     end
-    if (fills > CrossingRounds) fail($sformatf("%0s not written back after %0d fills", load.text(), fills));
+    note($sformatf("%0s written back in cycle %0d, lines filled in %0d and %0d, %0d fills", load.text(),
+                   load.done_cycle, filled[0], filled[1], fills));
+    foreach (line[half]) env.l1.fill_not_before.delete(line[half]);
+    wait_thread_idle(0, 300, $sformatf("crossing round %0d", order));
   end
-  note($sformatf("%0s written back in cycle %0d, lines filled in %0d and %0d, %0d fills", load.text(), load.done_cycle,
-                 filled[0], filled[1], fills));
-  foreach (line[half]) env.l1.fill_not_before.delete(line[half]);
   snoop_finish(1);
 endtask
 

@@ -62,7 +62,10 @@ module tb_blsu_lq;
   logic           [  NumThreads-1:0][      LqCountW-1:0] rq_count;
   events_t        [  NumThreads-1:0]                     events;
 
+  line_addr_t                                            fill_line;  // strict mode only
+
   assign mshr_freed = {NumThreads{fill_valid}};
+  assign fill_line  = '0;
 
   blsu_lq dut (
       .clk_i           (clk),
@@ -105,6 +108,7 @@ module tb_blsu_lq;
       .fill_valid_i    (fill_valid),
       .fill_mshr_i     (fill_mshr),
       .mshr_freed_i    (mshr_freed),
+      .fill_line_i     (fill_line),
       .csb_write_done_i(csb_write_done),
       .csb_write_line_i(csb_write_line),
       .inval_valid_i   (inval_valid),
@@ -2377,6 +2381,11 @@ module tb_blsu_lq;
               tag = int'(below(64));
             end
           endcase
+          // A held line stays in the cache, so the retry of a held head load never misses
+          if (reason inside {WaitMiss, WaitNoMshr} && dut.head_hold_q[th] && dut.head_picked_q[th]
+              && int'(dut.head_index_q[th]) == i) begin
+            reason = WaitBusy;
+          end
           put_result(p, i, LoadWait, reason, tag, reason == WaitTlb && chance(15));
           if (chance(25)) begin
             case (reason)

@@ -58,7 +58,8 @@ independent of the other's.
   writes cancel loads in flight on the line and replay written-back
   uncommitted loads through the ROB, with the ROB head exempt. A head load
   that waits on a fill holds notices of its line from the fill until its
-  retry, for at most 32 cycles. The RVWMO
+  retry, for at most 32 cycles, and a crossing head load keeps the half that
+  has its value while the other half waits. The RVWMO
   checker of the reference model judges every single-LSU and two-LSU run.
 - Load pipes with a four-cycle load-to-use on a hit and on a full forward
   (five in strict mode), also for a load whose PC hits the SSIT when its
@@ -109,11 +110,9 @@ its runs, so a listed run does not fail `make test`. In short:
   threads' ways so that the atomic never writes (review rows E-1 and E-2, runs
   `review_amo_streams` and `review_lock_release`). This is a hang and blocks a
   release.
-- Head-load progress is bounded only in strict mode and only for a load on
-  one line that the other thread does not fill, with a cache that does not
-  answer its retries busy without end. A crossing head load
-  (`review_head_crossing`) and the shared-mode bound are not built (D-1, D-3
-  to D-5).
+- Head-load progress is bounded only in strict mode and only for a load whose
+  lines the other thread does not fill, with a cache that does not answer its
+  retries busy without end. The shared-mode bound is not built (D-3 to D-5).
 - Fair share: a memset store stream or a strided miss stream beside a
   one-bank partner with a cache that makes fill-cycle reads busy keeps the
   partner at about 0.875 by the rules (F-2), a re-miss with two lines in
