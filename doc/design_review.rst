@@ -871,8 +871,15 @@ quiet count and hold budget, with the findings F-1 to F-7.
        address and forwarding source but not its wake bits, so the entry
        waits for data that has already arrived until Y leaves the SQ.
      - low
-     - Not fixed. Pipe 1's two wake bits join what it hands to pipe 0.
-     - Known issue ``split-data-wake``. No test.
+     - No change needed. The handover already carries pipe 1's wake as seen
+       (``wake_seen`` of the half, set from the SQ's data arrival and free of
+       the source), and pipe 0 takes it with that half's reason and tag, so
+       the entry is ready at once. The interface now gives the timing.
+     - ``split_data_wake`` (the data delay swept so that the source's data
+       is written in the second half's P3, with commit held so that the store
+       never leaves the SQ). The load must be written back 4 cycles after
+       the arrival, and is. The run was not made on a copy without the
+       handover of the wake.
    * - F-1
      - Thread 1 is idle and thread 0 streams loads to new lines. The quiet
        count, loaded on each of thread 0's fills, keeps it to one pick in 16

@@ -774,6 +774,10 @@ outcome.
        at once because the line is present, and the load is read again.
    * - Fill done in cycle f for the MSHR a load joins in P3 in f
      - The load is ready again at once.
+   * - Store data written in cycle d for the forwarding source of a load in
+       P3 in d, or of either half of a split load
+     - The load is ready again at once. Picked at once, it is written back in
+       d+4 (shared mode).
    * - Cache read and cache write on one line
      - The read returns the data from before the write. The writing CSB entry is
        still visible to the load's forwarding search.

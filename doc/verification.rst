@@ -1143,6 +1143,11 @@ split_violation_page   A doubleword store across a page, its base late, and a yo
                        against the physical bytes of both halves. One request in the cycle
                        after the store's S3 for the first two kinds, none for the third, and
                        the violation counter
+split_data_wake        With commit held, a split load whose second half is covered by an
+                       older doubleword store with late data, the data delay swept over 2 to
+                       8 cycles, 14 rounds. In the rounds where the data is written in the
+                       second half's P3 the load must be written back 4 cycles later, and at
+                       least one round must reach that case
 fault_aligned          Aligned page and access faults of every size, loads and stores, on
                        both threads, each followed by a store and loads misaligned inside one
                        word, which execute normally. Cause and value of each exception, the

@@ -870,6 +870,67 @@ task automatic test_split_latency();
   pass();
 endtask
 
+// STORE DATA IN THE SECOND HALF'S P3
+// A split load's second half is covered by an older store whose data comes late,
+// with the data delay swept so that in some rounds the data is written in the
+// cycle of the load's P3. The wake is then already seen, so the load is ready at
+// once and written back 4 cycles after the arrival. Commit is held, so a load
+// that waits for the store to leave the SQ is never written back.
+task automatic test_split_data_wake();
+  int reached;
+  split_setup();
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  map_split_pages(0, '{PageOk});
+  map_split_pages(1, '{PageOk});
+  env.warm_everything();
+  split_start(0);
+
+  reached = 0;
+  for (int round = 0; round < 14; round++) begin
+    longint unsigned low;
+    longint arrive;
+    int store;
+    int load;
+    int waited;
+    tb_flight flight;
+    low = split_page(0, 0) + longint'((round * 3 + 1) * LineBytes + rng.range(0, Banks - 2) * WordBytes);
+    env.core.threads[0].commit_enable = 0;
+    store = add_at(0, with_operands(env.store(low + WordBytes, SizeDouble, rng.next()), OperandWithDispatch,
+                                    2 + round / 2));
+    load = add_at(0, with_operands(env.load(low + 4 + longint'(round % 2) * 2, SizeDouble), 2, 0));
+    while (!env.core.threads[0].incarnation.exists(load)) @(cycle_done);
+    flight = flight_of(0, load);
+    arrive = -1;
+    waited = 0;
+    while (flight.done_cycle < 0) begin
+      if (u_dut.g_load_pipe[1].u_load_pipe.p3_valid_q && u_dut.g_load_pipe[1].u_load_pipe.p3_high_q
+          && u_dut.sq_found[1].hit && !u_dut.sq_found[1].data_valid && u_dut.sq_found[1].data_arrive) begin
+        arrive = cycle;
+      end
+      @(cycle_done);
+      if (++waited > 100) begin
+        fail($sformatf("round %0d: %0s not written back with commit held (store data arrived in its P3 in cycle %0d)",
+                       round, flight.text(), arrive));
+        break;
+      end
+    end
+    if (arrive >= 0) begin
+      reached++;
+      if (flight.done_cycle > arrive + 4) begin
+        fail($sformatf("round %0d: %0s written back in cycle %0d, the store data arrived in its second half's P3 in cycle %0d",
+                       round, flight.text(), flight.done_cycle, arrive));
+      end
+    end
+    env.core.threads[0].commit_enable = 1;
+    wait_thread_idle(0, 300, $sformatf("data wake round %0d", round));
+  end
+  note($sformatf("store data arrived in the second half's P3 in %0d of 14 rounds", reached));
+  if (reached == 0) fail("the store data never arrived in the second half's P3, so the case was not reached");
+  finish_checks();
+  pass();
+endtask
+
 // REPLAYS ON THE SECOND HALF
 // A split load executes ahead of an older store to the first word of its
 // second half's line, and is then named by that store's violation request.
@@ -1084,6 +1145,7 @@ task automatic run_split_test(string name, output bit found);
     "split_latency": test_split_latency();
     "split_replay": test_split_replay();
     "split_violation_page": test_split_violation_page();
+    "split_data_wake": test_split_data_wake();
     "fault_aligned": test_fault_aligned();
     default: found = 0;
   endcase

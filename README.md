@@ -118,8 +118,6 @@ its runs, so a listed run does not fail `make test`. In short:
   partner at about 0.875 by the rules (F-2), a re-miss with two lines in
   flight counts twice (F-5), and a 17-cycle atomic loop can lock onto the
   owed pick (F-6). Two fixes have no run that reaches their case (F-1, F-3).
-- A split load whose second half waits on store data that arrives in its P3
-  waits until the store leaves the SQ (G-1).
 - The atomics unit and the CSB head each keep their own ownership sequence.
 - Timing is not met on the last timed RTL and the present RTL has not been
   timed at full size (see Timing).
