@@ -634,7 +634,11 @@ the path from ``fill_valid_i`` and ``inval_i`` to ``inval_ready_o``.
 In strict mode the fill done comes in the thread's own slot f, the load is
 picked in f+1, reads in f+4 and reaches P3 in f+5, so the hold covers f to f+6.
 The count is 6 in f+6, and the assertion ``a_head_retry_in_time`` checks that
-the retry's result is seen then. In shared mode the pick can wait behind older
+the retry's result is seen then. A fill of the other thread for the same line
+in f+1 or f+3 moves the line out of the head's ways, and the retry misses and
+waits for another fill. The hold does not reach the other thread's miss
+requests, because in strict mode one thread's loads must not delay the other
+thread. In shared mode the pick can wait behind older
 loads of the other thread and the fair share, so only the 32-cycle limit
 applies, and the hold then covers f to f+32.
 

@@ -744,11 +744,18 @@ quiet count and hold budget, with the findings F-1 to F-7.
        head's fill. The line moves to the other thread's ways without a
        notice, and the head's retry misses in its own ways.
      - medium
-     - Fixed in the specification by narrowing. The strict-mode bound holds
-       only when the other thread does not fill the same line, which is the
-       coupling through shared lines that the partition rules already allow.
-       The CSB's ownership hold has the same limit.
-     - Known issue ``head-progress-strict-shared-line``. No test.
+     - Fixed in the specification by narrowing. The coupling is the one that
+       strict mode leaves between threads that share a line, and holding the
+       other thread's miss requests for the line would let this thread's loads
+       delay the other thread. The strict-mode bound counts from the head's
+       last fill that no fill of the other thread for the line follows before
+       the retry's read, and each such fill answers a miss of the other thread
+       on the line. The CSB's ownership hold has the same limit.
+     - ``review_head_shared_line`` run 1 (both threads' head loads miss on one
+       line and the L2 fills them in consecutive cycles, so one head's retry
+       misses). Each head must write back 5 cycles after its last fill and
+       miss at most twice. The LQ assertion ``a_head_retry_bound`` leaves out
+       a retry after such a fill.
    * - D-5
      - A fill in the read cycle of every retry makes it busy, so the head
        never reads and the hold restarts with each busy answer.

@@ -568,10 +568,25 @@ fill done. A retry answered busy writes back 6 cycles after the busy answer
 in strict mode. A head load that misses therefore reaches its value at its
 first retry that is not answered busy and does not miss in the TLB, provided
 that the retry reads within the hold. In strict mode it always does, whatever
-the other thread does, as long as the other thread does not fill the same
-line. Such a fill moves the line to the other thread's ways without a notice
-(see Partition modes), and the retry misses. The cache may answer any number of
-retries busy, so the bound holds only for a cache that does not. In shared mode
+the other thread does.
+
+In strict mode the retry can still miss when the other thread also loads or
+stores the line. A fill of the other thread for the line between the fill done
+f and the retry's read in f+4 (in f+1 or f+3, the other thread's slots) moves
+the line to the other thread's ways without a notice (see Partition modes).
+This is the coupling of threads that share a line in strict mode, which the
+partition leaves in place. The block could avoid it only by holding back the
+other thread's miss requests for the line, and that would make the other
+thread's timing depend on this thread's traffic. The strict-mode bound is
+therefore counted from the head load's last fill. The head load writes back 5
+cycles after the first fill done of its own thread for its line that no fill of
+the other thread for that line follows before f+4. For a crossing load this is
+the fill of the line it waits on last. Each fill of the other thread answers a
+miss of the other thread on the line, so the head load is delayed only while the
+other thread misses on the line too, and each such fill costs it one more pass.
+
+The cache may answer any number of retries busy, so the bound holds only for a
+cache that does not. In shared mode
 older loads of the other thread and the fair share (see Partition modes) can
 delay the retry's pick, and a retry that reads after the hold has ended can be
 made to miss again, so no bound is given in shared mode.

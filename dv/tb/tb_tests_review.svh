@@ -494,6 +494,113 @@ task automatic test_review_head_owed();
   pass();
 endtask
 
+// D-4
+// Strict mode. Both threads' head loads miss on line X, which sits in a page of
+// thread 0 shared with thread 1, and the L2 releases both fills together, so one
+// thread's fill is followed by the other's in the next cycle. The second fill moves
+// X out of the first thread's ways before its retry reads, which then misses. The
+// specification's bound for that thread starts again from its next own fill of X,
+// after which the other thread no longer fills X, so each head load must be
+// written back 5 cycles after its last fill of X, with no fill of the other thread
+// in between, and miss on X at most twice.
+function automatic int review_thread_misses(longint unsigned line, int thread, longint after);
+  int count;
+  count = 0;
+  foreach (env.l1.miss_log[index]) begin
+    if (env.l1.miss_log[index].line == line && int'(env.l1.miss_log[index].thread) == thread &&
+        env.l1.miss_log[index].cycle >= after) count++;
+  end
+  return count;
+endfunction
+
+localparam int SharedLineRounds = 8;
+
+task automatic test_review_head_shared_line();
+  int reached;
+  longint unsigned vas[SharedLineRounds][NumThreads];
+  review_head_setup();
+  for (int round = 0; round < SharedLineRounds; round++) begin
+    vas[round][0] = env.normal_pages[0][1] + longint'(round * 3 + 2) * LineBytes +
+        longint'(rng.range(0, Banks - 1)) * WordBytes;
+    vas[round][1] = share_with_other(vas[round][0] & ~longint'(LineBytes - 1)) +
+        longint'(rng.range(0, Banks - 1)) * WordBytes;
+  end
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  snoop_start();
+  set_mode(1);
+  reached = 0;
+  for (int round = 0; round < SharedLineRounds; round++) begin
+    longint unsigned va[NumThreads];
+    longint unsigned line;
+    longint start;
+    int first[NumThreads];
+    int waited;
+    tb_flight load[NumThreads];
+    va = vas[round];
+    line = line_pa(0, va[0]);
+    env.l1.set_line(line, LineAbsent);
+    env.l1.fill_not_before[line] = ReviewNever;
+    start = cycle;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      first[thread] = program_size(thread);
+      env.add(thread, env.load(va[thread], SizeDouble));
+    end
+    waited = 0;
+    while (review_thread_misses(line, 0, start) == 0 || review_thread_misses(line, 1, start) == 0) begin
+      @(cycle_done);
+      if (++waited > 200) fail($sformatf("round %0d: the two threads' misses on line %h were not both presented",
+                                         round, line << LineOffW));
+    end
+    env.l1.fill_not_before[line] = cycle + 2 + round % 2;
+    for (int thread = 0; thread < NumThreads; thread++) load[thread] = flight_of(thread, first[thread]);
+
+    waited = 0;
+    while (load[0].done_cycle < 0 || load[1].done_cycle < 0) begin
+      @(cycle_done);
+      if (++waited > 300) fail($sformatf("round %0d: the head loads on line %h were not written back", round,
+                                         line << LineOffW));
+    end
+
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      longint own;
+      longint other;
+      int misses;
+      own = -1;
+      other = -1;
+      foreach (env.l1.fill_log[index]) begin
+        if (env.l1.fill_log[index].line != line || env.l1.fill_log[index].cycle < start ||
+            env.l1.fill_log[index].cycle > load[thread].done_cycle) continue;
+        if (int'(env.l1.fill_log[index].thread) == thread) own = env.l1.fill_log[index].cycle;
+        else other = env.l1.fill_log[index].cycle;
+      end
+      misses = review_thread_misses(line, thread, start);
+      if (misses > 1) reached++;
+      if (own < 0) begin
+        fail($sformatf("round %0d: %0s written back with no fill of its own thread", round, load[thread].text()));
+      end else if (load[thread].done_cycle > own + 5) begin
+        fail($sformatf("round %0d: %0s written back in cycle %0d, its last fill done was in cycle %0d",
+                       round, load[thread].text(), load[thread].done_cycle, own));
+      end
+      if (other > own) begin
+        fail($sformatf("round %0d: %0s written back after a fill of the other thread in cycle %0d, past its own in %0d",
+                       round, load[thread].text(), other, own));
+      end
+      if (misses > 2) begin
+        fail($sformatf("round %0d: %0s missed on line %h %0d times", round, load[thread].text(), line << LineOffW,
+                       misses));
+      end
+      note($sformatf("round %0d: %0s, %0d misses, last own fill %0d, writeback %0d", round, load[thread].text(),
+                     misses, own, load[thread].done_cycle));
+    end
+    env.l1.fill_not_before.delete(line);
+    for (int thread = 0; thread < NumThreads; thread++) wait_thread_idle(thread, 300, $sformatf("round %0d", round));
+  end
+  note($sformatf("a head load missed again after the other thread's fill in %0d of %0d rounds", reached,
+                 SharedLineRounds));
+  if (reached == 0) fail("no head load missed again after the other thread's fill, so the case was not reached");
+  snoop_finish(1);
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
@@ -502,6 +609,7 @@ task automatic run_review_test(string name, output bit found);
     "review_head_crossing": test_review_head_crossing();
     "review_head_join": test_review_head_join();
     "review_head_owed": test_review_head_owed();
+    "review_head_shared_line": test_review_head_shared_line();
     default: found = 0;
   endcase
 endtask

@@ -110,9 +110,10 @@ its runs, so a listed run does not fail `make test`. In short:
   threads' ways so that the atomic never writes (review rows E-1 and E-2, runs
   `review_amo_streams` and `review_lock_release`). This is a hang and blocks a
   release.
-- Head-load progress is bounded only in strict mode and only for a load whose
-  lines the other thread does not fill, with a cache that does not answer its
-  retries busy without end. The shared-mode bound is not built (D-3 to D-5).
+- Head-load progress is bounded only in strict mode, from the head's last fill
+  that the other thread does not follow with a fill of the same line, and
+  only with a cache that does not answer its retries busy without end. The
+  shared-mode bound is not built (D-3, D-5).
 - Fair share: a memset store stream or a strided miss stream beside a
   one-bank partner with a cache that makes fill-cycle reads busy keeps the
   partner at about 0.875 by the rules (F-2), a re-miss with two lines in
