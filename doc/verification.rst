@@ -1206,6 +1206,20 @@ seeds 1 and 2 (5,632,951 and 5,657,600 checks). ``make lint`` and ``make elab``
 are clean. The CSB's formal harness leaves the new flag free and has not been
 run.
 
+Two builds with the kept word of a crossing head load (the second with
+``review_head_shared_line`` added, the RTL the same) ran the head-load runs
+(``review_head_crossing``, ``review_head_join``, ``review_head_owed`` 1 and 2,
+``review_head_shared_line``, ``snoop_head_fill``, ``snoop_head_join``,
+``snoop_head_cycle``), every split run with ``split_data_wake``, the random
+lines 1 to 18, ``snoop_random``, ``strict_random`` and five other strict-mode
+runs, 27 runs on the first build and 35 on the second. All passed.
+``review_head_crossing`` wrote back 4 cycles after the fill of the second line
+in both rounds, ``split_data_wake`` had the data written in the second half's P3
+in 2 of its 14 rounds, and in ``review_head_shared_line`` one of the two head
+loads missed again after the other thread's fill in each of the 8 rounds. The
+LQ unit testbench passes with seed 1 (3,504,719 checks). The full list and the
+coverage build were not run on this RTL.
+
 Measurements
 ------------
 

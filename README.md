@@ -328,6 +328,16 @@ In the load pipe the path from the SQ's answer to the LQ result port takes
 the result port into the entries' ready flops took 990 ps, both measured with
 OpenSTA on the unit netlists.
 
+The kept word of a crossing head load adds 160 flops to pipe 0's load pipe.
+`make synth-unit UNIT=blsu_load_pipe` then gives 953.0 ps worst slack (TNS 0),
+863 flops and 855.6 um2, against 1,052.0 ps, 703 flops and 677.0 um2 before.
+The worst path runs from the SQ's answer through the source select and the
+16-byte shift to `load_wb_o`. The path from the SQ's hit to the LQ result port
+now takes 412.5 ps, against 371.7 ps on the netlist before, so the path into
+the LQ's ready flops is about 41 ps longer. The LQ was not synthesized again,
+because its part of the change (the bound assertion and its flops) is outside
+synthesis and adds only an input port that the assertion reads.
+
 ## Place and route
 
 `make pnr` lays the block out unit by unit with the OpenROAD flow scripts for
