@@ -885,8 +885,9 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - ``split_data_wake`` (the data delay swept so that the source's data
        is written in the second half's P3, with commit held so that the store
        never leaves the SQ). The load must be written back 4 cycles after
-       the arrival, and is. The run was not made on a copy without the
-       handover of the wake.
+       the arrival, and is. On a copy of the RTL whose merge drops pipe 1's
+       wake, the run fails at the first round that reaches the case, with
+       the load never written back.
    * - F-1
      - Thread 1 is idle and thread 0 streams loads to new lines. The quiet
        count, loaded on each of thread 0's fills, keeps it to one pick in 16

@@ -598,9 +598,10 @@ load misses on both lines it waits on one fill at a time. Its retry after the
 first fill reads that line within the hold and keeps its half, and its retry
 after the fill of the other line writes back. Such a load therefore reaches its
 value at the first retry after the fill of its second line, with the same
-conditions as above (not busy, no TLB miss, read within the hold), and at most
-one retry that reads within the hold misses. In strict mode that retry comes in
-the same cycles as for a load on one line.
+conditions as above (not busy, no TLB miss, read within the hold). Apart from
+the other thread's fills in strict mode, at most one retry that reads within the
+hold misses. In strict mode that retry comes in the same cycles as for a load
+on one line.
 
 For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
 names in c, at every stage of the load (P2, P3, the strict-mode hold stage and

@@ -1217,8 +1217,10 @@ runs, 27 runs on the first build and 35 on the second. All passed.
 in both rounds, ``split_data_wake`` had the data written in the second half's P3
 in 2 of its 14 rounds, and in ``review_head_shared_line`` one of the two head
 loads missed again after the other thread's fill in each of the 8 rounds. The
-LQ unit testbench passes with seed 1 (3,504,719 checks). The full list and the
-coverage build were not run on this RTL.
+LQ unit testbench passes with seed 1 (3,504,719 checks). On a copy of the RTL
+whose split merge drops the second half's wake, ``split_data_wake`` fails at
+the first round with the data written in the second half's P3. The full list
+and the coverage build were not run on this RTL.
 
 Measurements
 ------------
