@@ -319,7 +319,7 @@ LQ run of the present RTL had not finished when these notes were written.
 | `blsu_load_pipe` | 1,015.8 ps | 1,052.0 ps | 701 | 703 |
 | `blsu_storeset` | 823.7 ps | 868.1 ps | 4,233 | 4,123 |
 | `blsu_sq` | not finished | not finished | | |
-| `blsu_lq` | -42.8 ps (TNS -551.5 ps) | not finished | | |
+| `blsu_lq` | -42.8 ps (TNS -551.5 ps) | -119.7 ps (TNS -951.3 ps) | | 19,534 |
 
 A unit alone sees every port at 20 percent of the cycle, so these figures do
 not show the cross-unit path from the load pipe through the SQ into the LQ.
@@ -334,9 +334,12 @@ The kept word of a crossing head load adds 160 flops to pipe 0's load pipe.
 The worst path runs from the SQ's answer through the source select and the
 16-byte shift to `load_wb_o`. The path from the SQ's hit to the LQ result port
 now takes 412.5 ps, against 371.7 ps on the netlist before, so the path into
-the LQ's ready flops is about 41 ps longer. The LQ was not synthesized again,
-because its part of the change (the bound assertion and its flops) is outside
-synthesis and adds only an input port that the assertion reads.
+the LQ's ready flops is about 41 ps longer. The LQ's part of the change (the
+bound assertion and its flops) is outside synthesis and adds only an input port
+that the assertion reads. `make synth-unit UNIT=blsu_lq` on this RTL gives
+-119.7 ps (TNS -951.3 ps) and 36,550 um2, with its worst path from
+`commit_tag_i` through the replay select to `replay_o`, the path of the figure
+before.
 
 ## Place and route
 
