@@ -708,11 +708,16 @@ quiet count and hold budget, with the findings F-1 to F-7.
        lands before the fill of B. The next retry misses on A, and the L2 can
        repeat the pattern with the lines swapped.
      - high
-     - Not fixed. Keeping the word of the half that hit in a register per
-       thread for the next pass would fix it, but it changes the load pipes'
-       P3 merge. A longer hold cannot, because the second fill has no bound.
-       The specification gives no bound for such a load.
-     - Known issue ``head-progress-crossing``. No test.
+     - Fixed in the specification and the RTL. Pipe 0 keeps, per thread, the
+       word of the head's half that has its value while the other half waits,
+       and the next pass takes it in place of that half's answers, so only the
+       other half reads. A longer hold could not fix it, because the second
+       fill has no bound. The bound is the first retry after the fill of the
+       second line, with at most one held retry that misses.
+     - ``review_head_crossing`` run 1 (A filled first, then B present at the
+       first pass and removed before the fill of A), whose first round failed
+       on the RTL without the kept word. Assertions ``a_head_retry_bound`` in
+       the LQ and ``a_keep_is_head`` in the load pipe.
    * - D-2
      - The P3 answer that puts the head into its wait is a result of the held
        entry. With the fill in the next cycle, an end rule that counts it
@@ -740,11 +745,18 @@ quiet count and hold budget, with the findings F-1 to F-7.
        head's fill. The line moves to the other thread's ways without a
        notice, and the head's retry misses in its own ways.
      - medium
-     - Fixed in the specification by narrowing. The strict-mode bound holds
-       only when the other thread does not fill the same line, which is the
-       coupling through shared lines that the partition rules already allow.
-       The CSB's ownership hold has the same limit.
-     - Known issue ``head-progress-strict-shared-line``. No test.
+     - Fixed in the specification by narrowing. The coupling is the one that
+       strict mode leaves between threads that share a line, and holding the
+       other thread's miss requests for the line would let this thread's loads
+       delay the other thread. The strict-mode bound counts from the head's
+       last fill that no fill of the other thread for the line follows before
+       the retry's read, and each such fill answers a miss of the other thread
+       on the line. The CSB's ownership hold has the same limit.
+     - ``review_head_shared_line`` run 1 (both threads' head loads miss on one
+       line and the L2 fills them in consecutive cycles, so one head's retry
+       misses). Each head must write back 5 cycles after its last fill and
+       miss at most twice. The LQ assertion ``a_head_retry_bound`` leaves out
+       a retry after such a fill.
    * - D-5
      - A fill in the read cycle of every retry makes it busy, so the head
        never reads and the hold restarts with each busy answer.
@@ -876,8 +888,16 @@ quiet count and hold budget, with the findings F-1 to F-7.
        address and forwarding source but not its wake bits, so the entry
        waits for data that has already arrived until Y leaves the SQ.
      - low
-     - Not fixed. Pipe 1's two wake bits join what it hands to pipe 0.
-     - Known issue ``split-data-wake``. No test.
+     - No change needed. The handover already carries pipe 1's wake as seen
+       (``wake_seen`` of the half, set from the SQ's data arrival and free of
+       the source), and pipe 0 takes it with that half's reason and tag, so
+       the entry is ready at once. The interface now gives the timing.
+     - ``split_data_wake`` (the data delay swept so that the source's data
+       is written in the second half's P3, with commit held so that the store
+       never leaves the SQ). The load must be written back 4 cycles after
+       the arrival, and is. On a copy of the RTL whose merge drops pipe 1's
+       wake, the run fails at the first round that reaches the case, with
+       the load never written back.
    * - F-1
      - Thread 1 is idle and thread 0 streams loads to new lines. The quiet
        count, loaded on each of thread 0's fills, keeps it to one pick in 16

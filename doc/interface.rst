@@ -570,16 +570,40 @@ fill done. A retry answered busy writes back 6 cycles after the busy answer
 in strict mode. A head load that misses therefore reaches its value at its
 first retry that is not answered busy and does not miss in the TLB, provided
 that the retry reads within the hold. In strict mode it always does, whatever
-the other thread does, as long as the other thread does not fill the same
-line. Such a fill moves the line to the other thread's ways without a notice
-(see Partition modes), and the retry misses. The cache may answer any number of
-retries busy, so the bound holds only for a cache that does not. In shared mode
+the other thread does.
+
+In strict mode the retry can still miss when the other thread also loads or
+stores the line. A fill of the other thread for the line between the fill done
+f and the retry's read in f+4 (in f+1 or f+3, the other thread's slots) moves
+the line to the other thread's ways without a notice (see Partition modes).
+This is the coupling of threads that share a line in strict mode, which the
+partition leaves in place. The block could avoid it only by holding back the
+other thread's miss requests for the line, and that would make the other
+thread's timing depend on this thread's traffic. The strict-mode bound is
+therefore counted from the head load's last fill. The head load writes back 5
+cycles after the first fill done of its own thread for its line that no fill of
+the other thread for that line follows before f+4. For a crossing load this is
+the fill of the line it waits on last. Each fill of the other thread answers a
+miss of the other thread on the line, so the head load is delayed only while the
+other thread misses on the line too, and each such fill costs it one more pass.
+
+The cache may answer any number of retries busy, so the bound holds only for a
+cache that does not. In shared mode
 older loads of the other thread and the fair share (see Partition modes) can
 delay the retry's pick, and a retry that reads after the hold has ended can be
-made to miss again, so no bound is given in shared mode. A head load that
-crosses a line and misses on both lines waits on one fill at a time, and its
-other line is not held while it waits, so a notice in that wait can make its
-retry miss again. The bound is not given for such a load.
+made to miss again, so no bound is given in shared mode.
+
+A head load that crosses a line keeps the value of a half that has it while the
+other half waits, and its later passes read only the other half. A notice of
+the kept half's line in that wait therefore has no effect on the load. When the
+load misses on both lines it waits on one fill at a time. Its retry after the
+first fill reads that line within the hold and keeps its half, and its retry
+after the fill of the other line writes back. Such a load therefore reaches its
+value at the first retry after the fill of its second line, with the same
+conditions as above (not busy, no TLB miss, read within the hold). Apart from
+the other thread's fills in strict mode, at most one retry that reads within the
+hold misses. In strict mode that retry comes in the same cycles as for a load
+on one line.
 
 For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
 names in c, at every stage of the load (P2, P3, the strict-mode hold stage and
@@ -786,6 +810,10 @@ outcome.
        at once because the line is present, and the load is read again.
    * - Fill done in cycle f for the MSHR a load joins in P3 in f
      - The load is ready again at once.
+   * - Store data written in cycle d for the forwarding source of a load in
+       P3 in d, or of either half of a split load
+     - The load is ready again at once. Picked at once, it is written back in
+       d+4 (shared mode).
    * - Cache read and cache write on one line
      - The read returns the data from before the write. The writing CSB entry is
        still visible to the load's forwarding search.

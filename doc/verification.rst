@@ -1186,6 +1186,11 @@ split_violation_page   A doubleword store across a page, its base late, and a yo
                        against the physical bytes of both halves. One request in the cycle
                        after the store's S3 for the first two kinds, none for the third, and
                        the violation counter
+split_data_wake        With commit held, a split load whose second half is covered by an
+                       older doubleword store with late data, the data delay swept over 2 to
+                       8 cycles, 14 rounds. In the rounds where the data is written in the
+                       second half's P3 the load must be written back 4 cycles later, and at
+                       least one round must reach that case
 fault_aligned          Aligned page and access faults of every size, loads and stores, on
                        both threads, each followed by a store and loads misaligned inside one
                        word, which execute normally. Cause and value of each exception, the
@@ -1243,6 +1248,22 @@ testbench, which now checks the first-half flag of every transfer, passes with
 seeds 1 and 2 (5,632,951 and 5,657,600 checks). ``make lint`` and ``make elab``
 are clean. The CSB's formal harness leaves the new flag free and has not been
 run.
+
+Two builds with the kept word of a crossing head load (the second with
+``review_head_shared_line`` added, the RTL the same) ran the head-load runs
+(``review_head_crossing``, ``review_head_join``, ``review_head_owed`` 1 and 2,
+``review_head_shared_line``, ``snoop_head_fill``, ``snoop_head_join``,
+``snoop_head_cycle``), every split run with ``split_data_wake``, the random
+lines 1 to 18, ``snoop_random``, ``strict_random`` and five other strict-mode
+runs, 27 runs on the first build and 35 on the second. All passed.
+``review_head_crossing`` wrote back 4 cycles after the fill of the second line
+in both rounds, ``split_data_wake`` had the data written in the second half's P3
+in 2 of its 14 rounds, and in ``review_head_shared_line`` one of the two head
+loads missed again after the other thread's fill in each of the 8 rounds. The
+LQ unit testbench passes with seed 1 (3,504,719 checks). On a copy of the RTL
+whose split merge drops the second half's wake, ``split_data_wake`` fails at
+the first round with the data written in the second half's P3. The full list
+and the coverage build were not run on this RTL.
 
 Measurements
 ------------
@@ -1762,7 +1783,7 @@ Unit                 Cover points
                      ``c_split_wait_second`` ``c_forward_sq`` ``c_forward_csb``
                      ``c_wait_fwd_data`` ``c_wait_partial`` ``c_wait_no_mshr``
                      ``c_tlb_wake_seen`` ``c_kill_p3`` ``c_kill_hold``
-                     ``c_tlb_wake_in_hold``
+                     ``c_tlb_wake_in_hold`` ``c_keep_wb`` ``c_keep_second_wb``
 ``blsu_sta_pipe``    ``c_tlb_miss_wake_seen`` ``c_misaligned`` ``c_first_half``
                      ``c_second_fault`` ``c_split_resolve`` ``c_back_to_back``
                      ``c_resolve_back_to_back``
@@ -1771,6 +1792,7 @@ Unit                 Cover points
                      ``c_snoop_head_kept`` ``c_snoop_l2`` ``c_snoop_eviction``
                      ``c_snoop_write`` ``c_violation`` ``c_violation_dropped``
                      ``c_violation_several`` ``c_operand_drop`` ``c_head_hold_started``
+                     ``c_head_crossing_second_fill``
 ``blsu_lq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_wait`` ``c_store_wait_end``
                      ``c_kill_marked``
 ``blsu_sq``          ``c_xfer_second_half``

@@ -58,7 +58,8 @@ independent of the other's.
   writes cancel loads in flight on the line and replay written-back
   uncommitted loads through the ROB, with the ROB head exempt. A head load
   that waits on a fill holds notices of its line from the fill until its
-  retry, for at most 32 cycles. The RVWMO
+  retry, for at most 32 cycles, and a crossing head load keeps the half that
+  has its value while the other half waits. The RVWMO
   checker of the reference model judges every single-LSU and two-LSU run.
 - Load pipes with a four-cycle load-to-use on a hit and on a full forward
   (five in strict mode), also for a load whose PC hits the SSIT when its
@@ -107,18 +108,15 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. The test runner reads
 its runs, so a listed run does not fail `make test`. In short:
 
-- Head-load progress is bounded only in strict mode and only for a load on
-  one line that the other thread does not fill, with a cache that does not
-  answer its retries busy without end. A crossing head load
-  (`review_head_crossing`) and the shared-mode bound are not built (D-1, D-3
-  to D-5).
+- Head-load progress is bounded only in strict mode, from the head's last fill
+  that the other thread does not follow with a fill of the same line, and
+  only with a cache that does not answer its retries busy without end. The
+  shared-mode bound is not built (D-3, D-5).
 - Fair share: a memset store stream or a strided miss stream beside a
   one-bank partner with a cache that makes fill-cycle reads busy keeps the
   partner at about 0.875 by the rules (F-2), a re-miss with two lines in
   flight counts twice (F-5), and a 17-cycle atomic loop can lock onto the
   owed pick (F-6). Two fixes have no run that reaches their case (F-1, F-3).
-- A split load whose second half waits on store data that arrives in its P3
-  waits until the store leaves the SQ (G-1).
 - Timing is not met on the last timed RTL and the present RTL has not been
   timed at full size (see Timing).
 - Place and route has no routed figures yet, paths between units are checked
@@ -319,7 +317,7 @@ LQ run of the present RTL had not finished when these notes were written.
 | `blsu_load_pipe` | 1,015.8 ps | 1,052.0 ps | 701 | 703 |
 | `blsu_storeset` | 823.7 ps | 868.1 ps | 4,233 | 4,123 |
 | `blsu_sq` | not finished | not finished | | |
-| `blsu_lq` | -42.8 ps (TNS -551.5 ps) | not finished | | |
+| `blsu_lq` | -42.8 ps (TNS -551.5 ps) | -119.7 ps (TNS -951.3 ps) | | 19,534 |
 
 A unit alone sees every port at 20 percent of the cycle, so these figures do
 not show the cross-unit path from the load pipe through the SQ into the LQ.
@@ -327,6 +325,19 @@ In the load pipe the path from the SQ's answer to the LQ result port takes
 372 ps now (384 ps before), and in the LQ before these changes the path from
 the result port into the entries' ready flops took 990 ps, both measured with
 OpenSTA on the unit netlists.
+
+The kept word of a crossing head load adds 160 flops to pipe 0's load pipe.
+`make synth-unit UNIT=blsu_load_pipe` then gives 953.0 ps worst slack (TNS 0),
+863 flops and 855.6 um2, against 1,052.0 ps, 703 flops and 677.0 um2 before.
+The worst path runs from the SQ's answer through the source select and the
+16-byte shift to `load_wb_o`. The path from the SQ's hit to the LQ result port
+now takes 412.5 ps, against 371.7 ps on the netlist before, so the path into
+the LQ's ready flops is about 41 ps longer. The LQ's part of the change (the
+bound assertion and its flops) is outside synthesis and adds only an input port
+that the assertion reads. `make synth-unit UNIT=blsu_lq` on this RTL gives
+-119.7 ps (TNS -951.3 ps) and 36,550 um2, with its worst path from
+`commit_tag_i` through the replay select to `replay_o`, the path of the figure
+before.
 
 ## Place and route
 
