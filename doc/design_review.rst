@@ -272,8 +272,9 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - Fixed. An AMO or SC resolves its address on the store-address pipe,
        and its S3 runs the same violation search as a store's. An LR makes
        no search.
-     - No directed case yet. ``random`` 14 and 15 mix atomics with loads of
-       their words.
+     - ``a6_amo_late_base`` run 1 (amoadd, amoswap and SC each named in the
+       cycle after their S3, 12 requests, none behind an LR). ``random`` 14
+       and 15 mix atomics with loads of their words.
    * - A-7
      - A load whose PC folds onto a trained SSIT entry of its thread takes
        five cycles from its operand to its value, even when no store is
@@ -582,9 +583,12 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - No change of the RTL, which compares the owner only in strict mode and
        gates the compare with the entry's valid bit. The design notes now say
        so.
-     - Assertion ``a_fill_join_answer`` in the miss table, which compares the
-       flag with a grant of the filled entry in every run. No run is known
-       to reach the case (known issue ``untested-c3``).
+     - ``c3_csb_fill_join`` run 1, which sweeps the fill done across the
+       CSB's request and shows at the ports that the join in the fill cycle
+       is reached (offset 4 of 10, both threads as the writer), with the
+       retry one cycle after the fill. Assertion ``a_fill_join_answer`` in the
+       miss table compares the flag with a grant of the filled entry in every
+       run.
    * - C-4
      - Shared mode. Thread 1's loads all fall on the bank of thread 0's
        atomics. In a held cycle pipe 0 picks nothing and pipe 1 may not take
@@ -653,9 +657,11 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - low
      - Specified and built with C-5. It keeps a thread on misses, and adds to
        the score only when the load's replay gets an MSHR.
-     - LQ unit testbench: a wait for a free MSHR raises ``miss_waiting_o``
-       as a miss wait does, which keeps the thread on misses. No directed
-       run measures the score rule for such a wait.
+     - ``c9_mshr_wait_score`` run 1 (15 waits for an MSHR within quota in
+       the window, the thread never on misses, 1.002 of its solo rate beside
+       a miss stream). LQ unit testbench: a wait for a free MSHR raises
+       ``miss_waiting_o`` as a miss wait does, which keeps the thread on
+       misses.
    * - C-10
      - The design notes do not say which cycle's ROB head exempts a load
        cancelled in P2 or the strict hold stage. A compare made in P3 would
@@ -759,9 +765,9 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - low
      - Fixed in the specification and the RTL. A notice of the line of a
        fill done is held in the fill cycle, from the miss table's filled line.
-     - ``snoop_head_join`` reaches the head's answer in the fill cycle. The
-       testbench's cache never presents a notice of a line in its fill cycle,
-       so the held notice itself is not exercised.
+     - ``d6_fill_notice`` run 1 (12 rounds, each notice presented in the fill
+       cycle and taken 3 cycles after the retry's read) and
+       ``snoop_head_join``, which reaches the head's answer in the fill cycle.
    * - D-7
      - The interface and the design gave the length of the hold one cycle
        apart.
@@ -779,7 +785,9 @@ quiet count and hold budget, with the findings F-1 to F-7.
        already leave out a load killed in their cycle. A flush in the fill
        cycle ends the hold in the next cycle, since the entry is no longer
        live. A mode change needs an empty block, so no hold is open then.
-     - No directed test. The ``flush`` and ``strict`` random runs pass.
+     - ``d8_head_flush`` run 1 (8 rounds on both threads, the notice taken in
+       f+1 after a kill in f-1 and in f+2 after a kill in f). The ``flush``
+       and ``strict`` random runs pass.
    * - D-9
      - ``inval_ready_o`` depends on ``fill_valid_i`` and ``fill_mshr_i`` in the
        same cycle, and the cache's rules did not forbid deriving the fill from
@@ -878,11 +886,10 @@ quiet count and hold budget, with the findings F-1 to F-7.
        also need a ready load of the other thread in the cycle before. A
        partner that goes idle after a busy answer therefore no longer holds
        the stream back for the rest of the count.
-     - Issue unit testbench, whose model applies the masks with the ready bit
-       and checks every pick, but whose random phase has no cycle with the
-       count running beside a partner without a ready load. No run measures
-       the rate of a miss stream beside an idle partner (known issue
-       ``untested-f1``).
+     - ``f1_idle_partner`` run 1 (1.005 of the solo rate in idle spans that
+       open within 127 cycles of a busy answer, 9 of 10 spans), and the issue
+       unit testbench, whose model applies the masks with the ready bit and
+       checks every pick.
    * - F-2
      - A store miss stream of thread 0 (never on misses) or a strided load
        stream on misses fills about once in 8 or 16 cycles, and with a cache
@@ -910,7 +917,8 @@ quiet count and hold budget, with the findings F-1 to F-7.
        budget), and assertion ``OtherHoldKeepsBudget``. ``fair_atomics_both``
        run 1 gives 187 AMOs of thread 0 in 3,000 cycles with the fix and
        without it, so it does not reach the case (known issue
-       ``untested-f3``).
+       ``untested-f3``). ``f3_atomic_budget`` run 1 fails because it does
+       not reach the case either (no contested start of thread 0 seen).
    * - F-4
      - An LR spin loop of thread 0 starts every LR inside the LR/SC hold of
        the LR before, so every start skips the budget, and a partner on the

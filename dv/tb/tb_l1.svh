@@ -102,6 +102,12 @@ class tb_l1;
   bit own_retried;  // the line of the last ownership fill was written since
   slot_t slot;  // slot_o of this cycle, taken before drive
 
+  // NOTICE IN THE FILL CYCLE
+  int fill_notice;  // per mille of shared-mode fill cycles that also present a notice of the filled line
+  bit fill_notice_write;  // that notice carries another hart's write to a word of the line
+  int fill_notices;
+  tb_miss_log_t fill_notice_log[$];  // cycle and line of each such notice
+
   // port values
   cache_rd_resp_t rd_resp[LoadPipes];
   write_status_e wr_resp;
@@ -336,6 +342,32 @@ class tb_l1;
     end
 
     miss_ready = rng.chance(knobs.miss_ready) && !(slot.strict && refuse[slot.owner]);
+
+    // NOTICE IN THE FILL CYCLE
+    // The notice goes out with the fill done, before ready is seen, as a cache may do when
+    // the L2 takes the line back at once. The knob is tested first so that runs without it
+    // draw the same random numbers as before.
+    if (fill_notice != 0 && fill_index >= 0 && !slot.strict && !inval_valid && rng.chance(fill_notice)) begin
+      tb_notice_t notice;
+      tb_miss_log_t entry;
+      notice.due = cycle;
+      notice.line = mshr[fill_index].line;
+      notice.kind = InvalL2;
+      notice.write = fill_notice_write;
+      notice.pa = (notice.line << LineOffW) + longint'(rng.range(0, Banks - 1) * WordBytes);
+      notice.value = 0;
+      if (notice.write) begin
+        do notice.value = rng.next(); while (notice.value == memory.get_dword(notice.pa));
+      end
+      present_notice(notice);
+      fill_notices++;
+      entry.cycle = cycle;
+      entry.mshr = fill_index;
+      entry.line = notice.line;
+      entry.kind = mshr[fill_index].kind;
+      entry.thread = mshr[fill_index].thread;
+      fill_notice_log.push_back(entry);
+    end
 
     // STRICT-MODE NOTICE SLOTS
     // A notice not taken by the end of its slot is withdrawn, so that it never holds
@@ -610,6 +642,12 @@ class tb_l1;
       fail(last_fill < 0 ? "inval_ready_o low with no fill before it and no atomic busy" :
            $sformatf("inval_ready_o low %0d cycles after the last fill, no atomic busy",
                      cycle - last_fill));
+    end
+    // NOTICE IN THE FILL CYCLE
+    if (fill_notice != 0 && !in_reset && inval_valid && inval_ready && fill_index >= 0 &&
+        inval.line == line_addr_t'(mshr[fill_index].line)) begin
+      fail($sformatf("notice of line %h taken in the cycle of its fill done (MSHR %0d)",
+                     longint'(inval.line) << LineOffW, fill_index));
     end
     if (!in_reset) core.check_atomic_cycle(atomic_busy);
   endfunction

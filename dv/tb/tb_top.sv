@@ -375,10 +375,12 @@ module tb_top;
   `include "tb_tests_review.svh"
   `include "tb_tests_strict_atomic.svh"
   `include "tb_tests_storeset.svh"
+  `include "tb_tests_release.svh"
 
   initial begin : control
     int seed;
     string name;
+    bit found;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     if ($value$plusargs("test=%s", name)) test_name = name;
@@ -389,6 +391,7 @@ module tb_top;
     env = new();
     void'($value$plusargs("max_cycles=%d", env.max_cycles));
     $display("test %0s seed %0d", test_name, seed);
-    run_test();
+    run_release_test(test_name, found);
+    if (!found) run_test();
   end
 endmodule
