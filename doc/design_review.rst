@@ -916,9 +916,10 @@ quiet count and hold budget, with the findings F-1 to F-7.
        cycles while thread 0 must stay armed (it fails on the shared
        budget), and assertion ``OtherHoldKeepsBudget``. ``fair_atomics_both``
        run 1 gives 187 AMOs of thread 0 in 3,000 cycles with the fix and
-       without it, so it does not reach the case (known issue
-       ``untested-f3``). ``f3_atomic_budget`` run 1 fails because it does
-       not reach the case either (no contested start of thread 0 seen).
+       without it, so it does not reach the case. ``f3_atomic_budget`` run 1
+       reaches it (119 AMOs of thread 0 start beside a ready load of thread 1
+       with a shared budget below full, held cycles at least 18 cycles apart
+       and none later than a full budget of their own).
    * - F-4
      - An LR spin loop of thread 0 starts every LR inside the LR/SC hold of
        the LR before, so every start skips the budget, and a partner on the

@@ -2221,14 +2221,15 @@ f1_idle_partner     Thread 0 streams loads one line apart with a cache that answ
                     Thread 0's rate in the idle spans that open within 127 cycles of a
                     busy answer to thread 1 must reach 0.9 of its rate alone, and at
                     least 5 spans must open that way
-f3_atomic_budget    Thread 1 runs an AMO on bank 2 between every 6 loads on bank 5 and
-                    keeps loads on bank 5 waiting. Thread 0 runs 120 AMOs on bank 5.
-                    For an AMO of thread 0 that met a waiting load of thread 1 with a
-                    held cycle of thread 1 in the 32 cycles before, its held cycle must
-                    come at least 15 cycles after thread 0's last one, and at most one
-                    access of thread 1 and 4 cycles after its own budget was full (32
-                    cycles after its last held cycle). Half of the AMOs must meet the
-                    case
+f3_atomic_budget    Thread 1 runs an AMO on bank 2 between every 40 loads on bank 5,
+                    dispatched faster than one pipe picks them. Thread 0 runs 120 AMOs
+                    on bank 5. The testbench models one budget for both threads from
+                    the held cycles seen at the read port. An AMO of thread 0 that
+                    meets a ready load of thread 1 in its start cycle while that shared
+                    budget is below full reaches the case. Its held cycle must come at
+                    least 15 cycles after thread 0's last one, and at most one access of
+                    thread 1 and 4 cycles after its own budget was full (32 cycles after
+                    its last held cycle). At least 12 AMOs must reach the case
 d8_head_flush       The head load misses and a directed flush kills it in the cycle
                     before its fill done or in that cycle, on both threads. A notice of
                     the line with another hart's write is due in the cycle after the
@@ -2255,7 +2256,7 @@ d6_fill_notice      As ``review_head_join`` with the head's miss answer in the f
 
 We ran the seven tests once on the present RTL, on a top-level build without
 coverage (``make tb-build TB_COVERAGE=``, then the test runner with ``--only``).
-Six pass:
+All seven pass:
 
 * ``c3_csb_fill_join``: the CSB's write goes out 2 cycles after the store's
   commit and is answered not writable in the next cycle, and its miss reaches
@@ -2283,12 +2284,14 @@ Six pass:
 * ``d6_fill_notice``: every notice of the 12 rounds is presented in the fill
   cycle and taken 3 cycles after the retry's read, and the head writes back 4
   cycles after the fill.
+* ``f3_atomic_budget``: every one of the 119 AMOs of thread 0 after the first
+  starts beside a ready load of thread 1 on its bank while the testbench's
+  shared budget is below full. Their held cycles are at least 18 cycles apart
+  and none comes later than the cycle its own budget is full. The longest
+  access of thread 1 takes 7 cycles from its held cycle to its completion.
 
-``f3_atomic_budget`` fails and is listed in the known issues. It does not reach
-its case: in the start cycle of each of thread 0's 119 AMOs the testbench found
-no load of thread 1 with its base and not yet read, so no start was contested.
-Thread 0's AMOs alternate with thread 1's, one access every 8 cycles, and the
-longest access of thread 1 took 7 cycles from its held cycle to its completion.
+An earlier version of ``f3_atomic_budget`` ran 6 loads of thread 1 per AMO and
+started its counts after thread 1's first loads, and saw no contested start.
 
 Planned cases
 -------------

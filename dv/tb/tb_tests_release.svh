@@ -294,18 +294,18 @@ task automatic test_f1_idle_partner();
 endtask
 
 // F-3
-// Thread 1 runs an AMO on bank 2, where thread 0 has no load, between groups of loads on
-// bank 5 whose bases arrive at random, so that some of them are ready at any time.
-// Thread 0 runs AMOs on bank 5 only. The testbench models one budget shared by both
+// Thread 1 runs an AMO on bank 2, where thread 0 has no load, between groups of 40 loads
+// on bank 5. It dispatches them faster than the one pipe that takes bank 5 picks them,
+// and the group is long enough for its loads to commit behind it, so loads of thread 1
+// wait on bank 5 at every start. Thread 0 runs AMOs on bank 5 only. The testbench models one budget shared by both
 // threads from the held cycles seen at the read port (two cycles before each atomic
 // read). An AMO of thread 0 that meets a ready load of thread 1 while that shared budget
 // is below full reaches the case, since a shared budget would hold it back. It must
 // start only on a full budget of its own (no closer than 16 cycles after thread 0's
 // last held cycle) and no later than one access of thread 1 and the offer and start of
 // its own (BudgetStart) after that budget is full (32 cycles after its last held cycle).
-localparam int BudgetGroups = 1200;
-localparam int BudgetLoads = 12;
-localparam int BudgetSpread = 24;  // latest base of a load, in cycles after its dispatch
+localparam int BudgetGroups = 400;
+localparam int BudgetLoads = 40;
 localparam int BudgetAmos = 120;
 localparam int BudgetFull = 32;
 localparam int BudgetHeld = 16;
@@ -340,24 +340,19 @@ task automatic test_f3_atomic_budget();
     for (int load = 0; load < BudgetLoads; load++) begin
       env.add(1, with_operands(env.load(env.normal_pages[1][rng.range(0, 2)] +
                                         longint'(rng.range(0, LinesPerPage - 1) * LineBytes) + 5 * WordBytes,
-                                        SizeDouble), rng.range(0, BudgetSpread), 0));
+                                        SizeDouble), OperandWithDispatch, 0));
     end
-  end
-  wait_cycles(200);
-  for (int index = 0; index < BudgetAmos; index++) begin
-    env.add(0, with_operands(env.amo(AmoAdd, env.normal_pages[0][rng.range(0, 2)] +
-                                     longint'(rng.range(0, LinesPerPage - 1) * LineBytes) + 5 * WordBytes, SizeDouble,
-                                     rng.next()), OperandWithDispatch, OperandWithDispatch));
   end
 
   // Every load of thread 1 hits and reads once, so loads with their base less loads read
-  // are the loads waiting for a pick (a read comes two cycles after its pick).
+  // are the loads waiting for a pick (a read comes two cycles after its pick). Both counts
+  // start before thread 1's first dispatch, and thread 0's AMOs come 200 cycles later.
   th = env.core.threads[0];
   partner = env.core.threads[1];
   based = 0;
   read = 0;
   budget = BudgetFull;
-  next = program_size(0) - BudgetAmos;
+  next = -1;
   reached = 0;
   contested_count = 0;
   checked = 0;
@@ -368,6 +363,14 @@ task automatic test_f3_atomic_budget();
   while (next < program_size(0)) begin
     @(cycle_done);
     if (partner.finished()) fail("thread 1's program ran dry");
+    if (next < 0 && cycle >= 200) begin
+      next = program_size(0);
+      for (int index = 0; index < BudgetAmos; index++) begin
+        env.add(0, with_operands(env.amo(AmoAdd, env.normal_pages[0][rng.range(0, 2)] +
+                                         longint'(rng.range(0, LinesPerPage - 1) * LineBytes) + 5 * WordBytes,
+                                         SizeDouble, rng.next()), OperandWithDispatch, OperandWithDispatch));
+      end
+    end
     foreach (partner.rob[position]) begin
       if (partner.rob[position].op.op == OpLoad && partner.rob[position].base_cycle == cycle) based++;
     end
@@ -384,7 +387,7 @@ task automatic test_f3_atomic_budget();
     shared_budget[cycle - BudgetReadAfterHeld] = budget;
 
     // thread 0's AMOs in order, each once its read is seen
-    while (next < program_size(0) && th.incarnation.exists(next) && th.incarnation[next].first_access >= 0 &&
+    while (next >= 0 && next < program_size(0) && th.incarnation.exists(next) && th.incarnation[next].first_access >= 0 &&
            th.incarnation[next].first_access <= cycle - BudgetReadAfterHeld) begin
       tb_flight amo;
       longint held;
