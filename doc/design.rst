@@ -344,9 +344,12 @@ t+4    P3       SQ select, CSB search, byte merge, align, sign-extend, writeback
 The value is on the writeback port in t+4 on a hit and on a full forward.
 
 The SQ search is split over P2 and P3. In P2 the SQ compares the load's read
-address and byte mask with the address of every entry as it will stand in P3:
-an entry whose address the store-address pipe writes at the end of P2 is
-compared with the value being written. The word match, the second-half match
+address and byte mask with the address of every entry as it will stand in P3.
+The compare reads the entries' address registers only. The address that the
+store-address pipe writes at the end of P2 (its S2 TLB answer) has one compare
+of its own per load pipe, and for the entry being written that result replaces
+the registered one of the half being written. That is the first half, unless the
+entry's first pass is already done. The word match, the second-half match
 and the covers bit of each entry are registered in the SQ. In P3 the SQ ANDs the
 registered matches with the entry's live, translated and thread bits and the
 load's older-store mask, and makes the youngest-older select and the data
@@ -358,9 +361,16 @@ registered at the end of P2. The path in P3 is the youngest-older select, the
 data select and the merge with the cache data, which arrive after the input
 delay.
 
+The selects of the written entry come from the S2 index and the entry's
+first-pass bit and do not wait for the S2 outcome. An entry whose write is a TLB
+miss, a fault or a first half is no forwarding source in P3, so its match bits
+are never used.
+
 An earlier build made the whole SQ search in P3. Its worst path at 400 MHz ran
 from P3's physical address through the 48-entry address compare and the select
-into the LQ entries' ready flops.
+into the LQ entries' ready flops. The build after it compared each entry's
+next-cycle address, so the store-address pipe's TLB answer reached all 48
+entries' compares through one gate of the pipe and was the worst path.
 
 The miss-table lookup is also made in P3, against the table as it stands in that
 cycle, so an entry allocated by the other pipe one cycle earlier is found.
@@ -751,10 +761,13 @@ Store-address pipeline
 
 S0 picks the oldest ready store and reads it. S1 sends the TLB request. S2
 receives the physical address and writes it, a fault or a TLB wait into the SQ
-entry. S3 registers the word, byte mask, ROB ID and PC fold and presents them to the
-LQ's violation search, and the store may complete from the cycle after S3. A
-store that crosses its 8-byte word takes two passes (see Split accesses). Store
-data is written into the SQ whenever it arrives.
+entry. The SQ gives each entry its own copy of the S2 write, gated by the
+entry's index decode, so the TLB answer fans out through the SQ's own buffers
+and the pipe's outputs drive only a few gates. S3 registers the word, byte
+mask, ROB ID and PC fold and presents them to the LQ's violation search, and
+the store may complete from the cycle after S3. A store that crosses its 8-byte
+word takes two passes (see Split accesses). Store data is written into the SQ
+whenever it arrives.
 
 Store queue and completion
 --------------------------
@@ -1481,9 +1494,11 @@ ps out. The paths we expect to be longest are:
   and PC fold into the request flops.
 * P2 read address: the TLB answer through the strict-mode select to the cache
   read port, an input-to-output path.
-* P2 SQ compare: the TLB answer and, for the entry being written, the
-  store-address pipe's S2 address, through the 45-bit word compare and byte
-  overlap of 48 entries into the SQ's match flops.
+* P2 SQ compare: the load's TLB answer through the 45-bit word compare and
+  byte overlap of 48 registered entry addresses into the SQ's match flops.
+  Beside it, the load's address and the store-address pipe's S2 address meet
+  in one compare per load pipe, whose result is selected into the match flops
+  of the entry being written.
 * P3: registered SQ matches, youngest-older select, data select, merge with the
   cache data arriving after the input delay, align and sign-extend to the
   writeback port, within about 1500 ps between the input and output delays.

@@ -75,10 +75,6 @@ module blsu_sq
   sq_vec_t                               fault_high;
   pa_t        [ SqEntries-1:0]           pa_high;
   byte_mask_t [ SqEntries-1:0]           mask_high;
-  pa_t        [ SqEntries-1:0]           pa_next;
-  byte_mask_t [ SqEntries-1:0]           mask_next;
-  pa_t        [ SqEntries-1:0]           pa_high_next;
-  byte_mask_t [ SqEntries-1:0]           mask_high_next;
   sq_vec_t                               first_moved;
   sq_vec_t                               searched;
   sq_vec_t                               completed;
@@ -226,15 +222,32 @@ module blsu_sq
   end
 
   // STORE-ADDRESS PIPE DECODE
-  sq_vec_t sta_pick;
-  sq_vec_t sta_write;
-  sq_vec_t sta_done;
+  sq_vec_t                    sta_pick;
+  sq_vec_t                    sta_write;
+  sq_vec_t                    sta_done;
+  sta_write_t [SqEntries-1:0] sta_result;
 
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
       sta_pick[entry]  = sta_pick_i.valid && sta_pick_i.index == sq_idx_t'(entry);
       sta_write[entry] = sta_write_i.valid && sta_write_i.index == sq_idx_t'(entry) && live[entry];
       sta_done[entry]  = sta_done_i.valid && sta_done_i.index == sq_idx_t'(entry) && live[entry];
+    end
+  end
+
+  // Each entry takes its own gated copy of the STA write. The TLB answer then fans out
+  // through buffers of this module, and no single gate of the STA pipe drives every entry.
+  always_comb begin
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      sta_result[entry] = '0;
+      if (sta_write[entry]) begin
+        sta_result[entry].valid     = 1'b1;
+        sta_result[entry].outcome   = sta_write_i.outcome;
+        sta_result[entry].pa        = sta_write_i.pa;
+        sta_result[entry].cause     = sta_write_i.cause;
+        sta_result[entry].walk_tag  = sta_write_i.walk_tag;
+        sta_result[entry].wake_seen = sta_write_i.wake_seen;
+      end
     end
   end
 
@@ -284,7 +297,7 @@ module blsu_sq
         .commit_fence_i  (commit_fence[entry]),
         .pick_i          (sta_pick[entry]),
         .sta_write_i     (sta_write[entry]),
-        .sta_result_i    (sta_write_i),
+        .sta_result_i    (sta_result[entry]),
         .sta_done_i      (sta_done[entry]),
         .tlb_wake_i,
         .complete_i      (complete_pick[entry]),
@@ -314,10 +327,6 @@ module blsu_sq
         .fault_high_o    (fault_high[entry]),
         .pa_high_o       (pa_high[entry]),
         .mask_high_o     (mask_high[entry]),
-        .pa_next_o       (pa_next[entry]),
-        .mask_next_o     (mask_next[entry]),
-        .pa_high_next_o  (pa_high_next[entry]),
-        .mask_high_next_o(mask_high_next[entry]),
         .first_moved_o   (first_moved[entry]),
         .searched_o      (searched[entry]),
         .completed_o     (completed[entry]),
@@ -365,6 +374,33 @@ module blsu_sq
     end
   end
 
+  // Address of the STA write, for the compare of the probes in the same cycle. The selects
+  // ignore the outcome, because an entry that misses or faults is no source in the next cycle.
+  mem_size_e                write_size;
+  logic      [WordOffW-1:0] write_offset;
+  logic                     write_second;
+  byte_mask_t               write_mask;
+  sq_vec_t                  write_low;
+  sq_vec_t                  write_high;
+
+  always_comb begin
+    write_size   = SizeByte;
+    write_offset = '0;
+    write_second = 1'b0;
+    for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+      if (sta_write_i.index == sq_idx_t'(entry)) begin
+        write_size   = size[entry];
+        write_offset = va[entry][WordOffW-1:0];
+        write_second = first_done[entry];
+      end
+    end
+    write_mask = write_second ? split_high_mask(write_size, write_offset) :
+        size_mask(write_size, sta_write_i.pa[WordOffW-1:0]);
+  end
+
+  assign write_low  = sta_write & ~first_done;
+  assign write_high = sta_write & first_done;
+
   for (genvar pipe = 0; pipe < LoadPipes; pipe++) begin : g_forward
     blsu_sq_forward u_forward (
         .clk_i,
@@ -376,11 +412,14 @@ module blsu_sq
         .rob_id_i        (rob_id),
         .committed_i     (committed),
         .pa_i            (pa),
+        .mask_i          (mask),
         .split_i         (split),
-        .pa_next_i       (pa_next),
-        .mask_next_i     (mask_next),
-        .pa_high_next_i  (pa_high_next),
-        .mask_high_next_i(mask_high_next),
+        .pa_high_i       (pa_high),
+        .mask_high_i     (mask_high),
+        .write_word_i    (sta_write_i.pa[PaW-1:WordOffW]),
+        .write_mask_i    (write_mask),
+        .write_low_i     (write_low),
+        .write_high_i    (write_high),
         .data_valid_i    (data_valid),
         .data_arrive_i   (data_write),
         .release_i       (release_q),

@@ -62,10 +62,6 @@ module blsu_sq_entry
     output logic                  fault_high_o,
     output pa_t                   pa_high_o,
     output byte_mask_t            mask_high_o,
-    output pa_t                   pa_next_o,         // address as the next cycle sees it
-    output byte_mask_t            mask_next_o,
-    output pa_t                   pa_high_next_o,
-    output byte_mask_t            mask_high_next_o,
     output logic                  first_moved_o,
     output logic                  searched_o,
     output logic                  completed_o,
@@ -291,7 +287,6 @@ module blsu_sq_entry
   end
 
   // ADDRESS WRITE
-  // The load pipes compare against these next-cycle values one cycle before their search
   always_comb begin
     pa_d        = pa_q;
     mask_d      = mask_q;
@@ -376,10 +371,6 @@ module blsu_sq_entry
   assign fault_high_o = fault_high_q;
   assign pa_high_o = pa_high_q;
   assign mask_high_o = mask_high_q;
-  assign pa_next_o = pa_d;
-  assign mask_next_o = mask_d;
-  assign pa_high_next_o = pa_high_d;
-  assign mask_high_next_o = mask_high_d;
   assign first_moved_o = first_moved_q;
   assign searched_o = searched_q;
   assign completed_o = completed_q;

@@ -11,11 +11,14 @@ module blsu_sq_forward
     input  rob_id_t    [SqEntries-1:0]                rob_id_i,
     input  sq_vec_t                                   committed_i,
     input  pa_t        [SqEntries-1:0]                pa_i,
+    input  byte_mask_t [SqEntries-1:0]                mask_i,
     input  sq_vec_t                                   split_i,       // second half below
-    input  pa_t        [SqEntries-1:0]                pa_next_i,
-    input  byte_mask_t [SqEntries-1:0]                mask_next_i,
-    input  pa_t        [SqEntries-1:0]                pa_high_next_i,
-    input  byte_mask_t [SqEntries-1:0]                mask_high_next_i,
+    input  pa_t        [SqEntries-1:0]                pa_high_i,
+    input  byte_mask_t [SqEntries-1:0]                mask_high_i,
+    input  word_addr_t                                write_word_i,  // STA pipe S2
+    input  byte_mask_t                                write_mask_i,
+    input  sq_vec_t                                   write_low_i,
+    input  sq_vec_t                                   write_high_i,
     input  sq_vec_t                                   data_valid_i,
     input  sq_vec_t                                   data_arrive_i,
     input  sq_vec_t                                   release_i,
@@ -28,26 +31,47 @@ module blsu_sq_forward
   `include "blsu_assert.svh"
 
   // ADDRESS COMPARE, ONE CYCLE AHEAD
-  // The probe is compared with each entry's address as the search cycle will see it, so a
-  // store that writes its address at the end of the probe cycle is found, and the search
-  // cycle starts from flops. A split store shows its two halves, and a load half overlaps at
+  // The probe is compared with the address each entry will hold in the search cycle, so the
+  // search starts from flops. The entry addresses are read from their registers, and the
+  // address that the STA pipe writes in this cycle has one compare of its own, which replaces
+  // the registered result of the entry it goes to. The TLB answer then drives two compares
+  // instead of every entry. A split store shows its two halves, and a load half overlaps at
   // most one of them.
+  logic                       write_overlap;
+  logic                       write_covers;
   sq_vec_t                    low_hit;
   sq_vec_t                    high_hit;
+  sq_vec_t                    low_covers;
+  sq_vec_t                    high_covers;
   sq_vec_t                    covers_next;
-  byte_mask_t [SqEntries-1:0] match_mask;
   sq_vec_t                    overlap_q;
   sq_vec_t                    on_high_q;  // the overlap is the second half
   sq_vec_t                    covers_q;
 
+  assign write_overlap = write_word_i == probe_i.word && |(write_mask_i & probe_i.mask);
+  assign write_covers  = (write_mask_i & probe_i.mask) == probe_i.mask;
+
   always_comb begin
     for (int unsigned entry = 0; entry < SqEntries; entry++) begin
-      low_hit[entry] = pa_next_i[entry][PaW-1:WordOffW] == probe_i.word &&
-          |(mask_next_i[entry] & probe_i.mask);
-      high_hit[entry] = split_i[entry] && pa_high_next_i[entry][PaW-1:WordOffW] == probe_i.word
-          && |(mask_high_next_i[entry] & probe_i.mask);
-      match_mask[entry] = high_hit[entry] ? mask_high_next_i[entry] : mask_next_i[entry];
-      covers_next[entry] = (match_mask[entry] & probe_i.mask) == probe_i.mask;
+      if (write_low_i[entry]) begin
+        low_hit[entry]    = write_overlap;
+        low_covers[entry] = write_covers;
+      end else begin
+        low_hit[entry] = pa_i[entry][PaW-1:WordOffW] == probe_i.word &&
+            |(mask_i[entry] & probe_i.mask);
+        low_covers[entry] = (mask_i[entry] & probe_i.mask) == probe_i.mask;
+      end
+
+      if (write_high_i[entry]) begin
+        high_hit[entry]    = split_i[entry] && write_overlap;
+        high_covers[entry] = write_covers;
+      end else begin
+        high_hit[entry] = split_i[entry] && pa_high_i[entry][PaW-1:WordOffW] == probe_i.word &&
+            |(mask_high_i[entry] & probe_i.mask);
+        high_covers[entry] = (mask_high_i[entry] & probe_i.mask) == probe_i.mask;
+      end
+
+      covers_next[entry] = high_hit[entry] ? high_covers[entry] : low_covers[entry];
     end
   end
 
@@ -131,6 +155,8 @@ module blsu_sq_forward
   `BLSU_ASSERT(a_same_thread, hit |-> thread_i[source_index] == search_i.thread)
   `BLSU_ASSERT(a_source_older, hit |-> search_i.older_stores[source_index])
   `BLSU_ASSERT(a_search_mask, search_i.valid |-> search_i.mask != '0)
+  `BLSU_ASSERT_ONEHOT0(a_one_write, write_low_i | write_high_i)
+  `BLSU_ASSERT(a_write_halves, (write_low_i & write_high_i) == '0)
 
 `ifndef SYNTHESIS
   sq_probe_t probe_q;
@@ -141,6 +167,14 @@ module blsu_sq_forward
 
   `BLSU_ASSERT(a_probe_ahead,
                search_i.valid |-> search_i.word == probe_q.word && search_i.mask == probe_q.mask)
+
+  sq_vec_t written_q;
+
+  always_ff @(posedge clk_i) begin
+    written_q <= write_low_i | write_high_i;
+  end
+
+  `BLSU_COVER(c_forward_just_written, hit && |(source & written_q))
 `endif
   `BLSU_COVER(c_forward_second_half, hit && |(source & on_high_q))
 

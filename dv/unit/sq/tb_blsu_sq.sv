@@ -119,6 +119,7 @@ module tb_blsu_sq;
     SeenSplitSecondFault,
     SeenSplitForwardSecond,
     SeenSplitXfer,
+    SeenForwardJustWritten,
     SeenKinds
   } seen_e;
 
@@ -163,6 +164,7 @@ module tb_blsu_sq;
     bit         gen;
     bit         fence_wr;
     longint     s3_cycle;
+    longint     write_cycle;  // last address write
     bit         first_done;  // first half of a crossing store translated
     bit         fault_high;
     pa_t        pa_high;
@@ -379,6 +381,7 @@ module tb_blsu_sq;
     entry.gen = 1'b0;
     entry.fence_wr = 1'b0;
     entry.s3_cycle = -1;
+    entry.write_cycle = -1;
     entry.first_done = 1'b0;
     entry.fault_high = 1'b0;
     entry.pa_high = '0;
@@ -1061,6 +1064,8 @@ module tb_blsu_sq;
       expected.data = on_second ? lane_data_high(m[source].data, m[source].pa[2:0])
           : lane_data(m[source].data, m[source].pa[2:0]);
       if (on_second) seen[SeenSplitForwardSecond]++;
+      // the store's address was written in the probe cycle
+      if (m[source].write_cycle == cycle - 1) seen[SeenForwardJustWritten]++;
     end
     return expected;
   endfunction
@@ -1382,6 +1387,7 @@ module tb_blsu_sq;
           case (sta_write_i.outcome)
             StaTranslated: begin
               m[j].translated = 1'b1;
+              m[j].write_cycle = cycle;
               if (m[j].first_done) m[j].pa_high = sta_write_i.pa;
               else m[j].pa = sta_write_i.pa;
             end

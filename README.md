@@ -226,10 +226,10 @@ answer of the store-address pipe (`tlb_resp_i`, S2) through each SQ entry's
 next-cycle address into the P2 compare's match flops (`covers_q`) of both
 forwarding searches. The compare takes a store address written in the same
 cycle, so the S2 address drives all 48 entries' compare inputs, and one gate of
-the store-address pipe takes 1,375 ps on that net. Comparing in P2 against the
-registered entry addresses only, with one separate compare of the load against
-the store-address pipe's S2 address, would take the TLB answer and the fanout
-off the path. That change has not been made.
+the store-address pipe takes 1,375 ps on that net. The present RTL compares in P2
+against the registered entry addresses only, with one separate compare of each
+load against the store-address pipe's S2 address, and gives each SQ entry its
+own gated copy of the S2 write. It has not been timed at full size.
 
 The worst paths of the fifth and sixth runs run from load pipe 0's P3
 physical address through the SQ's forwarding search (address compare and
