@@ -785,6 +785,12 @@ already give those orders.
 A committed store stays in the SQ until it moves to its thread's CSB. Each
 thread moves its oldest committed store, one per cycle, when the CSB takes it.
 
+An entry is counted in its thread's SQ count from allocation through its release
+cycle. The counts are registered from the entries held in the next cycle, which
+are the valid and the newly allocated ones. The release vector drives the LQ,
+the load pipes and the store-set predictor, so it stays off the path from the
+counts to the CSR's mode switch.
+
 Committed-store buffer
 ----------------------
 

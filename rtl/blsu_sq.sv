@@ -620,10 +620,27 @@ module blsu_sq
   end
 
   // COUNTS AND EVENTS
-  // An entry stays counted through its release cycle, until allocation can reuse it.
-  sq_vec_t held;
+  // An entry stays counted through its release cycle, until allocation can reuse it. The
+  // counts are registered from the entries held in the next cycle, which are the valid and
+  // the allocated ones, because the release vector drives the LQ and the pipes and is too
+  // slow to start the count.
+  sq_vec_t                              held;
+  sq_vec_t                              held_next;
+  sq_vec_t [NumThreads-1:0]             of_thread_next;
+  logic    [NumThreads-1:0][SqCountW-1:0] count_next;
+  logic    [NumThreads-1:0][SqCountW-1:0] count_q;
 
-  assign held = valid | release_q;
+  assign held      = valid | release_q;
+  assign held_next = valid | alloc;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      for (int unsigned entry = 0; entry < SqEntries; entry++) begin
+        of_thread_next[t][entry] = alloc[entry] ? alloc_thread[entry] == thread_t'(t) :
+            of_thread[t][entry];
+      end
+    end
+  end
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_count
     blsu_popcount #(
@@ -631,10 +648,20 @@ module blsu_sq
     ) u_count (
         .clk_i,
         .rst_ni,
-        .bits_i (held & of_thread[t]),
-        .count_o(sq_count_o[t])
+        .bits_i (held_next & of_thread_next[t]),
+        .count_o(count_next[t])
     );
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_next;
+    end
+  end
+
+  assign sq_count_o = count_q;
 
   always_comb begin
     events_o = '0;
@@ -752,6 +779,8 @@ module blsu_sq
       (operand_select[0] & operand_select[1]) == '0 || operand_i[0].kind != operand_i[1].kind)
   `BLSU_ASSERT(a_release_held, (release_event & ~valid) == '0)
   `BLSU_ASSERT(a_count_bound, int'(sq_count_o[0]) + int'(sq_count_o[1]) <= SqEntries)
+  `BLSU_ASSERT(a_count_held, sq_count_o[0] == SqCountW'($countones(held & of_thread[0])) &&
+                             sq_count_o[1] == SqCountW'($countones(held & of_thread[1])))
   `BLSU_ASSERT(a_xfer_ready_only_offered, (xfer_move & ~committed) == '0)
   `BLSU_ASSERT(a_xfer_first_split, (xfer_first & ~(committed & split)) == '0)
   `BLSU_COVER(c_xfer_second_half, |(xfer_move & split))
