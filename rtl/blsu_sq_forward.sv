@@ -167,14 +167,6 @@ module blsu_sq_forward
 
   `BLSU_ASSERT(a_probe_ahead,
                search_i.valid |-> search_i.word == probe_q.word && search_i.mask == probe_q.mask)
-
-  sq_vec_t written_q;
-
-  always_ff @(posedge clk_i) begin
-    written_q <= write_low_i | write_high_i;
-  end
-
-  `BLSU_COVER(c_forward_just_written, hit && |(source & written_q))
 `endif
   `BLSU_COVER(c_forward_second_half, hit && |(source & on_high_q))
 
