@@ -1201,6 +1201,34 @@ seeds 1 and 2 (5,632,951 and 5,657,600 checks). ``make lint`` and ``make elab``
 are clean. The CSB's formal harness leaves the new flag free and has not been
 run.
 
+SQ compare from registered addresses
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The P2 compare reads the SQ entries' address registers, and the address that
+the store-address pipe writes in the same cycle has one compare of its own per
+load pipe. The SQ unit testbench counts the forwards whose source's address was
+written in the probe cycle (``SeenForwardJustWritten``, at least 10 per run),
+and it checks the SQ counts, which are now registered, in every cycle.
+
+==============================================  ==================================
+Run                                             Result
+==============================================  ==================================
+SQ unit testbench, seeds 1 and 2                6,637,065 and 6,640,489 checks
+                                                pass, 489 and 461 such forwards
+SQ unit testbench, seed 1, on a copy of the     1,485 checks fail at the
+RTL whose written entry keeps the registered    forwarding outputs
+result of its first half
+every run of the test list (``tb_sim``          150 pass, and the 3 known
+without coverage)                               failures fail as listed
+``latency`` 1 and 2, ``ssit_load_to_use`` 1     every load-to-use 4 cycles
+``throughput`` 1                                2.000 loads and 1.000 stores
+                                                per cycle
+the 18 replays of the compiled programs         pass
+``make lint``, ``make elab``                    clean
+==============================================  ==================================
+
+The mutant rows of the changed files still find their lines and were not run.
+
 Measurements
 ------------
 

@@ -231,6 +231,20 @@ against the registered entry addresses only, with one separate compare of each
 load against the store-address pipe's S2 address, and gives each SQ entry its
 own gated copy of the S2 write. It has not been timed at full size.
 
+The seventh run's failing endpoints, from OpenSTA on its netlist with every
+failing endpoint reported (4,837 endpoints):
+
+| Endpoints of the seventh run | Count | Worst slack | Path |
+| --- | --- | --- | --- |
+| P2 match flops of both forwarding searches (`covers_q`, `overlap_q`, `on_high_q`) | 288 | -562.0 ps | from the store-address pipe's TLB answer through each entry's next-cycle address |
+| SQ entries' address, mask, `tlb_wait`, `cause` and `fault_high` flops | 4,489 | -251.9 ps | from the same TLB answer, through the gate of the store-address pipe that drives every entry |
+| CSR's strict-mode, slot and status flops | 3 | -149.4 ps | from the SQ's release vector (one inverter driving 266 loads, 1,103 ps) through the SQ counts |
+| `replay_o` | 17 | -143.2 ps | from `commit_tag_i` through the LQ's replay select, input to output |
+| CSB entries' mask flops | 40 | -16.4 ps | from an SQ entry's thread flop through its fanout buffers, the transfer pick and the transfer read into the CSB's merge |
+
+The present RTL registers the SQ counts from the entries held in the next
+cycle, which takes the release vector off the third path.
+
 The worst paths of the fifth and sixth runs run from load pipe 0's P3
 physical address through the SQ's forwarding search (address compare and
 youngest-older select) into the LQ entries' ready flops (-270 to -238 ps in the
