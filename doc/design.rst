@@ -493,6 +493,15 @@ kills the op and its cache read. The LQ sees the result one cycle later, which
 its in-flight state already allows, and the replay cap reads its pick history
 one cycle deeper.
 
+The issue unit keeps its own copy of the mode bit, registered from the CSR's,
+and its pickers, pick history and fair share follow that copy. The copy lags the
+CSR by one cycle. A mode change needs an empty block, and the allocation
+credits return only in the second cycle after the change, so no load or store
+is ready and no pick is in flight while the two differ (assertion
+``ModeCopyEmpty``). The copy takes the CSR's mode register and its fanout off
+the pick path, which the unit alone failed by 342.5 ps with the input taken
+straight from the CSR.
+
 The read address is an input-to-output path from the TLB answer. We select it
 between the TLB answer and the held address with the registered mode bit, one
 AND-OR level, and the hold registers load only in strict mode. P3 takes its

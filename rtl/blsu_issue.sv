@@ -109,6 +109,20 @@ module blsu_issue
       .older_o       (sq_older_o)
   );
 
+  // MODE COPY
+  // The pickers take the mode from a flop of their own, one cycle behind the CSR. A mode
+  // changes only with the block empty, and no load or store can be allocated until two
+  // cycles after the change, so the copy agrees with the CSR for every op it sees.
+  logic strict_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      strict_q <= 1'b0;
+    end else begin
+      strict_q <= config_i.strict;
+    end
+  end
+
   // THREAD MASKS
   lq_vec_t [NumThreads-1:0] lq_of_thread;
   lq_vec_t lq_in_slot;
@@ -118,8 +132,8 @@ module blsu_issue
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       lq_of_thread[thread] = (thread == 0) ? ~lq_thread_i : lq_thread_i;
     end
-    lq_in_slot = config_i.strict ? lq_of_thread[slot_thread_i] : '1;
-    sq_in_slot = config_i.strict ? ((slot_thread_i == '0) ? ~sq_thread_i : sq_thread_i) : '1;
+    lq_in_slot = strict_q ? lq_of_thread[slot_thread_i] : '1;
+    sq_in_slot = strict_q ? ((slot_thread_i == '0) ? ~sq_thread_i : sq_thread_i) : '1;
   end
 
   // REPLAY CAP
@@ -255,7 +269,7 @@ module blsu_issue
 
   always_comb begin
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      yielding[thread] = yield_q[thread] && !config_i.strict;
+      yielding[thread] = yield_q[thread] && !strict_q;
       window_over[thread] = idle_q[thread] == FairCountW'(FairWindow - 1);
       owed[thread] = window_over[thread] && !split_debt_q[thread];
       owed_pick[thread] = yielding[thread] && owed[thread];
@@ -419,9 +433,9 @@ module blsu_issue
   logic [LoadPipes-1:0] p3_thread;
   logic [LoadPipes-1:0] p3_first;
 
-  assign p3_valid  = config_i.strict ? history_valid_q[PickDepth-1] : history_valid_q[PickDepth-2];
-  assign p3_thread = config_i.strict ? history_thread_q[PickDepth-1] : history_thread_q[PickDepth-2];
-  assign p3_first  = config_i.strict ? history_first_q[PickDepth-1] : history_first_q[PickDepth-2];
+  assign p3_valid  = strict_q ? history_valid_q[PickDepth-1] : history_valid_q[PickDepth-2];
+  assign p3_thread = strict_q ? history_thread_q[PickDepth-1] : history_thread_q[PickDepth-2];
+  assign p3_first  = strict_q ? history_first_q[PickDepth-1] : history_first_q[PickDepth-2];
 
   assign pick_thread_now[0] = |(pipe0_onehot & lq_thread_i);
   assign pick_thread_now[1] = |(pipe1_onehot & lq_thread_i);
@@ -560,7 +574,7 @@ module blsu_issue
     end
 
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
-      yield_d[thread] = !config_i.strict && on_misses[thread] && !on_misses[NumThreads-1-thread];
+      yield_d[thread] = !strict_q && on_misses[thread] && !on_misses[NumThreads-1-thread];
       fair_pick[thread] = (thread_picks[thread] != '0)
           || (atomic_hold_i && (atomic_thread_i == thread_t'(thread)));
       if (fair_pick[thread] || (window_over[thread] && split_debt_q[thread])) begin
@@ -672,7 +686,7 @@ module blsu_issue
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       bank_contested[thread] = |(lq_ready_i & lq_of_thread[NumThreads-1-thread]
           & lq_on_bank[atomic_request_bank_i[thread]]);
-      atomic_arm_ok_o[thread] = config_i.strict || !bank_contested[thread]
+      atomic_arm_ok_o[thread] = strict_q || !bank_contested[thread]
           || (hold_budget_q[thread] == BudgetW'(HoldBudgetMax));
 
       own_hold[thread] = atomic_hold_i && (atomic_thread_i == thread_t'(thread));
@@ -730,7 +744,7 @@ module blsu_issue
     `BLSU_ASSERT(PickReady, !load_pick_o[pipe].valid || lq_ready_i[load_pick_o[pipe].index])
     `BLSU_ASSERT(
         PickInSlot,
-        !load_pick_o[pipe].valid || !config_i.strict || (pick_thread[pipe] == slot_thread_i))
+        !load_pick_o[pipe].valid || !strict_q || (pick_thread[pipe] == slot_thread_i))
     `BLSU_ASSERT(PickUnderCap,
                  !load_pick_o[pipe].valid || lq_replay_i[load_pick_o[pipe].index]
                  || oldest_pending[load_pick_o[pipe].index] || !at_cap[pick_thread[pipe]])
@@ -794,6 +808,9 @@ module blsu_issue
       OneFirstTimePickBelowCap,
       !load_pick_o[1].valid || !load_pick_o[0].valid || !one_below_cap[pick_thread[1]] || (pick_thread[0] != pick_thread[1]) || lq_replay_i[load_pick_o[0].index] || lq_replay_i[load_pick_o[1].index])
   `BLSU_ASSERT(OneYieldingThread, !(&yield_q))
+  `BLSU_ASSERT(ModeCopyEmpty,
+               (strict_q == config_i.strict)
+               || ((lq_ready_i == '0) && (sta_ready_i == '0) && (history_valid_q == '0)))
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_budget
     `BLSU_ASSERT(HoldBudgetBound, hold_budget_q[thread] <= BudgetW'(HoldBudgetMax))
     `BLSU_ASSERT(OtherHoldKeepsBudget,
@@ -820,7 +837,7 @@ module blsu_issue
   `BLSU_ASSERT(StaPickIndexMatches, !sta_pick_o.valid || sta_onehot[sta_pick_o.index])
   `BLSU_ASSERT(
       StaPickInSlot,
-      !sta_pick_o.valid || !config_i.strict || (sq_thread_i[sta_pick_o.index] == slot_thread_i))
+      !sta_pick_o.valid || !strict_q || (sq_thread_i[sta_pick_o.index] == slot_thread_i))
   `BLSU_ASSERT_KNOWN(StaPickKnown, sta_pick_o)
 `endif
 endmodule

@@ -96,6 +96,7 @@ module tb_blsu_issue;
   logic [LqEntries-1:0][BankW-1:0] lq_entry_bank;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
+  logic strict_copy;  // the issue unit's own copy of the mode, a cycle behind config_i
   int unsigned miss_score[NumThreads];  // new misses weighed against first-time results
   logic [NumThreads-1:0] on_misses_before;  // on misses in the cycle before
   logic [NumThreads-1:0] split_debt;  // last owed pick crossed its word
@@ -298,7 +299,7 @@ module tb_blsu_issue;
         result.at_cap[thread] = bound_at_cap[thread];
         result.one_below[thread] = bound_one_below[thread];
       end
-      result.yielding[thread] = yield_state[thread] && !config_i.strict;
+      result.yielding[thread] = yield_state[thread] && !strict_copy;
       result.window_over[thread] = idle_cycles[thread] == FairWindow - 1;
       result.owed[thread] = result.window_over[thread] && !split_debt[thread];
       result.quiet[thread] = result.yielding[thread] && quiet_cycles[thread] != 0
@@ -315,14 +316,14 @@ module tb_blsu_issue;
           contested = 1'b1;
         end
       end
-      result.arm_ok[thread] = config_i.strict || !contested || hold_budget[thread] == HoldBudgetMax;
+      result.arm_ok[thread] = strict_copy || !contested || hold_budget[thread] == HoldBudgetMax;
     end
 
     eligible = '0;
     for (int entry = 0; entry < lq_size; entry++) begin
       int thread;
       thread = int'(lq_thread_i[entry]);
-      if (lq_ready_i[entry] && (!config_i.strict || thread == int'(slot_thread_i))
+      if (lq_ready_i[entry] && (!strict_copy || thread == int'(slot_thread_i))
           && (lq_replay_i[entry] || entry == result.oldest_pending[thread]
               || !result.at_cap[thread])) begin
         eligible[entry] = 1'b1;
@@ -374,7 +375,7 @@ module tb_blsu_issue;
 
     for (int entry = 0; entry < sq_size; entry++) begin
       store_candidates[entry] = sta_ready_i[entry]
-          && (!config_i.strict || sq_thread_i[entry] == slot_thread_i);
+          && (!strict_copy || sq_thread_i[entry] == slot_thread_i);
     end
     pick = oldest_sq(store_candidates);
     result.sta_valid = pick >= 0;
@@ -433,7 +434,7 @@ module tb_blsu_issue;
         thread = int'(lq_thread_i[entry]);
         picks_of[thread]++;
         check(lq_ready_i[entry] == 1'b1, $sformatf("pipe %0d picked a load not ready", pipe));
-        check(!config_i.strict || thread == int'(slot_thread_i), $sformatf(
+        check(!strict_copy || thread == int'(slot_thread_i), $sformatf(
               "pipe %0d picked thread %0d outside its slot", pipe, thread));
         if (!lq_replay_i[entry] && entry != expected.oldest_pending[thread]) begin
           first_time[thread]++;
@@ -471,8 +472,9 @@ module tb_blsu_issue;
       pipe1_ahead = 1'b0;
       if (load_pick_o[1].valid && int'(lq_thread_i[load_pick_o[1].index]) == thread) begin
         for (int entry = 0; entry < lq_size; entry++) begin
-          if (expected.eligible[entry] && int'(lq_thread_i[entry]) == other
-              && lq_bank_i[entry] != lq_bank_i[load_pick_o[0].index]
+          if (expected.eligible[entry] && int'(lq_thread_i[entry]) == other && !lq_split_i[entry]
+              && !(load_pick_o[0].valid && lq_bank_i[entry] == lq_bank_i[load_pick_o[0].index])
+              && !(atomic_hold_i && lq_bank_i[entry] == atomic_bank_i)
               && !(expected.one_below[other] && !lq_replay_i[entry]
                    && entry != expected.oldest_pending[other])) begin
             pipe1_ahead = 1'b1;
@@ -516,7 +518,7 @@ module tb_blsu_issue;
     end
     if (sta_pick_o.valid) begin
       check(sta_ready_i[sta_pick_o.index] == 1'b1, "store pick not ready");
-      check(!config_i.strict || sq_thread_i[sta_pick_o.index] == slot_thread_i,
+      check(!strict_copy || sq_thread_i[sta_pick_o.index] == slot_thread_i,
             "store pick outside its slot");
     end
 
@@ -552,8 +554,8 @@ module tb_blsu_issue;
       if (!expected.yielding[thread]) starve_run[thread] = 0;
     end
     if (atomic_hold_i && load_pick_o[1].valid) seen_held_pipe1++;
-    if (config_i.strict && (load_pick_o[0].valid || sta_pick_o.valid)) seen_strict_pick++;
-    if (!config_i.strict && miss_waiting_i == '1 && expected.has_eligible == '1) seen_both_misses++;
+    if (strict_copy && (load_pick_o[0].valid || sta_pick_o.valid)) seen_strict_pick++;
+    if (!strict_copy && miss_waiting_i == '1 && expected.has_eligible == '1) seen_both_misses++;
   endfunction
 
   // Age matrices against sequence numbers, for every pair of live entries
@@ -768,7 +770,7 @@ module tb_blsu_issue;
       first_result_before[thread] = first_of[thread];
     end
     for (int thread = 0; thread < NumThreads; thread++) begin
-      yield_state[thread] = !config_i.strict && on_misses[thread] && !on_misses[1-thread];
+      yield_state[thread] = !strict_copy && on_misses[thread] && !on_misses[1-thread];
     end
     on_misses_before = on_misses;
     cycle_count++;
@@ -793,6 +795,7 @@ module tb_blsu_issue;
         lq_picked[picks[pipe].index] = 1'b1;
       end
     end
+    strict_copy = config_i.strict;
     @(negedge clk_i);
     lane_alloc_i = '0;
     fill_valid_i = 1'b0;
@@ -815,6 +818,7 @@ module tb_blsu_issue;
     lq_live = '0;
     sq_live = '0;
     yield_state = '0;
+    strict_copy = 1'b0;
     miss_result_before = '0;
     fill_before = 1'b0;
     fill_mshr_before = 0;
@@ -979,6 +983,23 @@ module tb_blsu_issue;
     lq_ready_i = '0;
     directed_step(1'b0, 0, 1'b0, 0, name);
     lq_ready_i = ready;
+  endtask
+
+  // A mode change with nothing ready and the pipes empty, as the block allows it
+  task automatic directed_mode(input logic strict, input string name);
+    lq_vec_t lq_ready;
+    sq_vec_t sta_ready;
+    lq_ready = lq_ready_i;
+    sta_ready = sta_ready_i;
+    lq_ready_i = '0;
+    sta_ready_i = '0;
+    for (int unsigned cycle = 0; cycle < PickDepth; cycle++) begin
+      directed_step(1'b0, 0, 1'b0, 0, name);
+    end
+    config_i.strict = strict;
+    directed_step(1'b0, 0, 1'b0, 0, name);
+    lq_ready_i = lq_ready;
+    sta_ready_i = sta_ready;
   endtask
 
   // DIRECTED CASES
@@ -1216,7 +1237,7 @@ module tb_blsu_issue;
     for (int unsigned cycle = 1; cycle < FairWindow; cycle++) begin
       directed_step(1'b1, 2, 1'b1, 3, "thread 1 behind until owed");
     end
-    config_i.strict = 1'b1;
+    directed_mode(1'b1, "mode change");
     slot_thread_i = 1'b1;
     directed_step(1'b1, 32, 1'b1, 33, "strict slot: age order on both pipes");
     slot_thread_i = 1'b0;
@@ -1264,6 +1285,41 @@ module tb_blsu_issue;
 
   // The atomic's held cycle: nothing on pipe 0, pipe 1 off the atomic's bank, and a pick
   // of the atomic's thread for the fair share
+  // A busy answer to a read of thread 1 keeps thread 0, on misses, to its owed picks, also
+  // with pipe 1 left free by thread 1
+  task automatic directed_fill_quiet();
+    int unsigned quiet_seen;
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(0, 0, 1'b1);
+    ready_load(1, 1, 1'b1);
+    ready_load(32, 2, 1'b1);
+    ready_load(33, 3, 1'b1);
+    directed_step(1'b1, 0, 1'b1, 1, "age order");
+    step_until_yield(2'b01, 1'b1, 12, "thread 0 misses");
+    lq_ready_i[32] = 1'b0;
+    quiet_seen = seen_quiet_block;
+    for (int unsigned cycle = 0; cycle < 8; cycle++) begin
+      done_results();
+      for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+        if (load_result_i[pipe].valid && lq_thread_i[load_result_i[pipe].index]) begin
+          load_result_i[pipe].outcome = LoadWait;
+          load_result_i[pipe].reason = WaitBusy;
+        end
+      end
+      step();
+    end
+    load_result_i = '0;
+    check(seen_quiet_block > quiet_seen, "busy answers to thread 1: thread 0 never held to owed picks");
+  endtask
+
   task automatic directed_atomic_hold();
     apply_reset();
     set_mode(1'b0, 16, 16);
@@ -1488,7 +1544,7 @@ module tb_blsu_issue;
     slot_thread_i = 1'b1;
     directed_step(1'b1, 40, 1'b0, 0, "slot 1");
     check(sta_pick_o.valid && sta_pick_o.index == 30, "slot 1 store pick");
-    config_i.strict = 1'b0;
+    directed_mode(1'b0, "mode change");
     directed_step(1'b1, 40, 1'b1, 4, "shared");
     check(sta_pick_o.valid && sta_pick_o.index == 30, "shared store pick");
     sta_ready_i[30] = 1'b0;
@@ -1676,6 +1732,7 @@ module tb_blsu_issue;
       if (cycle % 500 == 0) begin
         drain_pipes();
         set_mode($urandom_range(3) == 0, $urandom_range(1, 10), $urandom_range(1, 10));
+        drain_pipes();
         alloc_percent = $urandom_range(20, 90);
         free_per_mille = $urandom_range(5, 120);
         ready_percent = $urandom_range(5, 60);
@@ -1886,6 +1943,7 @@ module tb_blsu_issue;
     directed_fair_share();
     directed_fair_share_thread1();
     directed_split_owed();
+    directed_fill_quiet();
     directed_atomic_hold();
     directed_budget_per_thread();
     directed_miss_score();
