@@ -221,17 +221,17 @@ thread on misses on the same bank can never use pipe 1 either. When both
 threads are on misses, or in strict mode, age order applies unchanged.
 
 An owed pick of a crossing load takes pipe 1 for its second half as well, so it
-counts as two owed picks. A registered debt bit per thread is set by such a
-pick, and the next time the count reaches 15 it clears the debt and starts the
-count again instead of owing a pick. The next owed pick then comes 32 cycles
+counts as two owed picks. A registered debt per thread, a count of owed picks
+already taken, gains 1 with such a pick, and the next time the count reaches 15
+it takes 1 from the debt and starts the count again instead of owing a pick. The next owed pick then comes 32 cycles
 after the crossing one, and the partner still loses one pick in 16 cycles. The
 atomics unit's held pick cycle (see Atomics) counts as a pick of the atomic's
 thread, so an atomic of the thread on misses stands for its owed pick. A held
 cycle of the other thread puts an owed pick off by one cycle. A plain pick
-while the debt bit is set restarts the count but keeps the bit, because clearing
+while the debt is above 0 restarts the count but keeps the debt, because clearing
 it there would let the partner lose two picks in about 19 cycles. The thread on
 misses can then go 31 cycles without a pick after a plain pick, which the
-interface states as its guarantee. Neither the count nor the bit is cleared
+interface states as its guarantee. Neither the count nor the debt is cleared
 when the thread goes on or off misses.
 
 With every owed pick crossing, the thread on misses picks in pairs 32 cycles
@@ -240,8 +240,8 @@ cycles holds 187 whole periods of 16 cycles but 93 or 94 pairs, so in about a
 quarter of the window's phases it sees 186 picks, one short, while pairs closer
 than 32 cycles would cost the partner more than one pick in 16. The interface
 therefore counts the second pick of an owed crossing pick for the period after
-it, the period in which the debt bit is set. A window that opens with the debt
-bit set counts that pick, and then holds at least one pick per whole period in
+it, the period in which the debt is above 0. A window that opens with a debt
+counts that pick, and then holds at least one pick per whole period in
 every phase.
 
 A fill may make every read of its cycle busy, since it writes every bank of
@@ -300,6 +300,34 @@ each following LR started exempt and held about once in 8 cycles. Only the SC
 is exempt now, and each LR of such a loop waits for a full budget. An SC whose
 LR armed without a contest is not paid for, so an LR/SC pair can hold twice in
 one budget period.
+
+A head load in its hold goes ahead of both orders in shared mode. The LQ sends
+a mask of the held head loads whose retry is not yet picked (``head_retry_o``,
+at most one entry per thread, from its hold and picked flops). The issue unit
+registers the mask and applies it to both reordered matrices as a second class,
+ahead of the thread order, so the head retry is picked in the cycle after the
+LQ starts the hold, or in the cycle before when age order already picks it.
+Registering the mask costs that cycle but keeps the LQ's flops and their fanout
+over 128 matrix rows off the pick path, the same path that the mode bit failed
+on. A mask bit stays one cycle after the pick, when the entry is no longer
+ready. Within a thread the head is the oldest load, so only the thread's
+head can pass. When both threads have a head in the mask, the one first in the
+thread order takes pipe 0 and the other takes pipe 1 if it can, or pipe 0 in
+the next cycle. The quiet masks never hold a head back. A head retry of the
+thread on misses that takes pipe 0 from an eligible load of the other thread
+while no pick is owed adds 1 to the debt (2 when it crosses its word), as an
+owed crossing pick adds 1, and leaves the count running. The owed picks that
+the count reaches next are then skipped, and the partner's loss stays one pick
+in 16 cycles. The debt is a 2-bit count per thread, so it saturates at 3 and a
+fourth pick taken ahead is not paid back. A debt bit, as for crossing picks
+alone, lost the second of two head retries in one period, and ``fair_split``
+run 1 then lost 206 loads of the partner against 195 allowed. A first version
+restarted the count with that retry as with any fair pick, which moved the
+next owed pick to 32 cycles after the retry. The ``fairness`` runs then gave
+the thread on misses only 0.82 to 0.99 of its guaranteed picks on the
+loads-only and one-bank streams. The assertions ``HeadRetryOnPipeZero`` and
+``HeadRetryWaitsOneCycle`` check that pipe 0 takes a head that it can take and
+that a head waits at most one cycle for the other thread's.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed
@@ -643,9 +671,11 @@ the path from ``fill_valid_i`` and ``inval_i`` to ``inval_ready_o``.
 In strict mode the fill done comes in the thread's own slot f, the load is
 picked in f+1, reads in f+4 and reaches P3 in f+5, so the hold covers f to f+6.
 The count is 6 in f+6, and the assertion ``a_head_retry_in_time`` checks that
-the retry's result is seen then. In shared mode the pick can wait behind older
-loads of the other thread and the fair share, so only the 32-cycle limit
-applies, and the hold then covers f to f+32.
+the retry's result is seen then. In shared mode the issue unit lets the held
+head go ahead of every other load (see Issue), so the pick comes in f+1 or
+f+2, in f+3 when both threads' heads are retried in one cycle, and later only
+by the atomics unit's held pick cycles. The 32-cycle limit then ends the hold
+only when those hold more than 27 pick cycles after f.
 
 Load pipes
 ~~~~~~~~~~

@@ -730,10 +730,22 @@ quiet count and hold budget, with the findings F-1 to F-7.
        other thread when both threads are on misses), and the L2 can repeat
        the notice each time.
      - high
-     - Not fixed. The specification gives no bound in shared mode. A fix lets
-       the held head go ahead of the other thread on pipe 0, which is a change
-       of the issue unit's pick and of the fairness figures.
-     - Known issue ``head-progress-shared``. No test.
+     - Fixed. In shared mode the held head goes ahead of every other load on
+       both pipes until its retry is picked, from a registered copy of the
+       LQ's mask. The retry is picked by f+2 (f+3 beside the other thread's
+       head retry) plus the atomics unit's held pick cycles, and the
+       interface gives that bound. A head retry of the thread on misses that
+       takes pipe 0 from the other thread before its owed pick adds to the
+       thread's debt, now a count of up to 3 owed picks taken ahead, and
+       leaves the pick count running, so the partner's loss stays one pick in
+       16 cycles.
+     - ``snoop_head_shared`` (a notice swept over the whole hold after each
+       head fill, beside a miss stream of the other thread with both threads
+       on misses and beside its hit stream with the head's thread yielding,
+       writeback by f+6). Assertions ``HeadRetryOnPipeZero`` and
+       ``HeadRetryWaitsOneCycle``. Issue unit testbench: its model applies the
+       mask and the debt bit, with a directed case of a head retry standing
+       for the owed pick. The ``fair_`` and ``fairness`` runs.
    * - D-4
      - Strict mode. The other thread fills the head's line one cycle after the
        head's fill. The line moves to the other thread's ways without a

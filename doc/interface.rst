@@ -572,9 +572,13 @@ the other thread does, as long as the other thread does not fill the same
 line. Such a fill moves the line to the other thread's ways without a notice
 (see Partition modes), and the retry misses. The cache may answer any number of
 retries busy, so the bound holds only for a cache that does not. In shared mode
-older loads of the other thread and the fair share (see Partition modes) can
-delay the retry's pick, and a retry that reads after the hold has ended can be
-made to miss again, so no bound is given in shared mode. A head load that
+the held head load goes ahead of every other load on both load pipes until its
+retry is picked (see Partition modes). Counted from the fill done f, or from the
+cycle after a busy answer, the retry is picked by f+2, by f+3 when the other
+thread's head load is retried in the same cycle, and one cycle later for each
+held pick cycle of the atomics unit in between. The head load then writes back
+by f+6 plus those held cycles, and its retry reads within the hold unless the
+other thread's atomics hold more than 27 pick cycles after f. A head load that
 crosses a line and misses on both lines waits on one fill at a time, and its
 other line is not held while it waits, so a notice in that wait can make its
 retry miss again. The bound is not given for such a load.
@@ -878,11 +882,21 @@ its own atomic's held cycle. The count restarts after a fair pick and otherwise
 rises by 1 per cycle up to 15. At 15 the thread on misses is owed a pick and
 goes ahead of the other thread on pipe 0 in every cycle until it picks, so an
 owed pick that falls in the other thread's held cycle comes one cycle later. An
-owed pick of a crossing load takes both pipes and sets the thread's debt bit.
-While the debt bit is set, a count of 15 in a cycle without a pick clears the
-bit and restarts the count instead of owing a pick. Other fair picks restart the
-count and leave the bit set. The count and the bit run in every cycle and are
-not cleared when the thread goes on or off misses.
+owed pick of a crossing load takes both pipes and adds 1 to the thread's debt,
+a count of owed picks already taken (at most 3). While the debt is above 0, a
+count of 15 in a cycle without a pick takes 1 from the debt and restarts the
+count instead of owing a pick. Other fair picks restart the count and leave the
+debt as it is. The count and the debt run in every cycle and are not cleared
+when the thread goes on or off misses.
+
+In shared mode a head load in its hold (see Invalidation) goes ahead of every
+other load on both pipes, whatever the miss state of either thread, from the
+second cycle after the fill done until its retry is picked. An owed pick that
+meets the other thread's head load on pipe 0 comes one cycle later. A retry of
+the thread on misses that takes pipe 0 from a load of the other thread while no
+pick is owed stands for the next owed pick, and for the next two when it
+crosses its word. It adds as many to the debt and, unlike other fair picks,
+does not restart the count.
 
 From the second cycle after a load of the other thread has a P3 outcome of a
 busy read, the thread on misses gets only its owed picks for 127 cycles. This
@@ -915,13 +929,15 @@ Thread                                Guarantee
 ====================================  ==================================================
 On misses                             An owed pick as the count gives it, so at most
                                       15 cycles without a fair pick (16 when the
-                                      other thread's held cycle falls on the owed
-                                      cycle), and at most 31 (32 with that held
-                                      cycle) while the debt bit is set, in cycles
-                                      with a load that could be picked
+                                      other thread's held cycle or head-load retry
+                                      falls on the owed cycle), and 16 more for each
+                                      owed pick the debt holds, in cycles with a
+                                      load that could be picked
 Not on misses                         Every load-pipe slot its loads can take, less at
                                       most one pick in every 16 cycles on average (two
-                                      together for a crossing load), the pipe 0 slot
+                                      together for a crossing load, and a head-load
+                                      retry of the thread on misses counted as one,
+                                      while its debt stays below 3), the pipe 0 slot
                                       of every held atomic cycle (on the bank of the
                                       other thread's atomic at most one of its held
                                       cycles in 16 cycles on average),
@@ -933,7 +949,8 @@ Not on misses                         Every load-pipe slot its loads can take, l
 Counted over whole periods of 16 cycles with a load that could be picked, the
 thread on misses gets at least one pick per period. An owed crossing pick counts
 as two, and its second pick stands for the period after it, in which the debt
-bit is set, also when that period opens a count.
+is above 0, also when that period opens a count. An unowed head-load retry of
+the thread stands in the same way for the period its debt adds.
 
 A pick is seen as the load's TLB request on its pipe in the next cycle.
 

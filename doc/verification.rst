@@ -692,6 +692,14 @@ snoop_head_join        The head load joins an MSHR that a younger load of its th
                        after the fill. The head must not request the line again, must write
                        back within 4 cycles of the fill, and its miss answer must fall in the
                        cycle before the fill and in the fill cycle in some rounds
+snoop_head_shared      Shared mode. A head load misses beside the other thread's stream of
+                       misses (both threads on misses) and then of hits (the head's thread
+                       yielding), on both threads. After every fill of its line a notice for
+                       the line is presented 1 to 34 cycles later, over the whole hold. The
+                       load must miss once, write back at most 6 cycles after the fill, and
+                       the notice is taken only after the retry's read. The run fails unless
+                       some fill comes with both threads on misses and some with the head's
+                       thread yielding
 violation_with_snoop   A store resolves late under a younger load of its word, and a notice
                        with another hart's write lands on the line of another load of the
                        thread 1 to 8 cycles after the store's base, with that load younger and

@@ -16,6 +16,7 @@ module blsu_issue
     input  lq_vec_t                                           lq_split_i,  // crosses its word
     input  lq_vec_t                                           lq_pending_i,
     input  lq_vec_t                                           lq_capped_i,
+    input  lq_vec_t                                           lq_head_retry_i,  // held head, retry not picked
     input  logic         [NumThreads-1:0]                     miss_waiting_i,
     input  logic                                              fill_valid_i,
     input  mshr_idx_t                                         fill_mshr_i,
@@ -122,6 +123,24 @@ module blsu_issue
       strict_q <= config_i.strict;
     end
   end
+
+  // HEAD-LOAD RETRY
+  // In shared mode a held head load goes ahead of every other load on both pipes until its
+  // retry is picked. The LQ's mask is registered here first, which keeps it off the path
+  // into the reordered matrices, so the head goes ahead from the second cycle after the
+  // fill. A bit that stays one cycle after the pick marks an entry that is no longer ready.
+  lq_vec_t head_retry_q;
+  lq_vec_t head_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_retry_q <= '0;
+    end else begin
+      head_retry_q <= lq_head_retry_i;
+    end
+  end
+
+  assign head_first = strict_q ? '0 : head_retry_q;
 
   // THREAD MASKS
   lq_vec_t [NumThreads-1:0] lq_of_thread;
@@ -252,7 +271,13 @@ module blsu_issue
   logic [NumThreads-1:0] on_misses_q;
   logic [NumThreads-1:0] yield_d, yield_q;  // on misses beside a thread that is not
   logic [NumThreads-1:0][FairCountW-1:0] idle_d, idle_q;  // cycles since the last pick
-  logic [NumThreads-1:0] split_debt_d, split_debt_q;  // last owed pick crossed its word
+  localparam int unsigned DebtW = 2;
+  localparam int unsigned DebtMax = (1 << DebtW) - 1;
+
+  logic [NumThreads-1:0][DebtW-1:0] split_debt_d, split_debt_q;  // owed picks already taken
+  logic [NumThreads-1:0][DebtW-1:0] debt_taken;  // owed picks taken ahead in this cycle
+  logic [NumThreads-1:0] head_ahead;  // head retry took pipe 0 from the other thread unowed
+  logic [NumThreads-1:0] counted_pick;  // a fair pick that restarts the count
   logic [NumThreads-1:0] fair_pick;  // a pick or the atomic's held cycle
   logic [NumThreads-1:0] window_over;
   logic [NumThreads-1:0] yielding;
@@ -264,6 +289,8 @@ module blsu_issue
   thread_t pipe1_first;
   lq_vec_t pipe0_class;
   lq_vec_t pipe1_class;
+  logic [LqEntries-1:0][LqEntries-1:0] pipe0_by_thread;
+  logic [LqEntries-1:0][LqEntries-1:0] pipe1_by_thread;
   logic [LqEntries-1:0][LqEntries-1:0] pipe0_older;
   logic [LqEntries-1:0][LqEntries-1:0] pipe1_older;
 
@@ -271,7 +298,7 @@ module blsu_issue
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       yielding[thread] = yield_q[thread] && !strict_q;
       window_over[thread] = idle_q[thread] == FairCountW'(FairWindow - 1);
-      owed[thread] = window_over[thread] && !split_debt_q[thread];
+      owed[thread] = window_over[thread] && (split_debt_q[thread] == '0);
       owed_pick[thread] = yielding[thread] && owed[thread];
     end
     reordered   = |yielding;
@@ -283,10 +310,18 @@ module blsu_issue
       pipe1_class[entry] = reordered && (lq_thread_i[entry] == pipe1_first);
     end
     for (int unsigned row = 0; row < LqEntries; row++) begin
-      pipe0_older[row] = pipe0_class[row] ? (lq_older_o[row] | ~pipe0_class)
+      pipe0_by_thread[row] = pipe0_class[row] ? (lq_older_o[row] | ~pipe0_class)
           : (lq_older_o[row] & ~pipe0_class);
-      pipe1_older[row] = pipe1_class[row] ? (lq_older_o[row] | ~pipe1_class)
+      pipe1_by_thread[row] = pipe1_class[row] ? (lq_older_o[row] | ~pipe1_class)
           : (lq_older_o[row] & ~pipe1_class);
+    end
+
+    // held head loads ahead of both orders
+    for (int unsigned row = 0; row < LqEntries; row++) begin
+      pipe0_older[row] = head_first[row] ? (pipe0_by_thread[row] | ~head_first)
+          : (pipe0_by_thread[row] & ~head_first);
+      pipe1_older[row] = head_first[row] ? (pipe1_by_thread[row] | ~head_first)
+          : (pipe1_by_thread[row] & ~head_first);
     end
   end
 
@@ -310,8 +345,9 @@ module blsu_issue
     for (int unsigned entry = 0; entry < LqEntries; entry++) begin
       first_time_allowed[entry] = lq_replay_i[entry] | oldest_pending[entry]
           | ~at_cap[lq_thread_i[entry]];
-      quiet_pipe1[entry] = fill_quiet[lq_thread_i[entry]];
-      quiet_pipe0[entry] = fill_quiet[lq_thread_i[entry]] && !owed[lq_thread_i[entry]];
+      quiet_pipe1[entry] = fill_quiet[lq_thread_i[entry]] && !head_first[entry];
+      quiet_pipe0[entry] = fill_quiet[lq_thread_i[entry]] && !owed[lq_thread_i[entry]]
+          && !head_first[entry];
     end
     eligible_any   = lq_ready_i & lq_in_slot & first_time_allowed;
     eligible_pipe0 = eligible_any & ~({LqEntries{atomic_hold_i}} | quiet_pipe0);
@@ -573,21 +609,44 @@ module blsu_issue
       end
     end
 
+    // A head retry of the thread on misses that takes pipe 0 from a load of the other thread
+    // before its owed pick stands for that pick, as the second half of a crossing one does.
+    // It leaves the count running, so the owed pick it replaces is the one the count was
+    // already heading for.
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      head_ahead[thread] = yielding[thread] && !owed[thread]
+          && |(pipe0_onehot & head_first & lq_of_thread[thread])
+          && |(eligible_pipe0 & lq_of_thread[NumThreads-1-thread]);
+      counted_pick[thread] = |(pipe1_onehot & lq_of_thread[thread])
+          || (|(pipe0_onehot & lq_of_thread[thread]) && !head_ahead[thread])
+          || (atomic_hold_i && (atomic_thread_i == thread_t'(thread)));
+    end
+
     for (int unsigned thread = 0; thread < NumThreads; thread++) begin
       yield_d[thread] = !strict_q && on_misses[thread] && !on_misses[NumThreads-1-thread];
       fair_pick[thread] = (thread_picks[thread] != '0)
           || (atomic_hold_i && (atomic_thread_i == thread_t'(thread)));
-      if (fair_pick[thread] || (window_over[thread] && split_debt_q[thread])) begin
+      if (counted_pick[thread] || (window_over[thread] && (split_debt_q[thread] != '0))) begin
         idle_d[thread] = '0;
       end else if (owed[thread]) begin
         idle_d[thread] = idle_q[thread];
       end else begin
         idle_d[thread] = idle_q[thread] + 1'b1;
       end
+      // The second half of an owed crossing pick stands for one owed pick, and an unowed head
+      // retry for one more per half
+      debt_taken[thread] = '0;
       if (owed_pick[thread] && pipe0_split && (pick_thread_now[0] == 1'(thread))) begin
-        split_debt_d[thread] = 1'b1;
-      end else if (!fair_pick[thread] && window_over[thread]) begin
-        split_debt_d[thread] = 1'b0;
+        debt_taken[thread] = DebtW'(1);
+      end
+      if (head_ahead[thread]) begin
+        debt_taken[thread] = pipe0_split ? DebtW'(2) : DebtW'(1);
+      end
+      if (debt_taken[thread] != '0) begin
+        split_debt_d[thread] = ({1'b0, split_debt_q[thread]} + {1'b0, debt_taken[thread]} > (DebtW + 1)'(DebtMax))
+            ? DebtW'(DebtMax) : split_debt_q[thread] + debt_taken[thread];
+      end else if (!fair_pick[thread] && window_over[thread] && (split_debt_q[thread] != '0)) begin
+        split_debt_d[thread] = split_debt_q[thread] - DebtW'(1);
       end else begin
         split_debt_d[thread] = split_debt_q[thread];
       end
@@ -760,13 +819,45 @@ module blsu_issue
     end
   end
 
+  logic head_on_pipe0;
+
+  assign head_on_pipe0 = |(pipe0_onehot & head_first);
+
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_fair
     `BLSU_ASSERT(OwedPickTaken,
-                 !owed_pick[thread] || !has_eligible[thread] || atomic_hold_i
+                 !owed_pick[thread] || !has_eligible[thread] || atomic_hold_i || head_on_pipe0
                  || (load_pick_o[0].valid && pick_thread[0] == 1'(thread)))
     `BLSU_ASSERT(YieldingThreadBehind,
                  !yielding[thread] || owed[thread] || !has_eligible[NumThreads-1-thread]
-                 || atomic_hold_i || (load_pick_o[0].valid && pick_thread[0] != 1'(thread)))
+                 || atomic_hold_i || head_on_pipe0
+                 || (load_pick_o[0].valid && pick_thread[0] != 1'(thread)))
+  end
+
+  // A held head load that pipe 0 could take is picked there, and waits at most one cycle
+  // behind the other thread's
+  logic [NumThreads-1:0] head_waiting;
+  logic [NumThreads-1:0][1:0] head_wait_q;
+
+  always_comb begin
+    for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+      head_waiting[thread] = |(head_first & eligible_pipe0 & lq_of_thread[thread])
+          && !(|((pipe0_onehot | pipe1_onehot) & head_first & lq_of_thread[thread]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_wait_q <= '0;
+    end else begin
+      for (int unsigned thread = 0; thread < NumThreads; thread++) begin
+        head_wait_q[thread] <= head_waiting[thread] ? head_wait_q[thread] + 2'd1 : 2'd0;
+      end
+    end
+  end
+
+  `BLSU_ASSERT(HeadRetryOnPipeZero, !(|(head_first & eligible_pipe0)) || head_on_pipe0)
+  for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_head
+    `BLSU_ASSERT(HeadRetryWaitsOneCycle, head_wait_q[thread] <= 2'd1)
   end
 
   // First-time picks against the capped count of this cycle
@@ -818,10 +909,11 @@ module blsu_issue
   end
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_quiet
     `BLSU_ASSERT(QuietOffPipeOne,
-                 !fill_quiet[thread] || !load_pick_o[1].valid || (pick_thread[1] != 1'(thread)))
+                 !fill_quiet[thread] || !load_pick_o[1].valid || (pick_thread[1] != 1'(thread))
+                 || head_first[load_pick_o[1].index])
     `BLSU_ASSERT(QuietOwedOnPipeZero,
                  !fill_quiet[thread] || !load_pick_o[0].valid || (pick_thread[0] != 1'(thread))
-                 || owed[thread])
+                 || owed[thread] || head_first[load_pick_o[0].index])
   end
   for (genvar thread = 0; thread < NumThreads; thread++) begin : g_assert_score
     `BLSU_ASSERT(MissScoreBound, miss_score_q[thread] <= ScoreW'(ScoreMax))

@@ -55,6 +55,7 @@ module blsu_lq
     input  logic           [  NumThreads-1:0]                     rob_head_valid_i,
     input  rob_id_t        [  NumThreads-1:0]                     rob_head_i,
     output logic                                                  head_hold_o,  // notice on inval_i held
+    output lq_vec_t                                               head_retry_o,  // held head, retry not picked
     output logic           [  NumThreads-1:0]                     replay_valid_o,
     output replay_req_t    [  NumThreads-1:0]                     replay_o,
     output ss_train_t                                             train_o,
@@ -746,6 +747,16 @@ module blsu_lq
   end
 
   assign head_hold_o = |head_line_match;
+
+  // The issue unit lets the held head go ahead until its retry is picked
+  always_comb begin
+    head_retry_o = '0;
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      if (head_hold_q[t] && !head_picked_q[t]) begin
+        head_retry_o[head_index_q[t]] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -111,6 +111,7 @@ module blsu_top
   lq_vec_t                                              lq_split;
   lq_vec_t                                              lq_pending;
   lq_vec_t                                              lq_capped;
+  lq_vec_t                                              lq_head_retry;
   lq_vec_t                                              lq_store_wait;
   logic [NumThreads-1:0]                                miss_waiting;
   logic [NumThreads-1:0]                                fair_yield;
@@ -267,6 +268,7 @@ module blsu_top
     .lq_split_i     (lq_split),
     .lq_pending_i   (lq_pending),
     .lq_capped_i    (lq_capped),
+    .lq_head_retry_i (lq_head_retry),
     .miss_waiting_i (miss_waiting),
     .fill_valid_i,
     .fill_mshr_i,
@@ -335,6 +337,7 @@ module blsu_top
     .rob_head_valid_i,
     .rob_head_i,
     .head_hold_o      (head_inval_hold),
+    .head_retry_o     (lq_head_retry),
     .replay_valid_o,
     .replay_o,
     .train_o          (ss_train),

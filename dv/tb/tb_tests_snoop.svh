@@ -1372,6 +1372,162 @@ task automatic test_violation_with_snoop();
   snoop_finish(1);
 endtask
 
+// Shared mode. The head load of one thread misses beside a stream of the other
+// thread, which misses on every load in the first phase (both threads on misses)
+// and hits in the second (the head's thread yields). Four misses of its own, done
+// before the head is added, put the head's thread on misses first. After every fill of the head's line a notice
+// for the line is presented from a cycle swept over the whole hold. The held head
+// goes ahead of the other thread's loads, so it must miss exactly once and write
+// back at most 6 cycles after its fill.
+localparam longint unsigned HeadStreamVa = 64'h3000_0000;
+localparam int HeadStreamPages = 48;
+localparam int HeadStreamMisses = 64;  // misses of the other thread per round
+localparam int HeadStreamHits = 200;  // hits of the other thread per round
+localparam int HeadOwnMisses = 4;  // misses of the head's thread before the head
+localparam int HeadSharedBound = 6;  // cycles from the fill to the writeback
+localparam int HeadSharedLast = HeadHoldCycles + 2;  // latest notice offset from the fill
+
+task automatic test_snoop_head_shared();
+  longint unsigned stream_next[NumThreads];
+  int both_on_misses;
+  int yielding;
+  int held;
+  int late;
+  snoop_setup();
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    for (int page = 0; page < HeadStreamPages; page++) begin
+      void'(env.map_page(thread, HeadStreamVa + longint'(page) * PageBytes, PageOk));
+    end
+    stream_next[thread] = HeadStreamVa;
+  end
+  env.tlb.set_capacity(1024);
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  snoop_start();
+  both_on_misses = 0;
+  yielding = 0;
+  held = 0;
+  late = 0;
+  for (int phase = 0; phase < 2; phase++) begin
+    for (int round = 0; round < 2 * HeadSharedLast; round++) begin
+      int thread;
+      int other;
+      int offset;
+      int first;
+      int misses;
+      int fills_seen;
+      int notices_seen;
+      int waited;
+      longint unsigned va;
+      longint unsigned pa;
+      longint unsigned line;
+      longint first_fill;
+      longint fill;
+      longint read;
+      longint presented;
+      longint taken;
+      tb_thread th;
+      tb_flight load;
+      thread = round % 2;
+      other = 1 - thread;
+      offset = 1 + round / 2;
+      th = env.core.threads[thread];
+
+      // the other thread's stream, then the head's own misses and, once they are done, the head
+      for (int index = 0; index < (phase == 0 ? HeadStreamMisses : HeadStreamHits); index++) begin
+        if (phase == 0) begin
+          env.add(other, env.load(stream_next[other], SizeDouble));
+          stream_next[other] += LineBytes;
+        end else begin
+          env.add(other, env.load(env.normal_pages[other][rng.range(0, 1)]
+                                  + longint'(rng.range(0, PageBytes / 8 - 1) * 8), SizeDouble));
+        end
+      end
+      for (int index = 0; index < HeadOwnMisses; index++) begin
+        env.add(thread, env.load(stream_next[thread], SizeDouble));
+        stream_next[thread] += LineBytes;
+      end
+      wait_thread_idle(thread, 300, $sformatf("phase %0d round %0d, own misses", phase, round));
+      va = env.normal_pages[thread][phase] + longint'(round / 2) * LineBytes + longint'(rng.range(0, 7) * 8);
+      pa = env.translate(thread, va);
+      line = pa >> LineOffW;
+      env.l1.set_line(line, LineAbsent);
+      first = program_size(thread);
+      env.add(thread, env.load(va, SizeDouble));
+      while (!th.incarnation.exists(first)) @(cycle_done);
+      load = flight_of(thread, first);
+
+      misses = 0;
+      fills_seen = 0;
+      notices_seen = env.l1.inval_log.size();
+      first_fill = -1;
+      fill = -1;
+      waited = 0;
+      while (load.done_cycle < 0) begin
+        @(cycle_done);
+        misses = 0;
+        foreach (env.l1.miss_log[index]) if (env.l1.miss_log[index].line == line) misses++;
+        for (int index = 0; index < env.l1.fill_log.size(); index++) begin
+          if (env.l1.fill_log[index].line == line && env.l1.fill_log[index].cycle > fill) begin
+            tb_notice_t notice;
+            fill = env.l1.fill_log[index].cycle;
+            if (first_fill < 0) begin
+              first_fill = fill;
+              if (u_dut.u_issue.on_misses == '1) both_on_misses++;
+              if (u_dut.u_issue.fair_yield_o[thread]) yielding++;
+            end
+            fills_seen++;
+            notice.due = fill + offset;
+            notice.line = line;
+            notice.kind = round % 4 < 2 ? InvalL2 : InvalEvict;
+            notice.write = notice.kind == InvalL2;
+            notice.pa = pa;
+            notice.value = notice.write ? fresh_value(pa) : 0;
+            env.l1.directed.push_back(notice);
+          end
+        end
+        if (first_fill >= 0 && cycle > first_fill + HeadSharedBound) begin
+          fail($sformatf("phase %0d round %0d: %0s not written back %0d cycles after its fill in cycle %0d (%0d misses, %0d fills, notice %0d cycles after each fill)",
+                         phase, round, load.text(), HeadSharedBound, first_fill, misses, fills_seen, offset));
+        end
+        if (++waited > 400) fail($sformatf("phase %0d round %0d: %0s never filled", phase, round, load.text()));
+      end
+
+      read = first_read(pa, first_fill + 1);
+      presented = first_fill + offset;
+      taken = -1;
+      waited = 0;
+      while (taken < 0) begin
+        for (int index = notices_seen; index < env.l1.inval_log.size(); index++) begin
+          if (env.l1.inval_log[index].line == line && taken < 0) taken = env.l1.inval_log[index].cycle;
+        end
+        if (taken < 0) begin
+          @(cycle_done);
+          if (++waited > HeadHoldCycles + 8) fail($sformatf("phase %0d round %0d: notice for %0s never taken", phase,
+                                                             round, snoop_line_text(line)));
+        end
+      end
+      note($sformatf("phase %0d round %0d: thread %0d fill %0d, retry read %0d, writeback %0d, notice due %0d taken %0d",
+                     phase, round, thread, first_fill, read, load.done_cycle, presented, taken));
+      if (misses != 1 || fills_seen != 1) fail($sformatf("phase %0d round %0d: %0d misses and %0d fills for %0s", phase,
+                                                        round, misses, fills_seen, load.text()));
+      if (read < 0 || taken <= read) begin
+        fail($sformatf("phase %0d round %0d: notice taken in cycle %0d, retry read in cycle %0d", phase, round, taken,
+                       read));
+      end
+      if (presented <= read && taken > presented) held++;
+      if (load.done_cycle > first_fill + 4) late++;
+      wait_thread_idle(thread, 600, $sformatf("phase %0d round %0d", phase, round));
+      wait_thread_idle(other, 600, $sformatf("phase %0d round %0d, other thread", phase, round));
+    end
+  end
+  note($sformatf("%0d notices held past their due cycle, %0d fills with both threads on misses, %0d with the head's thread yielding, %0d writebacks later than 4 cycles after the fill",
+                 held, both_on_misses, yielding, late));
+  if (held == 0) fail("no notice was held");
+  if (both_on_misses == 0) fail("no head fill came with both threads on misses");
+  if (yielding == 0) fail("no head fill came with the head's thread yielding");
+  snoop_finish(1);
+endtask
+
 task automatic run_snoop_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1387,6 +1543,7 @@ task automatic run_snoop_test(string name, output bit found);
     "snoop_commit_before": test_snoop_commit_before();
     "snoop_head_fill": test_snoop_head_fill();
     "snoop_head_join": test_snoop_head_join();
+    "snoop_head_shared": test_snoop_head_shared();
     "violation_with_snoop": test_violation_with_snoop();
     default: found = 0;
   endcase

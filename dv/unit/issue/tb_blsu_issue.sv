@@ -13,6 +13,7 @@ module tb_blsu_issue;
   localparam int unsigned ScoreMax = 2 * MissWeight;
   localparam int unsigned FillQuiet = 128;  // owed picks only after the thread's own fill
   localparam int unsigned HoldBudgetMax = 2 * FairWindow;  // held-cycle budget of the atomics
+  localparam int unsigned HeadGap = 4;  // a thread's next held head comes after its retry's P3
 
   // CLOCK AND RESET
   logic clk_i;
@@ -34,6 +35,7 @@ module tb_blsu_issue;
   lq_vec_t lq_split_i;
   lq_vec_t lq_pending_i;
   lq_vec_t lq_capped_i;
+  lq_vec_t lq_head_retry_i;
   logic [NumThreads-1:0] miss_waiting_i;
   logic fill_valid_i;
   mshr_idx_t fill_mshr_i;
@@ -65,6 +67,7 @@ module tb_blsu_issue;
     .lq_split_i,
     .lq_pending_i,
     .lq_capped_i,
+    .lq_head_retry_i,
     .miss_waiting_i,
     .fill_valid_i,
     .fill_mshr_i,
@@ -97,9 +100,12 @@ module tb_blsu_issue;
   longint unsigned next_sequence;
   logic [NumThreads-1:0] yield_state;  // on misses beside a thread that is not, last cycle
   logic strict_copy;  // the issue unit's own copy of the mode, a cycle behind config_i
+  int head_entry[NumThreads];  // held head load of the random phase, until picked
+  int unsigned head_gap[NumThreads];  // cycles before the thread's next held head
+  lq_vec_t head_before;  // held head loads of the cycle before, ahead of every other load
   int unsigned miss_score[NumThreads];  // new misses weighed against first-time results
   logic [NumThreads-1:0] on_misses_before;  // on misses in the cycle before
-  logic [NumThreads-1:0] split_debt;  // last owed pick crossed its word
+  int unsigned split_debt[NumThreads];  // owed picks already taken, at most 3
   logic [LoadPipes-1:0] miss_result_before;  // P3 waits on an MSHR in the cycle before
   int unsigned miss_thread_before[LoadPipes];
   int unsigned miss_mshr_before[LoadPipes];
@@ -120,7 +126,7 @@ module tb_blsu_issue;
   int unsigned idle_cycles[NumThreads];  // cycles since the thread's last pick, saturating
   int unsigned starve_run[NumThreads];  // yielding cycles with an eligible load and no pick
   longint ahead_cycle[NumThreads];  // last pick ahead of an eligible load of the other thread
-  logic [NumThreads-1:0] ahead_split;  // that pick crossed its word
+  int unsigned ahead_units[NumThreads];  // owed picks taken ahead since that pick
   longint cycle_count;
   logic [NumThreads-1:0] bound_at_cap;  // capped count plus picks of the cycle before
   logic [NumThreads-1:0] bound_one_below;
@@ -172,6 +178,8 @@ module tb_blsu_issue;
   int unsigned seen_same_line;
   int unsigned seen_quiet_block;
   int unsigned seen_arm_refused;
+  int unsigned seen_head_ahead;
+  int unsigned seen_head_first;
 
   typedef struct {
     logic pipe0_valid;
@@ -191,6 +199,9 @@ module tb_blsu_issue;
     int unsigned capped[NumThreads];
     int oldest_pending[NumThreads];
     logic pipe0_split;
+    lq_vec_t head_first;
+    logic head_jumped;  // pipe 0's head pick passed an older load
+    logic [NumThreads-1:0] head_ahead;
     logic [NumThreads-1:0] window_over;
     logic [NumThreads-1:0] quiet;
     logic [NumThreads-1:0] arm_ok;
@@ -240,10 +251,13 @@ module tb_blsu_issue;
   endfunction
 
   // The same with the loads of first_class ahead of all others
-  function automatic int first_lq(input lq_vec_t request, input lq_vec_t first_class);
+  function automatic int first_lq(input lq_vec_t request, input lq_vec_t first_class,
+                                  input lq_vec_t head);
     int best;
-    best = oldest_lq(request & first_class);
-    if (best < 0) best = oldest_lq(request & ~first_class);
+    best = oldest_lq(request & head & first_class);
+    if (best < 0) best = oldest_lq(request & head & ~first_class);
+    if (best < 0) best = oldest_lq(request & ~head & first_class);
+    if (best < 0) best = oldest_lq(request & ~head & ~first_class);
     return best;
   endfunction
 
@@ -301,7 +315,7 @@ module tb_blsu_issue;
       end
       result.yielding[thread] = yield_state[thread] && !strict_copy;
       result.window_over[thread] = idle_cycles[thread] == FairWindow - 1;
-      result.owed[thread] = result.window_over[thread] && !split_debt[thread];
+      result.owed[thread] = result.window_over[thread] && split_debt[thread] == 0;
       result.quiet[thread] = result.yielding[thread] && quiet_cycles[thread] != 0
           && partner_ready_before[thread];
     end
@@ -345,31 +359,44 @@ module tb_blsu_issue;
       end
     end
 
-    // After its own fill the thread on misses gets only owed picks
+    // After a busy answer to the other thread the thread on misses gets only owed picks,
+    // and a held head load goes ahead of everything in shared mode
+    result.head_first = strict_copy ? '0 : head_before;
     pipe0_candidates = eligible;
     for (int entry = 0; entry < lq_size; entry++) begin
       int thread;
       thread = int'(lq_thread_i[entry]);
-      if (result.quiet[thread] && !result.owed[thread]) pipe0_candidates[entry] = 1'b0;
+      if (result.quiet[thread] && !result.owed[thread] && !result.head_first[entry]) begin
+        pipe0_candidates[entry] = 1'b0;
+      end
     end
-    pick = atomic_hold_i ? -1 : first_lq(pipe0_candidates, result.pipe0_class);
+    pick = atomic_hold_i ? -1 : first_lq(pipe0_candidates, result.pipe0_class, result.head_first);
     result.pipe0_valid = pick >= 0;
     result.pipe0_index = (pick >= 0) ? pick : 0;
     result.pipe0_split = result.pipe0_valid && lq_split_i[result.pipe0_index];
+    result.head_jumped = pick >= 0 && result.head_first[pick]
+        && first_lq(pipe0_candidates, result.pipe0_class, '0) != pick;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      result.head_ahead[thread] = result.yielding[thread] && !result.owed[thread]
+          && result.pipe0_valid && result.head_first[result.pipe0_index]
+          && int'(lq_thread_i[result.pipe0_index]) == thread
+          && |(pipe0_candidates & ((thread == 0) ? lq_thread_i : ~lq_thread_i));
+    end
 
     pipe1_candidates = '0;
     if ((result.pipe0_valid && !result.pipe0_split) || atomic_hold_i) begin
       for (int entry = 0; entry < lq_size; entry++) begin
         int thread;
         thread = int'(lq_thread_i[entry]);
-        pipe1_candidates[entry] = eligible[entry] && !lq_split_i[entry] && !result.quiet[thread]
+        pipe1_candidates[entry] = eligible[entry] && !lq_split_i[entry]
+            && !(result.quiet[thread] && !result.head_first[entry])
             && !(result.pipe0_valid && lq_bank_i[entry] == lq_bank_i[result.pipe0_index])
             && !(atomic_hold_i && lq_bank_i[entry] == atomic_bank_i)
             && !(result.one_below[thread] && !lq_replay_i[entry]
                  && entry != result.oldest_pending[thread]);
       end
     end
-    pick = first_lq(pipe1_candidates, result.pipe1_class);
+    pick = first_lq(pipe1_candidates, result.pipe1_class, result.head_first);
     result.pipe1_valid = pick >= 0;
     result.pipe1_index = (pick >= 0) ? pick : 0;
 
@@ -470,7 +497,8 @@ module tb_blsu_issue;
       pipe0_ahead = load_pick_o[0].valid && int'(lq_thread_i[load_pick_o[0].index]) == thread
           && expected.has_eligible[other];
       pipe1_ahead = 1'b0;
-      if (load_pick_o[1].valid && int'(lq_thread_i[load_pick_o[1].index]) == thread) begin
+      if (load_pick_o[1].valid && int'(lq_thread_i[load_pick_o[1].index]) == thread
+          && !expected.head_first[load_pick_o[1].index]) begin
         for (int entry = 0; entry < lq_size; entry++) begin
           if (expected.eligible[entry] && int'(lq_thread_i[entry]) == other && !lq_split_i[entry]
               && !(load_pick_o[0].valid && lq_bank_i[entry] == lq_bank_i[load_pick_o[0].index])
@@ -485,26 +513,37 @@ module tb_blsu_issue;
                                     thread, other));
       if (pipe0_ahead) begin
         longint spacing;
-        spacing = ahead_split[thread] ? longint'(2 * FairWindow) : longint'(FairWindow);
-        check(expected.owed[thread], $sformatf(
+        logic head_pick;
+        // a head retry goes ahead whenever it comes, and unowed it stands for the next owed pick
+        head_pick = expected.head_first[load_pick_o[0].index];
+        spacing = longint'((1 + ahead_units[thread]) * FairWindow);
+        check(expected.owed[thread] || head_pick, $sformatf(
               "thread %0d on misses took pipe 0 ahead of thread %0d before its owed pick",
               thread, other));
-        check(cycle_count - ahead_cycle[thread] >= spacing, $sformatf(
+        check(head_pick || cycle_count - ahead_cycle[thread] >= spacing, $sformatf(
               "thread %0d on misses went ahead twice in %0d cycles", thread,
               cycle_count - ahead_cycle[thread]));
-        ahead_cycle[thread] = cycle_count;
-        ahead_split[thread] = lq_split_i[load_pick_o[0].index];
+        if (head_pick && !expected.owed[thread]) begin
+          ahead_units[thread] += lq_split_i[load_pick_o[0].index] ? 2 : 1;
+          if (ahead_units[thread] > 3) ahead_units[thread] = 3;
+        end else begin
+          ahead_cycle[thread] = cycle_count;
+          ahead_units[thread] = lq_split_i[load_pick_o[0].index] ? 1 : 0;
+        end
         seen_fair_owed++;
-        if (ahead_split[thread]) seen_split_owed++;
+        if (lq_split_i[load_pick_o[0].index] && !head_pick) seen_split_owed++;
       end
       // A crossing owed pick counts as two, and a held cycle takes pipe 0 from every thread
       if (atomic_hold_i && expected.owed[thread]) seen_held_owed++;
       if (atomic_hold_i && int'(atomic_thread_i) == thread) begin
         starve_run[thread] = 0;
       end else if (expected.has_eligible[thread] && picks_of[thread] == 0) begin
-        // a held cycle of the other thread puts the owed pick off by a cycle
-        if (!atomic_hold_i) starve_run[thread]++;
-        check(starve_run[thread] < (ahead_split[thread] ? 2 * FairWindow : FairWindow),
+        // a held cycle or a head retry of the other thread puts the owed pick off by a cycle
+        if (!atomic_hold_i && !(load_pick_o[0].valid && expected.head_first[load_pick_o[0].index]
+                                && int'(lq_thread_i[load_pick_o[0].index]) == other)) begin
+          starve_run[thread]++;
+        end
+        check(starve_run[thread] < (1 + ahead_units[thread]) * FairWindow,
               $sformatf("thread %0d on misses had an eligible load and no pick for %0d cycles",
                         thread, starve_run[thread]));
       end else begin
@@ -745,13 +784,24 @@ module tb_blsu_issue;
       picked = (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread)
           || (expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread)
           || (atomic_hold_i && int'(atomic_thread_i) == thread);
+      // the second half of an owed crossing pick stands for one owed pick, an unowed head
+      // retry for one per half
       if (expected.owed[thread] && expected.yielding[thread] && expected.pipe0_split
           && int'(lq_thread_i[expected.pipe0_index]) == thread) begin
-        split_debt[thread] = 1'b1;
-      end else if (!picked && expected.window_over[thread]) begin
-        split_debt[thread] = 1'b0;
+        split_debt[thread] = (split_debt[thread] < 3) ? split_debt[thread] + 1 : 3;
+      end else if (expected.head_ahead[thread]) begin
+        seen_head_ahead++;
+        split_debt[thread] = split_debt[thread] + (expected.pipe0_split ? 2 : 1);
+        if (split_debt[thread] > 3) split_debt[thread] = 3;
+      end else if (!picked && expected.window_over[thread] && split_debt[thread] != 0) begin
+        split_debt[thread]--;
       end
-      if (picked || (expected.window_over[thread] && !expected.owed[thread])) begin
+      // an unowed head retry ahead of the other thread leaves the count running
+      if ((expected.pipe1_valid && int'(lq_thread_i[expected.pipe1_index]) == thread)
+          || (expected.pipe0_valid && int'(lq_thread_i[expected.pipe0_index]) == thread
+              && !expected.head_ahead[thread])
+          || (atomic_hold_i && int'(atomic_thread_i) == thread)
+          || (expected.window_over[thread] && !expected.owed[thread])) begin
         idle_cycles[thread] = 0;
       end else if (idle_cycles[thread] < FairWindow - 1) begin
         idle_cycles[thread]++;
@@ -795,7 +845,18 @@ module tb_blsu_issue;
         lq_picked[picks[pipe].index] = 1'b1;
       end
     end
+    if (expected.head_jumped) seen_head_first++;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (head_gap[thread] != 0) head_gap[thread]--;
+      for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+        if (picks[pipe].valid && int'(picks[pipe].index) == head_entry[thread]) begin
+          head_entry[thread] = -1;
+          head_gap[thread] = HeadGap;
+        end
+      end
+    end
     strict_copy = config_i.strict;
+    head_before = lq_head_retry_i;
     @(negedge clk_i);
     lane_alloc_i = '0;
     fill_valid_i = 1'b0;
@@ -808,6 +869,7 @@ module tb_blsu_issue;
     lq_replay_i = '0;
     lq_pending_i = '0;
     lq_capped_i = '0;
+    lq_head_retry_i = '0;
     load_result_i = '0;
     sta_ready_i = '0;
     miss_waiting_i = '0;
@@ -819,6 +881,9 @@ module tb_blsu_issue;
     sq_live = '0;
     yield_state = '0;
     strict_copy = 1'b0;
+    head_before = '0;
+    head_entry = '{default: -1};
+    head_gap = '{default: 0};
     miss_result_before = '0;
     fill_before = 1'b0;
     fill_mshr_before = 0;
@@ -832,8 +897,8 @@ module tb_blsu_issue;
     fill_valid_i = 1'b0;
     fill_mshr_i = '0;
     on_misses_before = '0;
-    split_debt = '0;
-    ahead_split = '0;
+    split_debt = '{default: 0};
+    ahead_units = '{default: 0};
     for (int thread = 0; thread < NumThreads; thread++) begin
       miss_score[thread] = 0;
       quiet_cycles[thread] = 0;
@@ -866,6 +931,7 @@ module tb_blsu_issue;
   // DIRECTED HELPERS
   function automatic void clear_vectors();
     lq_ready_i = '0;
+    lq_head_retry_i = '0;
     lq_replay_i = '0;
     lq_pending_i = '0;
     lq_capped_i = '0;
@@ -1320,6 +1386,41 @@ module tb_blsu_issue;
     check(seen_quiet_block > quiet_seen, "busy answers to thread 1: thread 0 never held to owed picks");
   endtask
 
+  // A held head load of the thread on misses goes ahead on pipe 0 a cycle after the LQ
+  // marks it and stands for the next owed pick. The count keeps running from the last pick,
+  // so the owed pick after it comes 2 * FairWindow cycles after that pick.
+  task automatic directed_head_retry();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    ready_load(0, 0, 1'b1);
+    ready_load(1, 1, 1'b1);
+    ready_load(32, 2, 1'b1);
+    ready_load(33, 3, 1'b1);
+    directed_step(1'b1, 0, 1'b1, 1, "age order");
+    step_until_yield(2'b01, 1'b1, 12, "thread 0 misses");
+    for (int unsigned cycle = 0; cycle < 3; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "behind thread 1");
+    end
+    lq_head_retry_i[1] = 1'b1;
+    directed_step(1'b1, 32, 1'b1, 33, "head marked, not yet seen");
+    directed_step(1'b1, 1, 1'b1, 32, "head retry ahead on pipe 0");
+    lq_head_retry_i[1] = 1'b0;
+    lq_ready_i[1] = 1'b0;
+    directed_step(1'b1, 32, 1'b1, 33, "head picked, its mark a cycle stale");
+    lq_ready_i[1] = 1'b1;
+    for (int unsigned cycle = 7; cycle < 2 * FairWindow; cycle++) begin
+      directed_step(1'b1, 32, 1'b1, 33, "the head retry stood for the owed pick");
+    end
+    directed_step(1'b1, 0, 1'b1, 32, "owed pick two windows after the last counted pick");
+  endtask
+
   task automatic directed_atomic_hold();
     apply_reset();
     set_mode(1'b0, 16, 16);
@@ -1564,6 +1665,7 @@ module tb_blsu_issue;
   logic [NumThreads-1:0] miss_threads;  // threads that may raise miss_waiting_i
   int unsigned split_percent;
   int unsigned hold_percent;
+  int unsigned head_percent;
 
   function automatic int free_entry(input logic store, input logic [63:0] taken);
     int unsigned entries;
@@ -1707,6 +1809,26 @@ module tb_blsu_issue;
     end
     atomic_hold_i = $urandom_range(99) < hold_percent;
     atomic_thread_i = 1'($urandom_range(1));
+
+    // held head loads, one per thread, each kept until its pick
+    lq_head_retry_i = '0;
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (head_entry[thread] >= 0 && !lq_live[head_entry[thread]]) head_entry[thread] = -1;
+      if (head_entry[thread] < 0 && head_gap[thread] == 0 && $urandom_range(99) < head_percent) begin
+        int start;
+        start = $urandom_range(lq_size - 1);
+        for (int offset = 0; offset < lq_size; offset++) begin
+          int entry;
+          entry = (start + offset) % lq_size;
+          if (lq_live[entry] && lq_picked[entry] && !lq_flight[entry]
+              && int'(lq_owner[entry]) == thread) begin
+            head_entry[thread] = entry;
+            break;
+          end
+        end
+      end
+      if (head_entry[thread] >= 0) lq_head_retry_i[head_entry[thread]] = 1'b1;
+    end
     atomic_bank_i = BankW'($urandom_range(bank_range - 1));
     for (int thread = 0; thread < NumThreads; thread++) begin
       atomic_request_bank_i[thread] = BankW'($urandom_range(bank_range - 1));
@@ -1743,6 +1865,7 @@ module tb_blsu_issue;
         miss_threads = 2'($urandom_range(3));
         split_percent = $urandom_range(2) == 0 ? 0 : $urandom_range(1, 20);
         hold_percent = $urandom_range(2) == 0 ? 0 : $urandom_range(1, 10);
+        head_percent = $urandom_range(2) == 0 ? 0 : $urandom_range(1, 20);
       end
       if (cycle != 0 && cycle % 9973 == 0) begin
         apply_reset();
@@ -1933,6 +2056,8 @@ module tb_blsu_issue;
     seen_same_line = 0;
     seen_quiet_block = 0;
     seen_arm_refused = 0;
+    seen_head_ahead = 0;
+    seen_head_first = 0;
     next_line = 0;
     atomic_request_bank_i = '0;
     @(negedge clk_i);
@@ -1944,6 +2069,7 @@ module tb_blsu_issue;
     directed_fair_share_thread1();
     directed_split_owed();
     directed_fill_quiet();
+    directed_head_retry();
     directed_atomic_hold();
     directed_budget_per_thread();
     directed_miss_score();
@@ -1980,6 +2106,8 @@ module tb_blsu_issue;
     $display("  waits on the line counted last %0d", seen_same_line);
     $display("  cycles held to owed picks after a fill %0d", seen_quiet_block);
     $display("  atomic starts refused %0d", seen_arm_refused);
+    $display("  head loads ahead of an older load %0d, of the other thread's while owed nothing %0d",
+             seen_head_first, seen_head_ahead);
     if (seen_second_pick == 0 || seen_cap_block == 0 || seen_oldest_pending_at_cap == 0
         || seen_below_cap_single == 0 || seen_fair_behind == 0 || seen_fair_owed == 0
         || seen_fair_leftover == 0 || seen_both_misses == 0
@@ -1988,7 +2116,8 @@ module tb_blsu_issue;
         || seen_wait_result == 0 || seen_wait_woken == 0 || seen_p3_kill == 0
         || seen_stale_p3 == 0 || seen_miss_clear == 0 || seen_held_pipe1 == 0
         || seen_held_owed == 0 || seen_split_owed == 0 || seen_rare_miss == 0
-        || seen_same_line == 0 || seen_quiet_block == 0 || seen_arm_refused == 0) begin
+        || seen_same_line == 0 || seen_quiet_block == 0 || seen_arm_refused == 0
+        || seen_head_first == 0 || seen_head_ahead == 0) begin
       failed++;
       $display("FAIL: a situation of the random phase was never reached");
     end
