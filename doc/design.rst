@@ -267,6 +267,14 @@ its reads busy. A busy answer for another reason, such as a random busy
 answer of the testbench's cache, also starts the count, which costs the thread
 on misses only its free slots.
 
+The cache interface now forbids a fill to make a read busy in shared mode, and
+the testbench's cache follows that rule and checks it on its own answers. The
+partner then loses no read to the fills of the thread on misses, also beside a
+strided stream whose owed picks each miss or a store miss stream, which the
+quiet count could not limit. A busy answer for a write of the cycle still
+starts the count, so it is not dead logic and is kept, but no fill case needs
+it any more.
+
 The quiet masks follow the yield bit, so they never apply while both threads are
 on misses, when the owed pick is not defined. They also need a registered bit per
 thread that is set when the other thread had a ready load in the cycle before. A

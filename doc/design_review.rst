@@ -627,15 +627,14 @@ quiet count and hold budget, with the findings F-1 to F-7.
        thread on misses make busy, and no text says which banks a fill may
        make busy.
      - medium
-     - Partly fixed. A fill may make a read
-       busy only in its own cycle and on the banks it writes. After a busy
-       answer to the other thread's read the thread on misses gets only owed
-       picks for 127 cycles. A
-       strided stream whose every owed pick misses still costs a one-bank
-       partner about 1/16 more.
-     - ``fair_fill_busy`` runs 1 and 2 (0.977 and 0.983 of solo), issue unit
-       testbench. The strided case is listed as the known issue
-       ``fill-busy-strided``.
+     - Fixed. In shared mode a fill never makes a read busy (interface, Cache
+       read), so the fills of the thread on misses cost the partner no read.
+       In strict mode a fill may make a read busy only in its own cycle and on
+       the banks it writes.
+     - ``fair_fill_busy`` runs 1 and 2 (the testbench's cache answers busy for
+       every write and strict-mode fill on a read's bank, and must spare the
+       shared-mode reads of fill cycles), the cache model's check of the busy
+       rules in every run.
    * - C-8
      - The guarantee of the thread on misses disagrees with the count rule
        when the other thread's held cycle falls on the owed cycle and when
@@ -760,10 +759,12 @@ quiet count and hold budget, with the findings F-1 to F-7.
      - A fill in the read cycle of every retry makes it busy, so the head
        never reads and the hold restarts with each busy answer.
      - medium
-     - Fixed in the specification by narrowing. The bound holds only for a
-       cache that answers a bounded number of retries busy. No cache rule
-       bounds busy answers yet.
-     - Known issue ``head-progress-busy``. No test.
+     - Fixed in the interface. The cache answers at most two reads in a row
+       of one thread to one word busy, so a head load reads at its third
+       retry at the latest.
+     - The testbench's cache keeps the rule and checks its own answers
+       against it in every run, with random busy answers in the random
+       profiles. No directed run answers a head load's retries busy twice.
    * - D-6
      - The head's miss answer falls in the cycle of the fill done of the MSHR
        it joins, so the hold starts one cycle later, and a notice of the line
@@ -901,12 +902,13 @@ quiet count and hold budget, with the findings F-1 to F-7.
        that makes every read of a fill cycle busy a one-bank partner keeps
        about 0.875 of its solo rate.
      - high
-     - None. The fix is a rule on the cache interface that a fill never
-       makes a read busy in shared mode, which changes the cache's contract
-       and the testbench's cache, and would remove the quiet count. It was
-       not made in this change. The partner is slowed, not stopped.
-     - No run. Known issues ``fill-busy-store-stream`` and
-       ``fill-busy-strided``.
+     - Fixed in the interface. In shared mode a fill never makes a read busy,
+       so neither stream costs the partner a read. The quiet count still
+       follows busy answers for writes, so it stays.
+     - The testbench's cache keeps the rule and checks its own answers
+       against it in every run. ``fair_fill_busy`` runs 1 and 2 count the
+       spared reads of fill cycles. No run measures the store stream or the
+       strided stream beside a one-bank partner.
    * - F-3
      - Thread 1 runs AMOs about every 10 cycles on a bank where thread 0 has
        no ready load, and has ready loads on the bank of thread 0's AMO. The

@@ -260,11 +260,18 @@ Port                   Dir    Content
 
 The cache answers every read in the next cycle, with no backpressure. The two
 reads of one cycle are always on different banks (PA[5:3]). Busy means a bank
-conflict with a fill inside the cache, and the block tries again. A fill may
-make a read busy only in the cycle of the fill (``fill_valid_i``) and only on a
-bank that the fill writes. Partition modes gives the fairness figures when fills
-make reads busy. A read with need-writable set (atomics only) answers miss unless
-the line is writable.
+conflict with a write or a fill inside the cache, and the block tries again.
+The cache must keep two rules on busy answers:
+
+* In shared mode a fill never makes a read busy. In strict mode a fill may make
+  a read busy only in the cycle of the fill (``fill_valid_i``) and only on a
+  bank that the fill writes. Both belong to the owner of the cycle there.
+* Of the reads of one thread to one 8-byte word, at most two in a row are
+  answered busy. The next read of that word by that thread after two busy
+  answers is answered hit or miss.
+
+A read with need-writable set (atomics only) answers miss unless the line is
+writable.
 
 Cache write
 ~~~~~~~~~~~
@@ -567,11 +574,12 @@ cycle, so the head load writes back 4 (shared) or 5 (strict) cycles after the
 fill done. A retry answered busy writes back 6 cycles after the busy answer
 in strict mode. A head load that misses therefore reaches its value at its
 first retry that is not answered busy and does not miss in the TLB, provided
-that the retry reads within the hold. In strict mode it always does, whatever
+that the retry reads within the hold. The cache answers at most two retries of
+one load busy in a row (see Cache read), so that is the third retry at the
+latest. In strict mode it always does, whatever
 the other thread does, as long as the other thread does not fill the same
 line. Such a fill moves the line to the other thread's ways without a notice
-(see Partition modes), and the retry misses. The cache may answer any number of
-retries busy, so the bound holds only for a cache that does not. In shared mode
+(see Partition modes), and the retry misses. In shared mode
 the held head load goes ahead of every other load on both load pipes until its
 retry is picked (see Partition modes). Counted from the fill done f, or from the
 cycle after a busy answer, the retry is picked by f+2, by f+3 when the other
@@ -899,10 +907,9 @@ crosses its word. It adds as many to the debt and, unlike other fair picks,
 does not restart the count.
 
 From the second cycle after a load of the other thread has a P3 outcome of a
-busy read, the thread on misses gets only its owed picks for 127 cycles. This
-limits its fills when the other thread leaves pipe slots free, because a fill
-may make the other thread's reads busy. A cache that never answers busy never
-starts the count. The limit applies only to a thread whose yield bit is set
+busy read, the thread on misses gets only its owed picks for 127 cycles. A
+cache that never answers busy never starts the count. Since a fill never makes
+a read busy in shared mode, the count follows only busy answers for writes. The limit applies only to a thread whose yield bit is set
 (exactly one thread on misses), and only in cycles after one in which the other
 thread had a ready load.
 
@@ -940,9 +947,8 @@ Not on misses                         Every load-pipe slot its loads can take, l
                                       while its debt stays below 3), the pipe 0 slot
                                       of every held atomic cycle (on the bank of the
                                       other thread's atomic at most one of its held
-                                      cycles in 16 cycles on average),
-                                      and the reads that the fills of the thread on
-                                      misses make busy. It keeps at least 16 free LQ
+                                      cycles in 16 cycles on average).
+                                      It keeps at least 16 free LQ
                                       pool entries whenever the thread on misses borrows
 ====================================  ==================================================
 

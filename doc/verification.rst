@@ -108,7 +108,11 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
 
 * Two read ports answer hit, miss or busy in the next cycle. Busy is random.
   Miss and busy answers carry random data, and so does every answer without a
-  read.
+  read. The model keeps the interface's busy rules. It never answers a
+  shared-mode read of a fill cycle busy, and after two busy answers in a row
+  to one thread's reads of a word it answers that thread's next read of the
+  word hit or miss. A separate check of every answer fails the run when a busy
+  answer breaks either rule.
 * The write port answers in the next cycle. A write merges only into a
   writable line. A read in the cycle of a write returns the old data.
 * Miss requests are taken under random ``miss_ready_i``. Fill done comes after
@@ -121,8 +125,9 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
   the slot is withdrawn until that thread's next slot.
 * With ``+knob_bank_conflict=1`` a read and a write or fill of one cycle meet
   on the banks. A line write takes the banks of its byte mask and a fill takes
-  every bank, and a read of the same cycle on a taken bank answers busy. The
-  default leaves reads and writes independent.
+  every bank, and a read of the same cycle on a taken bank answers busy, except
+  a shared-mode read in a fill cycle. The default leaves reads and writes
+  independent.
 * The model takes the slot owner from ``slot_o`` at the start of every cycle.
   While ``slot_o.strict`` is set, a thread's fill done is presented, and its
   line written, only in a cycle that thread owns. Each line records the half
@@ -629,7 +634,7 @@ fair_lq_gaps           Fair-share measurement of a partner with idle gaps beside
 fair_atomics_bank      Fair-share measurement of a partner on the bank of the other
                        thread's atomics, below
 fair_fill_busy         Fair-share measurement of a one-bank partner with a cache that makes
-                       reads busy in fill cycles, below
+                       reads busy for writes and strict-mode fills of their bank, below
 fair_atomics_both      AMOs of both threads, the other thread's on the bank of the first
                        thread's ready loads, below
 fair_lr_spin           Fair-share measurement of a partner on the bank of an LR spin loop,
@@ -1282,8 +1287,10 @@ fair_atomics_bank           The same as fair_atomics with every load of thread  
                             1 on word 0 of a line, the bank of every AMO
 fair_fill_busy              The same with thread 1's loads all on bank 0 beside  at least 0.9
                             thread 0's sequential doubleword misses, where the
-                            cache answers busy to every read in a fill cycle
-                            (``+knob_bank_conflict=1``)
+                            cache answers busy to every read on the bank of a
+                            write or a strict-mode fill of its cycle
+                            (``+knob_bank_conflict=1``) and spares the
+                            shared-mode reads of fill cycles
 fair_lr_spin                The same with thread 1's loads all on bank 0 beside  at least 0.9
                             thread 0 running LR after LR to one word on bank 0
 fair_atomics_both_other_*   Thread 0's AMOs completed in the window, all on      at least 23
@@ -1436,6 +1443,27 @@ refills.
 ``fair_fill_busy`` was not run on an RTL without the quiet time, so whether it
 fails there is known only from the reasoning under Issue in the design notes
 (a one-bank partner beside one fill in about 8 cycles).
+
+We ran the ``fairness``, ``fair_``, ``snoop_``, ``random``, ``strict_``,
+``mode_switch``, ``latency``, ``throughput`` and ``review_head_crossing`` runs
+of the list (73 runs) on the RTL with the held head load ahead in shared mode,
+the debt count and the issue unit's copy of the mode, with the testbench's
+cache keeping the busy rules of the interface (``make tb-build`` without
+coverage, then the test runner with ``--only``). All pass except
+``review_head_crossing`` run 1, which is listed as known. The ``fairness``
+figures are 0.997 to 1.006 for the 2:1 stream, 0.969 to 0.974 loads only and
+0.937 to 0.938 on one bank, with 1.000 to 1.032 of the guaranteed picks on the
+loads-only and one-bank streams. ``fair_seq_partner`` gives 0.985 and 0.976,
+``fair_lq_share`` 0.969 and 0.976, and ``fair_fill_busy`` 0.970 and 0.978 with
+no read answered busy and 429 and 38 reads of fill cycles spared. The other
+``fair_`` figures are as above. A build that restarted the pick count with an
+unowed head retry failed all seven ``fairness`` runs on the guaranteed picks
+(0.82 to 0.99), and one with a debt bit instead of the count failed
+``fair_split`` run 1 (206 loads lost, 195 allowed). ``snoop_head_shared`` was
+not run on the RTL before the head went ahead. The issue unit testbench ran on
+the RTL with the debt bit, where its model agreed with every pick and its
+fair-share checks, not yet written for a head retry, failed 17 times in the
+directed case. It was not run on the final RTL.
 
 The issue unit testbench checks the same rules cycle by cycle against its
 model, with crossing loads, the atomic's held cycle, fills and the banks of

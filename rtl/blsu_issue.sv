@@ -678,12 +678,12 @@ module blsu_issue
   assign fair_yield_o = yield_q;
 
   // FILL QUIET
-  // A fill may make every read of its cycle busy, the partner's too. After a busy answer to
-  // a read of the other thread, the thread on misses gets only its owed picks for
-  // FillQuiet cycles, which keeps its fills near one in every eight owed picks on a
-  // sequential stream. A cache that never answers busy never starts the count. The mask
-  // waits for a ready load of the partner in the cycle before, because a partner with no
-  // read to lose should leave both pipes to the thread on misses.
+  // After a busy answer to a read of the other thread, the thread on misses gets only its
+  // owed picks for FillQuiet cycles. It was made for fills that make the partner's reads
+  // busy, which the cache interface no longer allows in shared mode, so only a busy answer
+  // of another cause, such as a write on the bank, starts the count now. The mask waits for
+  // a ready load of the partner in the cycle before, because a partner with no read to lose
+  // should leave both pipes to the thread on misses.
   localparam int unsigned FillQuiet = 128;
   localparam int unsigned QuietW = $clog2(FillQuiet);
 

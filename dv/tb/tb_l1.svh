@@ -71,6 +71,7 @@ class tb_l1;
   bit read_valid[LoadPipes];
   cache_rd_req_t read_req[LoadPipes];
   bit read_strict[LoadPipes];
+  localparam int BusyRunMax = 2;  // busy answers in a row to reads of one thread's word
   bit write_valid;
   cache_wr_req_t write_req;
   bit write_ok;
@@ -88,6 +89,8 @@ class tb_l1;
   longint last_own_fill = -100;
   longint last_fill = -100;  // any kind, since a CSB write miss can wait on a read fill
   longint last_busy = -100;  // last read answered busy
+  int busy_run[longint unsigned];  // busy answers in a row, per thread and word
+  int busy_seen[longint unsigned];  // the same, counted by the rule check from the answers
   longint atomic_read_cycle[NumThreads] = '{default: -100};  // last need-writable read
   line_addr_t atomic_read_line[NumThreads];
   bit strict_mode;
@@ -123,6 +126,7 @@ class tb_l1;
   int fills;
   int late_fills;  // fill done presented after its due cycle
   int bank_clashes;  // reads answered busy for the write or fill of their cycle
+  int fill_reads_spared;  // shared-mode reads on a fill's bank that bank_conflict left alone
   int invalidations;
   int remote_writes;
 
@@ -222,6 +226,45 @@ class tb_l1;
     return inval_valid && inval.line == line_addr_t'(line);
   endfunction
 
+  // BUSY RULES
+  // In shared mode a fill never makes a read busy, and no read of a thread's word is
+  // answered busy more than BusyRunMax times in a row.
+  function longint unsigned busy_key(int pipe);
+    return {63'(read_req[pipe].pa >> WordOffW), 1'(read_req[pipe].thread)};
+  endfunction
+
+  function bit busy_allowed(int pipe);
+    if (fill_index >= 0 && !read_strict[pipe]) return 0;
+    return !busy_run.exists(busy_key(pipe)) || busy_run[busy_key(pipe)] < BusyRunMax;
+  endfunction
+
+  function void count_busy(int pipe);
+    if (rd_resp[pipe].status == CacheBusy) begin
+      busy_run[busy_key(pipe)] = busy_run.exists(busy_key(pipe)) ? busy_run[busy_key(pipe)] + 1 : 1;
+    end else begin
+      busy_run.delete(busy_key(pipe));
+    end
+  endfunction
+
+  // Checks the answers of the last cycle's reads against the rules, apart from the choice above
+  function void check_busy(int pipe, bit fill_in_cycle);
+    longint unsigned key;
+    key = {63'(read_req[pipe].pa >> WordOffW), 1'(read_req[pipe].thread)};
+    if (rd_resp[pipe].status != CacheBusy) begin
+      busy_seen.delete(key);
+      return;
+    end
+    if (fill_in_cycle && !read_strict[pipe]) begin
+      fail($sformatf("cache read port %0d: shared-mode read of PA %h answered busy in a fill cycle", pipe,
+                     read_req[pipe].pa));
+    end
+    busy_seen[key] = busy_seen.exists(key) ? busy_seen[key] + 1 : 1;
+    if (busy_seen[key] > BusyRunMax) begin
+      fail($sformatf("cache read port %0d: thread %0d's read of PA %h answered busy %0d times in a row", pipe,
+                     read_req[pipe].thread, read_req[pipe].pa, busy_seen[key]));
+    end
+  endfunction
+
   // DRIVE
   function void drive();
     if (slot.strict && !was_strict) drop_foreign_lines();
@@ -240,10 +283,10 @@ class tb_l1;
         line = read_req[pipe].pa >> LineOffW;
         current = visible(line, read_req[pipe].thread, read_strict[pipe]) ? line_state(line) : LineAbsent;
         reads++;
-        if (rng.chance(knobs.read_busy)) begin
+        if (busy_allowed(pipe) && rng.chance(knobs.read_busy)) begin
           rd_resp[pipe].status = CacheBusy;
           last_busy = cycle;
-        end else if (knobs.bank_conflict != 0 && bank_taken(read_req[pipe].pa)) begin
+        end else if (busy_allowed(pipe) && knobs.bank_conflict != 0 && bank_taken(read_req[pipe].pa)) begin
           rd_resp[pipe].status = CacheBusy;
           last_busy = cycle;
           bank_clashes++;
@@ -259,6 +302,12 @@ class tb_l1;
           rd_resp[pipe].data = copy[line][64*word+:64];
           core.reservation_read(int'(read_req[pipe].thread), read_req[pipe].pa, read_req[pipe].need_writable, cycle - 1);
         end
+        if (knobs.bank_conflict != 0 && !read_strict[pipe] && fill_index >= 0
+            && rd_resp[pipe].status != CacheBusy) begin
+          fill_reads_spared++;
+        end
+        count_busy(pipe);
+        check_busy(pipe, fill_index >= 0);
       end
     end
 

@@ -422,24 +422,29 @@ task automatic test_fair_atomics_bank();
   pass();
 endtask
 
-// The cache answers busy to every read in a fill cycle, which the interface allows because a
-// fill writes every bank of its line. Thread 1's loads are all on bank 0, so each fill of
-// thread 0's doubleword miss stream that meets a read of thread 1 costs it that read.
+// The cache answers busy to every read that meets a write or, in strict mode, a fill on its
+// bank. In shared mode the interface forbids busy answers for fills, so the reads of thread 1,
+// all on bank 0, in the fill cycles of thread 0's doubleword miss stream must hit.
 task automatic test_fair_fill_busy();
   fair_window_t solo;
   fair_window_t shared;
   int clashes;
+  int spared;
   fair_setup(FairBusyLoads * 8 / PageBytes + 1);
   knobs.bank_conflict = 1;
   fair_bank_loads(1, 0);
   fair_window(1, solo);
   clashes = env.l1.bank_clashes;
+  spared = env.l1.fill_reads_spared;
   fair_bank_loads(1, 0);
   fair_miss_loads(0, FairBusyLoads, 0);
   fair_window(1, shared);
   clashes = env.l1.bank_clashes - clashes;
-  note($sformatf("%0d reads answered busy for a fill or write of their bank", clashes));
-  if (clashes == 0) fail("no read met a fill on its bank");
+  spared = env.l1.fill_reads_spared - spared;
+  note($sformatf("%0d reads answered busy for a write of their bank, %0d reads in fill cycles not busy", clashes,
+                 spared));
+  if (spared == 0) fail("no read met a fill");
+  if (clashes != 0) fail($sformatf("%0d reads answered busy in a loads-only window", clashes));
   if (shared.yield_cycles < fair_window_cycles / 2) begin
     fail($sformatf("thread 0 yielded in only %0d cycles", shared.yield_cycles));
   end

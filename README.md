@@ -142,18 +142,18 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use of a load whose PC hits the SSIT, no store named and the named store resolved | `latency` run 2, `ssit_load_to_use` (`make test`) | 4 cycles | 4 cycles |
 | Loads per cycle, 2:1 all-hit stream of both threads, 20,000 cycles | `throughput` | 2.00 | at least 1.8 |
 | Stores per cycle, same stream | `throughput` | 1.00 | at least 0.9 |
-| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0, 2, 8 and 16 | `fairness` (`make test`) | 0.997 to 1.005 | at least 0.9 |
-| The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` (`make test`) | 0.969 to 0.977 | at least 0.9 |
-| The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` (`make test`) | 0.937 | at least 0.9 |
-| Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.021 | at least 1 (the specification's minimum) |
+| One thread's 2:1 all-hit rate beside the other streaming sequential or strided misses, relative to alone, fill latency 1 and 80, both thread roles, ROB commit delay 0, 2, 8 and 16 | `fairness` (`make test`) | 0.997 to 1.006 | at least 0.9 |
+| The same with the measured thread on loads only (2.0 loads per cycle alone), beside sequential, strided, byte and halfword miss streams | `fairness` (`make test`) | 0.969 to 0.974 | at least 0.9 |
+| The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` (`make test`) | 0.937 to 0.938 | at least 0.9 |
+| Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.032 | at least 1 (the specification's minimum) |
 | A loads-only partner whose loads all fall on the bank of the other thread's ownership-miss AMOs, fill latency 1 and 80 | `fair_atomics_bank` (`make test`) | 0.943, 0.981 | at least 0.9 |
-| A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy to every read in a fill cycle, fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.977, 0.983 | at least 0.9 |
+| A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy for every write and strict-mode fill on a read's bank (shared-mode fills never make a read busy), fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.970, 0.978 | at least 0.9 |
 | A one-bank loads-only partner beside an LR spin loop on its bank | `fair_lr_spin` (`make test`) | 0.945 | at least 0.9 |
 | AMOs of a thread whose bank has the other thread's ready loads, beside that thread's own AMO stream, 3,000 cycles | `fair_atomics_both` (`make test`) | 187 | at least 23 |
-| A partner loading doublewords in address order with one absent line in 16, fill latency 1 and 80, never on misses | `fair_seq_partner` (`make test`) | 0.976, 0.985 | at least 0.9 |
+| A partner loading doublewords in address order with one absent line in 16, fill latency 1 and 80, never on misses | `fair_seq_partner` (`make test`) | 0.985, 0.976 | at least 0.9 |
 | A partner idle for 16 cycles every 400 loads beside misses at fill latency 100 | `fair_lq_gaps` (`make test`) | 0.984 | at least 0.9 |
 | Most LQ entries of the thread on misses beside an idle partner and beside a loads-only partner | `fair_lq_share` (`make test`) | 32 | at most 32 |
-| Picks of the thread on misses per 16 cycles with an eligible load, in the `fair_` runs other than the atomics runs | `fair_split`, `fair_rare_misses`, `fair_seq_partner`, `fair_lq_share`, `fair_lq_gaps`, `fair_fill_busy` (`make test`) | 1.000 to 3.709 | at least 1 |
+| Picks of the thread on misses per 16 cycles with an eligible load, in the `fair_` runs other than the atomics runs | `fair_split`, `fair_rare_misses`, `fair_seq_partner`, `fair_lq_share`, `fair_lq_gaps`, `fair_fill_busy` (`make test`) | 1.000 to 8.767 | at least 1 |
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
