@@ -213,9 +213,12 @@ Timing is not met.
 | The same with the split SQ search, the SSIT-hit pick and the PC folds, without the head-load hold and the last atomics and fair-share changes (seventh run) | 101,362 um2 | -562.0 ps | -318,087.4 ps |
 
 The issue unit alone after the fair-share changes (`make synth-unit
-UNIT=blsu_issue`) has -342.5 ps of worst slack (TNS -1,128.7 ps) on seven
+UNIT=blsu_issue`) had -342.5 ps of worst slack (TNS -1,128.7 ps) on seven
 port-to-port paths from the strict-mode bit of `config_i` to `load_pick_o`,
-with 500 ps of outside logic on each side. No figure of the unit before those
+with 500 ps of outside logic on each side. The pickers now take the mode from a
+register of the issue unit. A `make synth-unit UNIT=blsu_issue` of that RTL,
+before the head-load mask and the debt count, had not finished after two
+hours on the shared machine, so the unit's present figure is not known. No figure of the unit before those
 changes comes from the same target. In the sixth run the worst path through
 the issue unit's load pick, from the CSR's strict-mode register into the LQ
 entries' ready flops, had -10.6 ps (OpenSTA on the netlist of `make synth`,
