@@ -1460,10 +1460,11 @@ no read answered busy and 429 and 38 reads of fill cycles spared. The other
 unowed head retry failed all seven ``fairness`` runs on the guaranteed picks
 (0.82 to 0.99), and one with a debt bit instead of the count failed
 ``fair_split`` run 1 (206 loads lost, 195 allowed). ``snoop_head_shared`` was
-not run on the RTL before the head went ahead. The issue unit testbench ran on
-the RTL with the debt bit, where its model agreed with every pick and its
-fair-share checks, not yet written for a head retry, failed 17 times in the
-directed case. It was not run on the final RTL.
+not run on the RTL before the head went ahead. The issue unit testbench passes
+on the final RTL with 912,835 checks, its directed head-retry case and its
+random head loads included. On the RTL with the debt bit its model agreed with
+every pick, and its fair-share checks, not yet written for a head retry,
+failed 17 times in the directed case.
 
 The issue unit testbench checks the same rules cycle by cycle against its
 model, with crossing loads, the atomic's held cycle, fills and the banks of

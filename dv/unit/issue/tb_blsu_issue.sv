@@ -1068,6 +1068,27 @@ module tb_blsu_issue;
     sta_ready_i = sta_ready;
   endtask
 
+  // Shared mode, caps of 16, and two loads of each thread allocated in one cycle
+  task automatic four_loads();
+    apply_reset();
+    set_mode(1'b0, 16, 16);
+    clear_vectors();
+    slot_thread_i = '0;
+    allocate(0, 0, 1'b0, 0);
+    allocate(0, 1, 1'b0, 1);
+    allocate(1, 0, 1'b0, 32);
+    allocate(1, 1, 1'b0, 33);
+    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+  endtask
+
+  // Thread 0's loads on banks 0 and 1, thread 1's on banks 2 and 3
+  function automatic void ready_four(input logic replay_0, input logic replay_1);
+    ready_load(0, 0, replay_0);
+    ready_load(1, 1, replay_0);
+    ready_load(32, 2, replay_1);
+    ready_load(33, 3, replay_1);
+  endfunction
+
   // DIRECTED CASES
   task automatic directed_age_and_banks();
     apply_reset();
@@ -1204,21 +1225,10 @@ module tb_blsu_issue;
   endtask
 
   task automatic directed_fair_share();
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
+    four_loads();
     allocate(1, 0, 1'b0, 34);
     directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b1);
-    ready_load(1, 1, 1'b1);
-    ready_load(32, 2, 1'b0);
-    ready_load(33, 3, 1'b0);
+    ready_four(1'b1, 1'b0);
     ready_load(34, 4, 1'b0);
     directed_step(1'b1, 0, 1'b1, 1, "no misses: age order");
 
@@ -1312,19 +1322,8 @@ module tb_blsu_issue;
 
   // An owed crossing pick counts as two, so the next owed pick comes 2 * FairWindow later
   task automatic directed_split_owed();
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b1);
-    ready_load(1, 1, 1'b1);
-    ready_load(32, 2, 1'b1);
-    ready_load(33, 3, 1'b1);
+    four_loads();
+    ready_four(1'b1, 1'b1);
     directed_step(1'b1, 0, 1'b1, 1, "age order");
     step_until_yield(2'b01, 1'b1, 12, "thread 0 misses");
     lq_split_i[0] = 1'b1;
@@ -1355,19 +1354,8 @@ module tb_blsu_issue;
   // with pipe 1 left free by thread 1
   task automatic directed_fill_quiet();
     int unsigned quiet_seen;
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b1);
-    ready_load(1, 1, 1'b1);
-    ready_load(32, 2, 1'b1);
-    ready_load(33, 3, 1'b1);
+    four_loads();
+    ready_four(1'b1, 1'b1);
     directed_step(1'b1, 0, 1'b1, 1, "age order");
     step_until_yield(2'b01, 1'b1, 12, "thread 0 misses");
     lq_ready_i[32] = 1'b0;
@@ -1390,19 +1378,8 @@ module tb_blsu_issue;
   // marks it and stands for the next owed pick. The count keeps running from the last pick,
   // so the owed pick after it comes 2 * FairWindow cycles after that pick.
   task automatic directed_head_retry();
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b1);
-    ready_load(1, 1, 1'b1);
-    ready_load(32, 2, 1'b1);
-    ready_load(33, 3, 1'b1);
+    four_loads();
+    ready_four(1'b1, 1'b1);
     directed_step(1'b1, 0, 1'b1, 1, "age order");
     step_until_yield(2'b01, 1'b1, 12, "thread 0 misses");
     for (int unsigned cycle = 0; cycle < 3; cycle++) begin
@@ -1422,19 +1399,8 @@ module tb_blsu_issue;
   endtask
 
   task automatic directed_atomic_hold();
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b1);
-    ready_load(1, 1, 1'b1);
-    ready_load(32, 2, 1'b1);
-    ready_load(33, 3, 1'b1);
+    four_loads();
+    ready_four(1'b1, 1'b1);
     atomic_hold_i = 1'b1;
     atomic_thread_i = 1'b1;
     atomic_bank_i = 0;
@@ -1522,19 +1488,8 @@ module tb_blsu_issue;
   // A miss once in 128 clean results never puts a thread on misses, two misses close
   // together do, and 128 clean results take it off again
   task automatic directed_miss_score();
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b0);
-    ready_load(1, 1, 1'b0);
-    ready_load(32, 2, 1'b0);
-    ready_load(33, 3, 1'b0);
+    four_loads();
+    ready_four(1'b0, 1'b0);
     for (int unsigned round = 0; round < 4; round++) begin
       for (int unsigned cycle = 0; cycle <= MissWeight / LoadPipes; cycle++) begin
         done_results();
@@ -1573,19 +1528,8 @@ module tb_blsu_issue;
   // 128 first-time loads stays off misses. One in 126 goes on within a few lines.
   task automatic directed_miss_joiners();
     logic went_on;
-    apply_reset();
-    set_mode(1'b0, 16, 16);
-    clear_vectors();
-    slot_thread_i = '0;
-    allocate(0, 0, 1'b0, 0);
-    allocate(0, 1, 1'b0, 1);
-    allocate(1, 0, 1'b0, 32);
-    allocate(1, 1, 1'b0, 33);
-    directed_step(1'b0, 0, 1'b0, 0, "allocate");
-    ready_load(0, 0, 1'b0);
-    ready_load(1, 1, 1'b0);
-    ready_load(32, 2, 1'b0);
-    ready_load(33, 3, 1'b0);
+    four_loads();
+    ready_four(1'b0, 1'b0);
     for (int unsigned cycle = 0; cycle < 4; cycle++) begin
       done_results();
       directed_step(1'b1, 0, 1'b1, 1, "hits: age order");
