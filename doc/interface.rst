@@ -574,9 +574,7 @@ cycle, so the head load writes back 4 (shared) or 5 (strict) cycles after the
 fill done. A retry answered busy writes back 6 cycles after the busy answer
 in strict mode. A head load that misses therefore reaches its value at its
 first retry that is not answered busy and does not miss in the TLB, provided
-that the retry reads within the hold. The cache answers at most two retries of
-one load busy in a row (see Cache read), so that is the third retry at the
-latest. In strict mode it always does, whatever
+that the retry reads within the hold. In strict mode it always does, whatever
 the other thread does, as long as the other thread does not fill the same
 line. Such a fill moves the line to the other thread's ways without a notice
 (see Partition modes), and the retry misses. In shared mode
@@ -586,7 +584,9 @@ cycle after a busy answer, the retry is picked by f+2, by f+3 when the other
 thread's head load is retried in the same cycle, and one cycle later for each
 held pick cycle of the atomics unit in between. The head load then writes back
 by f+6 plus those held cycles, and its retry reads within the hold unless the
-other thread's atomics hold more than 27 pick cycles after f. A head load that
+other thread's atomics hold more than 27 pick cycles after f. The cache answers
+at most two retries of one load busy in a row (see Cache read), so in both modes
+the head load reads at its third retry at the latest. A head load that
 crosses a line and misses on both lines waits on one fill at a time, and its
 other line is not held while it waits, so a notice in that wait can make its
 retry miss again. The bound is not given for such a load.
