@@ -224,17 +224,17 @@ thread on misses on the same bank can never use pipe 1 either. When both
 threads are on misses, or in strict mode, age order applies unchanged.
 
 An owed pick of a crossing load takes pipe 1 for its second half as well, so it
-counts as two owed picks. A registered debt bit per thread is set by such a
-pick, and the next time the count reaches 15 it clears the debt and starts the
-count again instead of owing a pick. The next owed pick then comes 32 cycles
+counts as two owed picks. A registered debt per thread, a count of owed picks
+already taken, gains 1 with such a pick, and the next time the count reaches 15
+it takes 1 from the debt and starts the count again instead of owing a pick. The next owed pick then comes 32 cycles
 after the crossing one, and the partner still loses one pick in 16 cycles. The
 atomics unit's held pick cycle (see Atomics) counts as a pick of the atomic's
 thread, so an atomic of the thread on misses stands for its owed pick. A held
 cycle of the other thread puts an owed pick off by one cycle. A plain pick
-while the debt bit is set restarts the count but keeps the bit, because clearing
+while the debt is above 0 restarts the count but keeps the debt, because clearing
 it there would let the partner lose two picks in about 19 cycles. The thread on
 misses can then go 31 cycles without a pick after a plain pick, which the
-interface states as its guarantee. Neither the count nor the bit is cleared
+interface states as its guarantee. Neither the count nor the debt is cleared
 when the thread goes on or off misses.
 
 With every owed pick crossing, the thread on misses picks in pairs 32 cycles
@@ -243,8 +243,8 @@ cycles holds 187 whole periods of 16 cycles but 93 or 94 pairs, so in about a
 quarter of the window's phases it sees 186 picks, one short, while pairs closer
 than 32 cycles would cost the partner more than one pick in 16. The interface
 therefore counts the second pick of an owed crossing pick for the period after
-it, the period in which the debt bit is set. A window that opens with the debt
-bit set counts that pick, and then holds at least one pick per whole period in
+it, the period in which the debt is above 0. A window that opens with a debt
+counts that pick, and then holds at least one pick per whole period in
 every phase.
 
 A fill may make every read of its cycle busy, since it writes every bank of
@@ -269,6 +269,14 @@ one-bank partner of such a stream keeps only about 0.875 when the cache makes
 its reads busy. A busy answer for another reason, such as a random busy
 answer of the testbench's cache, also starts the count, which costs the thread
 on misses only its free slots.
+
+The cache interface now forbids a fill to make a read busy in shared mode, and
+the testbench's cache follows that rule and checks it on its own answers. The
+partner then loses no read to the fills of the thread on misses, also beside a
+strided stream whose owed picks each miss or a store miss stream, which the
+quiet count could not limit. A busy answer for a write of the cycle still
+starts the count, so it is not dead logic and is kept, but no fill case needs
+it any more.
 
 The quiet masks follow the yield bit, so they never apply while both threads are
 on misses, when the owed pick is not defined. They also need a registered bit per
@@ -303,6 +311,34 @@ each following LR started exempt and held about once in 8 cycles. Only the SC
 is exempt now, and each LR of such a loop waits for a full budget. An SC whose
 LR armed without a contest is not paid for, so an LR/SC pair can hold twice in
 one budget period.
+
+A head load in its hold goes ahead of both orders in shared mode. The LQ sends
+a mask of the held head loads whose retry is not yet picked (``head_retry_o``,
+at most one entry per thread, from its hold and picked flops). The issue unit
+registers the mask and applies it to both reordered matrices as a second class,
+ahead of the thread order, so the head retry is picked in the cycle after the
+LQ starts the hold, or in the cycle before when age order already picks it.
+Registering the mask costs that cycle but keeps the LQ's flops and their fanout
+over 128 matrix rows off the pick path, the same path that the mode bit failed
+on. A mask bit stays one cycle after the pick, when the entry is no longer
+ready. Within a thread the head is the oldest load, so only the thread's
+head can pass. When both threads have a head in the mask, the one first in the
+thread order takes pipe 0 and the other takes pipe 1 if it can, or pipe 0 in
+the next cycle. The quiet masks never hold a head back. A head retry of the
+thread on misses that takes pipe 0 from an eligible load of the other thread
+while no pick is owed adds 1 to the debt (2 when it crosses its word), as an
+owed crossing pick adds 1, and leaves the count running. The owed picks that
+the count reaches next are then skipped, and the partner's loss stays one pick
+in 16 cycles. The debt is a 2-bit count per thread, so it saturates at 3 and a
+fourth pick taken ahead is not paid back. A debt bit, as for crossing picks
+alone, lost the second of two head retries in one period, and ``fair_split``
+run 1 then lost 206 loads of the partner against 195 allowed. A first version
+restarted the count with that retry as with any fair pick, which moved the
+next owed pick to 32 cycles after the retry. The ``fairness`` runs then gave
+the thread on misses only 0.82 to 0.99 of its guaranteed picks on the
+loads-only and one-bank streams. The assertions ``HeadRetryOnPipeZero`` and
+``HeadRetryWaitsOneCycle`` check that pipe 0 takes a head that it can take and
+that a head waits at most one cycle for the other thread's.
 
 The reordering is applied to two copies of the age matrix, one for pipe 0 and
 one for the bank winners of pipe 1, which differ only in a cycle with an owed
@@ -506,6 +542,15 @@ kills the op and its cache read. The LQ sees the result one cycle later, which
 its in-flight state already allows, and the replay cap reads its pick history
 one cycle deeper.
 
+The issue unit keeps its own copy of the mode bit, registered from the CSR's,
+and its pickers, pick history and fair share follow that copy. The copy lags the
+CSR by one cycle. A mode change needs an empty block, and the allocation
+credits return only in the second cycle after the change, so no load or store
+is ready and no pick is in flight while the two differ (assertion
+``ModeCopyEmpty``). The copy takes the CSR's mode register and its fanout off
+the pick path, which the unit alone failed by 342.5 ps with the input taken
+straight from the CSR.
+
 The read address is an input-to-output path from the TLB answer. We select it
 between the TLB answer and the held address with the registered mode bit, one
 AND-OR level, and the hold registers load only in strict mode. P3 takes its
@@ -651,9 +696,11 @@ the retry's result is seen then. A fill of the other thread for the same line
 in f+1 or f+3 moves the line out of the head's ways, and the retry misses and
 waits for another fill. The hold does not reach the other thread's miss
 requests, because in strict mode one thread's loads must not delay the other
-thread. In shared mode the pick can wait behind older
-loads of the other thread and the fair share, so only the 32-cycle limit
-applies, and the hold then covers f to f+32.
+thread. In shared mode the issue unit lets the held
+head go ahead of every other load (see Issue), so the pick comes in f+1 or
+f+2, in f+3 when both threads' heads are retried in one cycle, and later only
+by the atomics unit's held pick cycles. The 32-cycle limit then ends the hold
+only when those hold more than 27 pick cycles after f.
 
 Kept half of a crossing head load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
