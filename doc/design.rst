@@ -400,8 +400,12 @@ registered at the end of P2. The path in P3 is the youngest-older select, the
 data select and the merge with the cache data, which arrive after the input
 delay.
 
-The selects of the written entry come from the S2 index and the entry's
-first-pass bit and do not wait for the S2 outcome. An entry whose write is a TLB
+The selects of the written entry come from the S2 valid bit, the S2 index, the
+entry's live bit and its first-pass bit, and do not wait for the S2 outcome.
+The covers bit is formed after the S2 result has replaced the registered one,
+and the second-half match of an entry counts only when its split bit is set,
+so a store that does not cross a word never matches on the previous store's
+second half. An entry whose write is a TLB
 miss, a fault or a first half is no forwarding source in P3, so its match bits
 are never used.
 
@@ -1152,8 +1156,9 @@ should wait for. It holds two tables, both built from flops:
   is PC bits 63:1 folded into 8 bits with XOR. In strict mode the top index bit
   is replaced by the thread, which gives each thread half of the table.
   Every LQ and SQ entry keeps the 8-bit fold of its op's PC, made at dispatch,
-  instead of the 64-bit PC, which saves about 6,700 flops at full size with the
-request registers and the store-address pipe's stages.
+  instead of the 64-bit PC. With the violation request registers and the
+  store-address pipe's stages, which keep the fold too, this saves about 6,700
+  flops at full size.
 * The last-fetched-store table (LFST) has one entry per thread and set (2 by
   64), with a valid bit, the SQ index and the ROB ID of the last dispatched
   store of that set.

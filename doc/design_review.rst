@@ -26,7 +26,9 @@ reading covered the per-thread strict-mode atomics and the reservation rule
 that keeps reservations over flushes, with the findings E-1 to E-6. A seventh
 reading covered the split SQ forwarding search, the SSIT-hit pick and the PC
 folds, with the finding G-1. An eighth reading covered the fair share with its
-quiet count and hold budget, with the findings F-1 to F-7.
+quiet count and hold budget, with the findings F-1 to F-7. A ninth reading
+covered the SQ compare from registered entry addresses, with the findings K-1
+to K-4.
 
 .. list-table::
    :header-rows: 1
@@ -1007,3 +1009,53 @@ quiet count and hold budget, with the findings F-1 to F-7.
        bit, as the RTL already did.
      - Assertion ``OneYieldingThread``, and the issue unit testbench's model,
        which applies the masks through the yield bit.
+   * - K-1
+     - The SQ counts are said to count an entry from allocation through its
+       release cycle and to be loaded from the valid and newly allocated
+       entries. After the last SQ op of a thread is released in cycle r the
+       count is still 1 in r+1, so quiet and a pending mode change come one
+       cycle after the thread's queues are empty, and a killed entry in the
+       operand drain hold may leave the count while the interface counts it
+       in the occupancy.
+     - medium
+     - Not resolved. The registered count gives the same value in every
+       cycle as the count of valid or released entries before the change,
+       and the one-cycle lag is the earlier rule. Whether the SQ's valid
+       entries include those in the drain hold, as the interface's occupancy
+       does, was not worked through for this row.
+     - SQ unit testbench, which checks the counts against its model in every
+       cycle. Known issue ``sq-count-rule``.
+   * - K-2
+     - The cover of a forward from a store whose address is written in the
+       probe cycle was dropped, and no top-level run is shown to reach the new
+       per-pipe compare of the S2 address (a store and a load of its word
+       dispatched in one group, both picked in the next cycle).
+     - medium
+     - Checked in the SQ unit testbench instead. It counts such forwards
+       (``SeenForwardJustWritten``, at least 10 per run) and compares every
+       forwarding answer with its model. A copy of the RTL whose written entry
+       keeps its registered first-half result fails 1,485 checks.
+     - SQ unit testbench, seeds 1 and 2 (489 and 461 such forwards). No
+       top-level cover.
+   * - K-3
+     - The text gives the written entry's select as the S2 index and the
+       first-pass bit. Without the S2 valid bit an idle store-address pipe
+       whose S2 index register still names entry e would replace e's match
+       with a compare against whatever the TLB port carries.
+     - low
+     - Not a fault of the RTL, whose write vector is the S2 valid bit, the
+       index decode and the entry's live bit. The design notes now name the
+       valid bit.
+     - SQ unit testbench, whose store-address pipe is idle in most cycles.
+   * - K-4
+     - The text does not say whether the covers bit is formed after the S2
+       compare replaces the registered match, nor how a store that does not
+       cross a word keeps its second half from matching with the previous
+       allocation's address.
+     - low
+     - Not a fault of the RTL. The covers bit is taken after the replacement,
+       and the second-half match is gated by the entry's split bit, which a
+       store that does not cross a word never sets. The design notes now say
+       both.
+     - SQ unit testbench, which compares every forwarding answer with its
+       model.

@@ -944,7 +944,8 @@ atomics unit testbench, seeds 1 to 16          1,077,618 to 1,098,300 checks
 atomics unit testbench against copies of the   each fails through the
 RTL with the strict start held while the       testbench's own checks (held
 other sequencer is busy, and with the retry    pick and window checks)
-of a read in the other thread's window removed
+of a read in the other thread's window
+removed
 top-level atomics, strict and snoop runs       51 passed, 0 failed
 (``atomic_*``, ``b1`` ``b2`` ``b5`` ``a14``,
 ``r2`` ``r3`` ``r5`` and ``dr1`` atomics runs,
@@ -962,7 +963,7 @@ all 18 ``random`` runs, ``latency``,           35 passed, 0 failed
 ``dr8_interrupt_sweep``, ``r1_pointer_chase``,
 ``random_speculation``
 ``strict_trace`` with ``+atomic_kind           0 differences in the runs started
-+mix_atomic=250``, seed 112 (not in the list)  at the solo run's frame slot
++mix_atomic=250``, seed 112, not listed      at the solo run's frame slot
                                                (misses, passing, atomics), 368
                                                and 367 in the runs started 6
                                                and 4 slots off (mixed, flushes)
@@ -1677,17 +1678,15 @@ later beside thread 0's atomics than in cycle 45 of its run alone, and its SCs
 succeeded 50 times and failed 32 times alone, and 41 and 41 times beside them.
 Run 3 found no difference. On the RTL with the per-thread sequencers:
 
-======================  =========  ========  =============  ===========  ===========
-Run                     Measured   Entries   Notices taken  SCs (ok,     Differences
-                        thread     alone     alone          failed)
-======================  =========  ========  =============  ===========  ===========
-``strict_trace_atomics  1          2,202     509            47, 35       0
-1``
-``strict_trace_atomics  0          2,276     559            44, 33       0
-2``
-``strict_trace_atomics  1          as run 1  as run 1       as run 1     0
-3`` (plain)
-======================  =========  ========  =============  ===========  ===========
+=============================  =========  ========  =============  ===========  ===========
+Run                            Measured   Entries   Notices taken  SCs (ok,     Differences
+                               thread     alone     alone          failed)
+=============================  =========  ========  =============  ===========  ===========
+``strict_trace_atomics`` 1     1          2,202     509            47, 35       0
+``strict_trace_atomics`` 2     0          2,276     559            44, 33       0
+``strict_trace_atomics`` 3     1          as run 1  as run 1       as run 1     0
+(plain)
+=============================  =========  ========  =============  ===========  ===========
 
 In runs 1 and 2 the other thread dispatched 425 and 391 atomics and took 1,179
 and 1,255 notices, and the measured thread's notices and SC outcomes were the
