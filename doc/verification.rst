@@ -948,10 +948,13 @@ of a read in the other thread's window
 removed
 top-level atomics, strict and snoop runs       51 passed, 0 failed
 (``atomic_*``, ``b1`` ``b2`` ``b5`` ``a14``,
-``r2`` ``r3`` ``r5`` and ``dr1`` atomics runs,
-``strict_*``, ``snoop_*``, ``dr2_snoop_commit``,
+``r2`` ``r3`` ``r5`` and ``dr1`` atomics
+runs,
+``strict_*``, ``snoop_*``,
+``dr2_snoop_commit``,
 ``dr9_strict_alias``, ``mode_switch``,
-``fair_atomics`` 1 and 2, ``random`` 14 and 15,
+``fair_atomics`` 1 and 2, ``random`` 14 and
+15,
 units ``atomic`` 1, 3, 4, 6, 9, 10, 11, 14)
 ``atomic_replay``, every ``iss_replay``,       33 passed, 0 failed (on the RTL
 ``b5_*``, ``atomic_lrsc`` and the other        before the per-thread sequencers)
@@ -960,10 +963,12 @@ all 18 ``random`` runs, ``latency``,           35 passed, 0 failed
 ``throughput``, ``csb_order``, ``fence``,
 ``exceptions``, ``reset``, ``miss``,
 ``write_miss``, ``flush_sweep``,
-``dr8_interrupt_sweep``, ``r1_pointer_chase``,
+``dr8_interrupt_sweep``,
+``r1_pointer_chase``,
 ``random_speculation``
-``strict_trace`` with ``+atomic_kind           0 differences in the runs started
-+mix_atomic=250``, seed 112, not listed      at the solo run's frame slot
+``strict_trace`` with                          0 differences in the runs started
+``+atomic_kind +mix_atomic=250``, seed 112,    at the solo run's frame slot
+not listed
                                                (misses, passing, atomics), 368
                                                and 367 in the runs started 6
                                                and 4 slots off (mixed, flushes)
