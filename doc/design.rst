@@ -1679,4 +1679,4 @@ ps out. The paths we expect to be longest are:
   wait, index and ready flops.
 
 Each fits in one cycle on paper. The full-size synthesis and its worst paths
-are reported in the README (Timing).
+are reported in the timing notes.
