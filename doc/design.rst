@@ -1397,13 +1397,18 @@ on one line, or an AMO beside the other thread's loads of its line, keep taking
 the line from each other and no write is ever answered done. Each thread
 therefore claims the line of its op:
 
-* The claim starts with the op's first read that is not answered busy for the
+* The claim starts with the op's first read that is not made again for the
   other thread's window or claim, hit or miss, and is registered, so it stands
-  from the next cycle (``claim_valid_o``, ``claim_line_o``).
+  from the next cycle (``claim_valid_o``, ``claim_line_o``). A first read
+  answered busy withdraws it in the answer cycle (``claim_new_q``), and the
+  next read starts it again.
 * It ends with the write answered done, or with the ALU step of an LR or a
   failed SC, or when its count reaches ``LineClaimCycles`` (32). A refused
-  write keeps it. The op claims only once (``claimed_q``), so the other
-  thread waits at most 32 cycles per op.
+  write keeps it. The op claims only once (``claimed_q``).
+* The count stops (``claim_paused_o``) while the ownership sequence waits for
+  the fill of a granted MSHR (``wait_fill_o``), during the fill hold up to and
+  including the retried read, and from an own busy answer through the next
+  read (``busy_retry_q``).
 * The miss table keeps back every pending entry of the other thread whose
   line is the claimed line, and picks the owner's oldest entry among the rest.
   The entries stay allocated, so loads, CSB heads and atomics of the other
@@ -1411,16 +1416,27 @@ therefore claims the line of its op:
 * A read whose line lies in the other thread's claim is answered as busy like
   one in its window, so two claims never stand on one line.
 
-The 32 cycles are four frames. They cover the first read and the reads of the
-three frames after it, each with its write answer, which falls in slot 5 for
-thread 0 and in slot 0 of the next frame for thread 1. With ownership fills two
-cycles after the request, an op that misses, retries, and has its write
-refused once because of a fill that the other thread asked for before the
-claim reads for the last time in the fourth frame. A claim that ended on a
-miss answer would not cover the ownership wait (review finding E-1). The claim
-depends only on the claiming thread's own op and fills, and it delays only
-requests for its own line, so it couples the threads only through a line that
-both use.
+The paused cycles are the L2's ownership latency and refusals, the wait for
+the read slot after the fill and the bank's busy answers, none of which the op
+can shorten. With them left out, a miss costs thread 0 seven counted cycles
+(answer, request, and read answer through write answer) and thread 1 nine, and
+each write answered not writable adds six and eight. An op that misses and is
+refused twice, once for a fill of a request that the other thread made before
+the claim and once for a notice, counts 19 or 25 cycles. An earlier version
+counted every cycle from the first read, so an L2 that took 20 cycles for the
+ownership request ran the claim out before the write, and the lock-release
+livelock came back (review finding H-1). The claim depends only on the
+claiming thread's own op, fills and busy answers, and it delays only requests
+for its own line, so it couples the threads only through a line that both use.
+The other thread's requests for the line wait per op for 32 counted cycles
+plus the paused ones, so that wait has no bound of its own when the L2 has
+none.
+
+The count does not stop while the ownership request waits for an MSHR under
+the thread's quota. Stopping it there would let two claims on two lines each
+keep back the entry that the other thread's op needs to free quota, and the
+two ops would wait on each other. A wait for quota therefore uses up the
+claim, which is listed among the known issues.
 
 The claim compare in the miss table (16 entries against two claimed lines, 42
 bits each) lies between the registered pending bits and the oldest pick, in
@@ -1435,8 +1451,8 @@ worst slack.
 The cost is the wait for the start slot, up to seven cycles, and the fill hold
 of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.
 On a line that both threads use, the other thread's misses for the line wait
-up to 32 cycles for the claim, and its atomic reads of the line are made again
-until the claim ends.
+for the claim, 32 counted cycles at most plus the paused ones, and its atomic
+reads of the line are made again until the claim ends.
 The write, the ownership request and every cache access of an atomic belong
 to the cycle's owner. The held pick only stops the owner's own loads on pipe 0
 and on the atomic's bank, because in strict mode the pickers pick for the next
@@ -1472,8 +1488,9 @@ in slot t and writes in slot 4 or 7 of the frame, that the window output shows
 the window of the thread that does not own the cycle, and that a read of a
 line in the other thread's window or claim is made again. It keeps the claim
 in its own model and checks ``claim_valid_o`` and ``claim_line_o`` of both
-threads in every cycle, exactly, including claims that end at the bound and
-claims that last over a refused write. No atomic write may be
+threads in every cycle, exactly, including claims that end at the bound,
+claims that last over a refused write, counts that stop for the ownership
+wait, the fill hold and busy retries, and claims withdrawn by a busy answer. No atomic write may be
 offered in the cycle of an atomic write answer. The reservation is kept in a
 model and each SC outcome is checked against it. A first run of this testbench
 found that a write answered not writable asked for ownership of the line of an

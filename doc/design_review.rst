@@ -26,7 +26,8 @@ reading covered the per-thread strict-mode atomics and the reservation rule
 that keeps reservations over flushes, with the findings E-1 to E-6. A seventh
 reading covered the split SQ forwarding search, the SSIT-hit pick and the PC
 folds, with the finding G-1. An eighth reading covered the fair share with its
-quiet count and hold budget, with the findings F-1 to F-7.
+quiet count and hold budget, with the findings F-1 to F-7. A ninth reading
+covered the strict-mode line claim of atomics, with the findings H-1 to H-3.
 
 .. list-table::
    :header-rows: 1
@@ -964,3 +965,48 @@ quiet count and hold budget, with the findings F-1 to F-7.
        bit, as the RTL already did.
      - Assertion ``OneYieldingThread``, and the issue unit testbench's model,
        which applies the masks through the yield bit.
+   * - H-1
+     - Thread 1 spins with loads on a lock word in its ways while thread 0
+       releases the lock with an amoswap, and the L2 takes 20 cycles for
+       thread 0's ownership request or refuses it for 9 slots. The claim
+       counted every cycle from the first read, so it ran out after the
+       fill and before the write, thread 1's held request went out, its
+       fill moved the line away and every later write of the swap was
+       refused. Own busy answers, quota waits and notices also used up the
+       claim.
+     - high
+     - Fixed in the specification and the RTL. The count stops while the
+       op's granted ownership request waits for its fill, during the fill
+       hold through the retried read, and from an own busy answer through
+       the next read, and a first read answered busy withdraws the claim.
+       The other thread's wait is stated as 32 counted cycles per op plus
+       these waits. A wait for an MSHR under quota still uses up the claim,
+       because stopping the count there could make two claims on two lines
+       wait on each other. Reserving an atomic's MSHR was not made in this
+       change (known issue ``atomic-claim-quota-wait``).
+     - ``claim_lock_release`` run 1, with thread 0's requests refused for
+       about 18 cycles each, and assertions ``a_claim_paused``,
+       ``a_claim_through_wait`` and the miss table's
+       ``a_claim_hold_bound`` on counted cycles. The atomics unit
+       testbench checks the claim and its paused count in every cycle.
+   * - H-2
+     - Thread 0's AMO has used up its claim (H-1) while thread 1 runs an
+       AMO stream on the same line. Each of thread 1's AMOs reads first and
+       claims after thread 0's miss, so thread 0's AMO never completes.
+     - high
+     - Fixed with H-1. The claim now stands through the ownership waits,
+       so thread 1's reads of the line are made again until thread 0's AMO
+       completes.
+     - ``claim_amo_streams`` run 1, both threads' AMO streams with thread
+       0's requests refused for about 18 cycles each.
+   * - H-3
+     - Both threads run LR/SC counter loops on one line. Thread 0's LR and
+       SC claim the line in turn, and the gap between thread 1's LR and its
+       SC is never covered, so thread 0's SC clears thread 1's reservation
+       on every pass and thread 1's SC never succeeds while thread 0 loops.
+     - medium
+     - None. The fix keeps an LR's claim that hits until the thread's SC
+       completes or the LR/SC hold ends, within the budget. It was not made
+       in this change. Thread 0 succeeds, so the constrained LR/SC rule of
+       the RISC-V specification holds.
+     - No run. Known issue ``atomic-lrsc-both-loops``.

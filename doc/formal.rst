@@ -139,8 +139,8 @@ The inputs are free except for these rules:
 * The mode changes only after a cycle with an empty table and no request. The
   register block waits for both threads to be quiet, and the MSHR counts are
   part of quiet.
-* A line claim of either thread stands only in strict mode. Its line and its
-  length are free otherwise.
+* A line claim of either thread stands only in strict mode. Its line, its
+  length and its paused cycles are free otherwise.
 
 Properties:
 
@@ -167,13 +167,16 @@ cover run reaches three allocations in one cycle (step 2), one line held by both
 threads in strict mode (step 3) and a join on an entry whose request has left
 (step 4), and a pending entry of the slot owner kept back by a claim (step 3).
 The bound of a claim comes from the atomics unit, so the harness leaves it free
-and the unit's assertion ``a_claim_hold_bound`` checks it in simulation. Three allocations a cycle can fill the 16 entries within 6 cycles,
+and the unit's assertion ``a_claim_hold_bound`` checks it in simulation. The
+assertion counts only the cycles in which the holding claim is not paused
+(``claim_paused_i``). Three allocations a cycle can fill the 16 entries within 6 cycles,
 but a cover of the full table did not finish within 2 minutes at step 8, so it
 is not part of the run.
 
 The temporal forms are in ``blsu_miss_sva``, and a random run of 6,000 cycles
 with mode changes, quota writes, miss-port backpressure and strict-mode claims
-of at most 32 cycles checks both forms under Verilator. They are not bound into the top-level testbench. There the
+of at most 32 counted cycles, paused in about one cycle in four, checks both
+forms under Verilator. They are not bound into the top-level testbench. There the
 unit's own assertions state the nearest rules: ``a_one_entry_per_line``,
 ``a_miss_pending`` and ``a_grant_names_entry`` (which checks that the entry is
 held or allocated, but not its line).

@@ -646,18 +646,32 @@ only in its own slots.
 In strict mode an atomic also claims its line, so that the other thread's fills
 cannot move the line out of its ways between its reads, its ownership fills and
 its write. The claim starts in the cycle after the op's first read that is not
-made again for the other thread (below), whether that read hits, misses or is
-answered busy. It ends after the cycle in which the op's write is answered done,
-or after the completion cycle of an LR or a failed SC, and it lasts at most 32
-cycles. A write answered not writable does not end it. An op claims once, so an
-op whose claim has ended at the bound goes on without one. While the claim
-stands, the block presents no miss request of the other thread for the claimed
-line, whether it comes from a load, the CSB or an atomic (see Miss request and
-fill). The claim lasts four frames from the first read, so it covers every read
-of the op in those frames with its write and write answer. With every ownership
-request accepted when first presented and filled two cycles later, an op that
-misses once and then meets one fill of a request that the other thread made
-before the claim completes within its claim.
+made again for the other thread (below), whether that read hits or misses. A
+first read that the cache answers busy withdraws the claim in its answer cycle,
+and the next read starts it again. The claim ends after the cycle in which the
+op's write is answered done, or after the completion cycle of an LR or a failed
+SC. A write answered not writable does not end it. While the claim stands, the
+block presents no miss request of the other thread for the claimed line,
+whether it comes from a load, the CSB or an atomic (see Miss request and fill).
+
+The claim counts at most 32 cycles. The count stops in these cycles, because
+their length does not depend on the op:
+
+* from the cycle after the op's ownership request is given an MSHR through
+  the cycle of its fill done, which covers the L2's refusals and latency,
+* from the cycle after that fill through the op's retried read,
+* from an answer busy of the op's own read through its next read.
+
+An op claims once, so an op whose count has reached 32 goes on without a
+claim. An op that misses counts 7 cycles for thread 0 and 9 for thread 1
+from its first read to its write answer, and each write answered not writable
+adds 6 and 8, so an op that misses and then has its write refused twice
+completes within its claim whatever the L2's ownership latency.
+The other thread's requests for the line wait per op for at most 32 cycles
+plus the op's paused cycles, so their wait grows with the L2's ownership
+latency and refusals, and strict mode needs no bound on either for the op to
+complete. The count does not stop while the ownership request waits for an
+MSHR under its thread's quota.
 
 A read whose line lies in the other thread's open window or claim is made again
 in the thread's next read slot, so the two threads' windows never overlap on one
@@ -666,9 +680,8 @@ ownership fills of the other thread on the line (which move it between the
 threads' ways), all of which need a line that both threads use, a thread's
 atomics start, read, write, complete, claim and hold notices in the same cycles
 whether or not the other thread runs atomics. The claim starts and ends with
-the claiming thread's own op and fills, so the other thread's requests for the
-line wait for at most 32 cycles per op, and its requests for other lines do not
-wait.
+the claiming thread's own op, fills and busy answers, so only the other
+thread's requests for the claimed line wait.
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then

@@ -1002,6 +1002,44 @@ on the CSB with ``blsu_ownership``             run
 The rest of the top-level runs and the other mutants were not made on this
 RTL.
 
+Slow ownership beside the line claim
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``claim_lock_release`` and ``claim_amo_streams`` repeat ``review_lock_release``
+and ``review_amo_streams`` with every miss request of thread 0 refused from its
+first presentation for about 18 cycles (9 of its slots) and then filled two
+cycles after it is taken, as an L2 with 20-cycle ownership answers would. Thread
+1's requests are taken at once. An AMO must complete within the bound of the
+review runs plus 40 cycles for two such waits, and each run fails when no
+request of thread 0 was refused.
+
+We ran, on the RTL in which the claim's count stops for the op's ownership
+wait, its fill hold and its busy retries (``make tb-build`` without coverage):
+
+=============================================  ==================================
+Run                                            Result
+=============================================  ==================================
+``make lint``                                  clean
+``claim_lock_release`` 1                       passed, swap read in cycle 48,
+                                               written 84, done 87, 9 of thread
+                                               0's presentations refused
+``claim_amo_streams`` 1                        passed, 48 ownership fills, 216
+                                               presentations refused
+every run whose name holds ``atomic``,         56 passed, 0 failed, and
+``strict_trace``, ``csb``, ``snoop``,          ``review_head_crossing`` 1 failed
+``miss``, ``review_`` or ``claim_``, and       as listed among the known issues
+``mode_switch``, with the program traces
+of ``make iss-traces``
+atomics unit testbench, seeds 1, 3, 4, 6, 9,   1,414,000 to 1,434,000 checks
+10, 11 and 14                                  each, all passed
+atomics unit testbench on a copy of the RTL    seeds 1 and 3 fail with 55 and 42
+whose count does not stop in the fill hold     claim mismatches
+``make formal``                                passed, and the miss table's
+                                               random run with paused claims
+                                               (499 requests, 51 cycles held by
+                                               a claim)
+=============================================  ==================================
+
 Loads passing stores
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -34,6 +34,7 @@ module blsu_atomic
     output logic                                                inval_hold_o,
     output logic           [NumThreads-1:0]                     claim_valid_o,  // strict mode
     output line_addr_t     [NumThreads-1:0]                     claim_line_o,
+    output logic           [NumThreads-1:0]                     claim_paused_o,
     output atomic_done_t                                        done_o,
     output logic           [NumThreads-1:0]                     atomic_busy_o
 );
@@ -84,6 +85,7 @@ module blsu_atomic
 
   // OWNERSHIP, HOLDS AND RESERVATIONS
   logic        [NumThreads-1:0]                 own_pending;  // asking or waiting for the fill
+  logic        [NumThreads-1:0]                 own_wait_fill;  // granted, waiting for the fill
   line_addr_t  [NumThreads-1:0]                 own_line_q;
   logic        [NumThreads-1:0]                 fill_hold;
   logic        [NumThreads-1:0]                 busy_q;
@@ -105,6 +107,9 @@ module blsu_atomic
   logic        [NumThreads-1:0]                 claimed_d;
   logic        [NumThreads-1:0][ClaimCountW-1:0] claim_count_q;
   logic        [NumThreads-1:0][ClaimCountW-1:0] claim_count_d;
+  logic        [NumThreads-1:0]                 claim_new_q;  // started by the read now answered
+  logic        [NumThreads-1:0]                 busy_retry_q;  // own busy answer, until the next read
+  logic        [NumThreads-1:0]                 busy_retry_d;
 
   logic unused_config;
   assign unused_config = ^{config_i.mode_pending,
@@ -239,6 +244,7 @@ module blsu_atomic
   logic       [NumThreads-1:0] reservation_match;
   logic       [NumThreads-1:0] answer_hit;
   logic       [NumThreads-1:0] answer_miss;
+  logic       [NumThreads-1:0] answer_busy;  // busy bank, not the other thread's line
   logic       [NumThreads-1:0] answer_sc_fail;
   logic       [NumThreads-1:0] write_answering;
   logic       [NumThreads-1:0] write_grant;
@@ -266,6 +272,8 @@ module blsu_atomic
           && (cache_rd_resp_i.status == CacheHit);
       answer_miss[t] = answering[t] && !answer_sc_fail[t] && !line_taken_q[t]
           && (cache_rd_resp_i.status == CacheMiss);
+      answer_busy[t] = answering[t] && !answer_sc_fail[t] && !line_taken_q[t]
+          && !answer_hit[t] && !answer_miss[t];
       write_grant[t] = write_grant_i && (write_thread == thread_t'(t));
       write_answering[t] = step_q[t] == StepWriteAnswer;
       write_done[t] = write_answering[t] && (write_resp_i == WriteDone);
@@ -445,6 +453,7 @@ module blsu_atomic
       .retry_i      (reading),
       .restart_i    ('0),
       .pending_o    (own_pending),
+      .wait_fill_o  (own_wait_fill),
       .fill_o       (hold_start),
       .hold_o       (fill_hold)
   );
@@ -547,24 +556,36 @@ module blsu_atomic
   // thread's requests for the line, because their fills would move the line out of this
   // thread's ways between its read, its ownership fill and its write. The claim ends with the
   // write answered done, with the completion of an LR or a failed SC, or after
-  // LineClaimCycles cycles, and an op claims once, so the other thread's requests wait at
-  // most LineClaimCycles cycles for each op.
+  // LineClaimCycles counted cycles, and an op claims once.
+  // The count stops while the op's own ownership request waits on the L2, from that fill
+  // to the retried read, and from an own busy answer to the next read, because none of
+  // these waits is the op's to shorten. A first read answered busy withdraws its claim,
+  // which then starts with the next read.
   logic [NumThreads-1:0] claim_start;
   logic [NumThreads-1:0] claim_end;
+  logic [NumThreads-1:0] claim_withdraw;
+  logic [NumThreads-1:0] claim_paused;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       claim_start[t] = config_i.strict && reading[t] && !line_taken[t] && !claimed_q[t];
+      claim_withdraw[t] = claim_new_q[t] && answer_busy[t];
+      claim_paused[t] = own_wait_fill[t] || fill_hold[t] || busy_retry_q[t] || answer_busy[t];
       claim_end[t] = write_done[t] || (computing[t] && ((op_q[t].op == OpLr) || sc_fail_q[t]))
-          || (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1));
+          || claim_withdraw[t]
+          || (!claim_paused[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1)));
       claim_d[t] = claim_start[t] || (claim_q[t] && !claim_end[t]);
-      claim_count_d[t] = claim_start[t] ? '0 : claim_count_q[t] + ClaimCountW'(claim_q[t]);
-      claimed_d[t] = (claimed_q[t] || claim_start[t]) && !done[t];
+      claim_count_d[t] = claim_start[t] ? '0 :
+          claim_count_q[t] + ClaimCountW'(claim_q[t] && !claim_paused[t]);
+      claimed_d[t] = (claimed_q[t] || claim_start[t]) && !done[t] && !claim_withdraw[t];
+      busy_retry_d[t] = (busy_retry_q[t] || (answer_busy[t] && claim_q[t] && !claim_new_q[t]))
+          && !reading[t];
     end
   end
 
   assign claim_valid_o = claim_q;
   assign claim_line_o  = op_line;
+  assign claim_paused_o = claim_paused;
 
   // CONTROL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -585,6 +606,8 @@ module blsu_atomic
       claim_q       <= '0;
       claimed_q     <= '0;
       claim_count_q <= '0;
+      claim_new_q   <= '0;
+      busy_retry_q  <= '0;
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
@@ -602,6 +625,8 @@ module blsu_atomic
       claim_q       <= claim_d;
       claimed_q     <= claimed_d;
       claim_count_q <= claim_count_d;
+      claim_new_q   <= claim_start;
+      busy_retry_q  <= busy_retry_d;
     end
   end
 
@@ -675,13 +700,21 @@ module blsu_atomic
                  (!lrsc_hold_q[t] || (lrsc_count_q[t] == $past(lrsc_count_q[t]) + LrScCountW'(1))))
     `BLSU_COVER(c_lrsc_hold_to_bound,
                 lrsc_hold_q[t] && (lrsc_count_q[t] == LrScCountW'(LrScHoldCycles - 1)))
-    // a claim counts every cycle, ends at the bound and stands in strict mode only
+    // a claim counts every cycle it is not paused, and ends at the bound
     `BLSU_ASSERT(a_claim_bound,
-                 (claim_q[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1))) |=>
-                 !claim_q[t])
+                 (claim_q[t] && !claim_paused[t]
+                  && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1))) |=> !claim_q[t])
     `BLSU_ASSERT(a_claim_counts,
-                 claim_q[t] |=>
+                 (claim_q[t] && !claim_paused[t]) |=>
                  (!claim_q[t] || (claim_count_q[t] == $past(claim_count_q[t]) + ClaimCountW'(1))))
+    `BLSU_ASSERT(a_claim_paused,
+                 (claim_q[t] && claim_paused[t]) |=>
+                 (!claim_q[t] || (claim_count_q[t] == $past(claim_count_q[t]))))
+    // the claim stands through the op's own ownership wait and fill hold
+    `BLSU_ASSERT(a_claim_through_wait,
+                 (claim_q[t] && (own_wait_fill[t] || fill_hold[t]) && !reading[t]) |=> claim_q[t])
+    `BLSU_COVER(c_claim_paused_fill, claim_q[t] && own_wait_fill[t])
+    `BLSU_COVER(c_claim_withdrawn, claim_withdraw[t])
     `BLSU_ASSERT(a_claim_strict, claim_q[t] |-> config_i.strict)
     `BLSU_ASSERT(a_claim_busy, claim_q[t] |-> busy_q[t])
     `BLSU_COVER(c_claim_to_bound,

@@ -210,6 +210,8 @@ module blsu_csb
   // most OwnershipHoldCycles cycles, so the fresh line cannot be taken away before the
   // retry. An atomic window on the line holds the retry and the invalidation port alike, so
   // the hold starts again behind it.
+  logic [NumThreads-1:0] unused_wait_fill;
+
   blsu_ownership #(
       .HoldCycles(OwnershipHoldCycles)
   ) u_ownership (
@@ -227,6 +229,7 @@ module blsu_csb
       .retry_i      (write_grant),
       .restart_i    (window_held),
       .pending_o    (own_pending),
+      .wait_fill_o  (unused_wait_fill),
       .fill_o       (hold_start),
       .hold_o       (hold)
   );

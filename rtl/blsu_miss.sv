@@ -13,6 +13,7 @@ module blsu_miss
     output logic       [Requesters-1:0]                 fill_join_o,  // granted entry filled now
     input  logic       [NumThreads-1:0]                 claim_valid_i,  // strict mode, by an atomic
     input  line_addr_t [NumThreads-1:0]                 claim_line_i,
+    input  logic       [NumThreads-1:0]                 claim_paused_i,  // its count stopped
     output logic                                        filled_o,  // a held entry is filled now
     output line_addr_t                                  filled_line_o,
     output logic                                        miss_valid_o,
@@ -373,9 +374,22 @@ module blsu_miss
     end
   end
 
-  // cycles in a row that each pending entry has been kept back by a claim
+  // counted cycles in a row that each pending entry has been kept back by a claim
   localparam int unsigned ClaimAgeW = $clog2(LineClaimCycles + 2);
   logic [MshrEntries-1:0][ClaimAgeW-1:0] claim_age_q;
+  mshr_vec_t                             claim_counted;
+
+  always_comb begin
+    for (int e = 0; e < MshrEntries; e++) begin
+      claim_counted[e] = 1'b0;
+      for (int t = 0; t < NumThreads; t++) begin
+        if (claim_valid_i[t] && !claim_paused_i[t] && (owner_q[e] != thread_t'(t))
+            && (line_q[e] == claim_line_i[t])) begin
+          claim_counted[e] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -384,7 +398,7 @@ module blsu_miss
       for (int e = 0; e < MshrEntries; e++) begin
         if (!(pending_q[e] && claim_held[e] && config_i.strict)) begin
           claim_age_q[e] <= '0;
-        end else if (claim_age_q[e] <= ClaimAgeW'(LineClaimCycles)) begin
+        end else if (claim_counted[e] && (claim_age_q[e] <= ClaimAgeW'(LineClaimCycles))) begin
           claim_age_q[e] <= claim_age_q[e] + ClaimAgeW'(1);
         end
       end
@@ -424,7 +438,7 @@ module blsu_miss
   `BLSU_ASSERT(a_miss_pending, miss_valid_o |-> pending_q[miss_o.mshr])
   `BLSU_ASSERT(a_miss_slot, (miss_valid_o && config_i.strict) |-> (miss_o.thread == slot_thread_i))
 
-  // a claimed line's entry stays back, for at most LineClaimCycles cycles in a row
+  // a claimed line's entry stays back, for at most LineClaimCycles counted cycles in a row
   `BLSU_ASSERT(a_claim_kept_back, (miss_valid_o && config_i.strict) |-> !claim_held[send_index])
   for (genvar e = 0; e < MshrEntries; e++) begin : g_claim_assert
     `BLSU_ASSERT(a_claim_hold_bound, claim_age_q[e] <= ClaimAgeW'(LineClaimCycles))
@@ -438,6 +452,10 @@ module blsu_miss
   `BLSU_COVER(c_upgrade, |upgrade)
   `BLSU_COVER(c_quota_refusal, req_i[0].valid && !resp_o[0].granted)
   `BLSU_COVER(c_claim_held, config_i.strict && |(pending_q & claim_held))
+  `BLSU_COVER(c_claim_held_paused, config_i.strict && |(pending_q & claim_held & ~claim_counted))
+`else
+  logic unused_claim_paused;
+  assign unused_claim_paused = ^claim_paused_i;
 `endif
   /* verilator lint_on SYNCASYNCNET */
 

@@ -18,6 +18,7 @@ module blsu_ownership
     input  logic       [NumThreads-1:0] retry_i,  // the retried access, which ends the hold
     input  logic       [NumThreads-1:0] restart_i,  // the hold starts again
     output logic       [NumThreads-1:0] pending_o,  // asking or waiting for the fill
+    output logic       [NumThreads-1:0] wait_fill_o,  // granted, waiting for the fill
     output logic       [NumThreads-1:0] fill_o,  // the awaited fill, now
     output logic       [NumThreads-1:0] hold_o
 );
@@ -70,6 +71,7 @@ module blsu_ownership
       fill_later[t] = (own_q[t] == OwnWaitFill) && fill_valid_i && (fill_mshr_i == mshr_q[t]);
       fill_o[t]     = fill_now[t] || fill_later[t];
       pending_o[t]  = own_q[t] != OwnNone;
+      wait_fill_o[t] = own_q[t] == OwnWaitFill;
 
       own_d[t]  = own_q[t];
       mshr_d[t] = mshr_q[t];

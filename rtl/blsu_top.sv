@@ -187,6 +187,7 @@ module blsu_top
   logic                                                 atomic_inval_hold;
   logic         [NumThreads-1:0]                        atomic_claim_valid;
   line_addr_t   [NumThreads-1:0]                        atomic_claim_line;
+  logic         [NumThreads-1:0]                        atomic_claim_paused;
 
   // CACHE READ PORTS OF THE PIPES
   logic         [LoadPipes-1:0]                         pipe_rd_valid;
@@ -554,6 +555,7 @@ module blsu_top
     .inval_hold_o     (atomic_inval_hold),
     .claim_valid_o    (atomic_claim_valid),
     .claim_line_o     (atomic_claim_line),
+    .claim_paused_o   (atomic_claim_paused),
     .done_o           (atomic_done),
     .atomic_busy_o
   );
@@ -571,6 +573,7 @@ module blsu_top
     .fill_join_o   (mshr_fill_join),
     .claim_valid_i (atomic_claim_valid),
     .claim_line_i  (atomic_claim_line),
+    .claim_paused_i (atomic_claim_paused),
     .filled_o      (mshr_filled),
     .filled_line_o (mshr_filled_line),
     .miss_valid_o,

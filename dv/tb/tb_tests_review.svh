@@ -46,7 +46,8 @@ endfunction
 // cycles. Its turn starts with the dispatch of the first or the commit of the one before.
 int review_next[NumThreads];  // first atomic of each thread not yet completed
 
-function automatic void review_amo_progress(int thread, int first, int last, longint unsigned line);
+function automatic void review_amo_progress(int thread, int first, int last, longint unsigned line,
+                                            int bound = AmoBound);
   tb_thread th;
   tb_flight amo;
   longint turn;
@@ -59,7 +60,7 @@ function automatic void review_amo_progress(int thread, int first, int last, lon
   amo = th.incarnation[next];
   turn = amo.dispatch_cycle;
   if (next > first) turn = th.incarnation[next - 1].commit_cycle < 0 ? cycle : th.incarnation[next - 1].commit_cycle;
-  if (cycle - turn > AmoBound) begin
+  if (cycle - turn > bound) begin
     fail($sformatf("%0s not completed %0d cycles after its turn in cycle %0d (first read %0d, last read %0d, %0d writes answered not writable since)",
                    amo.text(), cycle - turn, turn, amo.first_access, amo.last_read,
                    review_not_writable(line, thread, turn)));
@@ -167,6 +168,159 @@ task automatic test_review_lock_release();
   note($sformatf("swap read %0d, written %0d, done %0d; thread 1 read the lock %0d times and the release %0d times; %0d writes of thread 0 answered not writable",
                  swap.first_access, swap.write_cycle, swap.done_cycle, old_seen, new_seen,
                  review_not_writable(line, 0, 0)));
+  if (old_seen == 0 || new_seen == 0) fail("the spin did not overlap the swap, so the case was not reached");
+  if (env.memory.get_dword(pa) != released) fail($sformatf("the lock ends as %h, %h expected",
+                                                           env.memory.get_dword(pa), released));
+  finish_checks();
+  expect_commits(1);
+  pass();
+endtask
+
+// SLOW OWNERSHIP
+// Thread 0's miss requests are refused from their first presentation for about
+// ClaimRefusalCycles cycles, so each of its ownership requests waits about as long
+// as a 20-cycle L2 would take. Thread 1's requests are taken at once.
+localparam int ClaimRefusalCycles = 18;
+localparam int ClaimBound = AmoBound + 2 * (ClaimRefusalCycles + ReviewFill);
+
+bit claim_refusing;
+int claim_refused;
+int claim_accepted;
+
+task automatic claim_refusals(int thread);
+  longint first;
+  first = -1;
+  claim_refused = 0;
+  claim_accepted = 0;
+  env.l1.refuse[thread] = 1;
+  while (claim_refusing) begin
+    @(cycle_done);
+    if (miss_valid_o && miss_o.thread == thread_t'(thread)) begin
+      if (miss_ready_i) begin
+        claim_accepted++;
+        first = -1;
+        env.l1.refuse[thread] = 1;
+      end else begin
+        claim_refused++;
+        if (first < 0) first = cycle;
+        if (cycle - first >= ClaimRefusalCycles - 2) env.l1.refuse[thread] = 0;
+      end
+    end
+  end
+  env.l1.refuse[thread] = 0;
+endtask
+
+// H-1
+// The AMO streams of review_amo_streams with thread 0's ownership requests refused
+// for ClaimRefusalCycles cycles each. Every AMO must complete within ClaimBound
+// cycles of its turn.
+task automatic test_claim_amo_streams();
+  longint unsigned va0;
+  longint unsigned va1;
+  longint unsigned line;
+  review_strict_setup();
+  va0 = env.normal_pages[0][0] + 3 * LineBytes;
+  va1 = share_with_other(va0) + 4 * WordBytes;
+  line = line_pa(0, va0);
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  for (int index = 0; index < ReviewAmos; index++) begin
+    env.add(0, with_operands(env.amo(AmoAdd, va0, SizeDouble, rng.next()), OperandWithDispatch, OperandWithDispatch));
+    env.add(1, with_operands(env.amo(AmoAdd, va1, SizeDouble, rng.next()), OperandWithDispatch, OperandWithDispatch));
+  end
+  start();
+  set_mode(1);
+  review_strict_line(line);
+  wait_slot_of(1);
+  claim_refusing = 1;
+  fork
+    claim_refusals(0);
+  join_none
+  foreach (env.core.threads[thread]) env.core.threads[thread].dispatch_enable = 1;
+
+  review_next = '{default: 0};
+  while (!env.core.finished()) begin
+    @(cycle_done);
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      review_amo_progress(thread, 0, ReviewAmos - 1, line, ClaimBound);
+    end
+  end
+  claim_refusing = 0;
+  note($sformatf("%0d ownership fills of line %h, %0d presentations of thread 0 refused and %0d taken",
+                 env.l1.fill_log.size(), line << LineOffW, claim_refused, claim_accepted));
+  if (claim_refused == 0) fail("no request of thread 0 was refused, so the case was not reached");
+  finish_checks();
+  expect_commits(2 * ReviewAmos);
+  pass();
+endtask
+
+// H-1
+// The lock release of review_lock_release with the swap's ownership requests refused
+// for ClaimRefusalCycles cycles each. The swap must complete within ClaimBound cycles.
+task automatic test_claim_lock_release();
+  longint unsigned va0;
+  longint unsigned va1;
+  longint unsigned pa;
+  longint unsigned line;
+  longint unsigned locked;
+  longint unsigned released;
+  int old_seen;
+  int new_seen;
+  bit released_seen;
+  tb_flight swap;
+  review_strict_setup();
+  va0 = env.normal_pages[0][0] + 5 * LineBytes + 2 * WordBytes;
+  va1 = share_with_other(va0);
+  pa = env.translate(0, va0);
+  line = pa >> LineOffW;
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  locked = 64'h1;
+  released = 64'h0;
+  env.set_dword(pa, locked);
+  env.core.unchecked_words[pa >> WordOffW] = 1;
+  for (int index = 0; index < ReviewSpins; index++) begin
+    env.add(1, with_operands(env.load(va1, SizeDouble), OperandWithDispatch, 0));
+  end
+  env.add(0, with_operands(env.amo(AmoSwap, va0, SizeDouble, released, 0, 1), OperandWithDispatch,
+                           OperandWithDispatch));
+  start();
+  set_mode(1);
+  review_strict_line(line);
+  env.core.threads[1].dispatch_enable = 1;
+  wait_cycles(24);
+  claim_refusing = 1;
+  fork
+    claim_refusals(0);
+  join_none
+  env.core.threads[0].dispatch_enable = 1;
+
+  review_next = '{default: 0};
+  while (!env.core.finished()) begin
+    @(cycle_done);
+    review_amo_progress(0, 0, 0, line, ClaimBound);
+  end
+  claim_refusing = 0;
+  swap = flight_of(0, 0);
+  if (swap.value != locked) fail($sformatf("%0s returned %h, the lock held %h", swap.text(), swap.value, locked));
+
+  old_seen = 0;
+  new_seen = 0;
+  released_seen = 0;
+  for (int index = 0; index < ReviewSpins; index++) begin
+    tb_flight load;
+    load = flight_of(1, index);
+    if (load.value == released) begin
+      released_seen = 1;
+      new_seen++;
+    end else if (load.value == locked && !released_seen) begin
+      old_seen++;
+    end else begin
+      fail($sformatf("%0s returned %h after %0d loads saw the release (lock %h, release %h)", load.text(), load.value,
+                     new_seen, locked, released));
+    end
+  end
+  note($sformatf("swap read %0d, written %0d, done %0d; thread 1 read the lock %0d times and the release %0d times; %0d presentations of thread 0 refused",
+                 swap.first_access, swap.write_cycle, swap.done_cycle, old_seen, new_seen, claim_refused));
+  if (claim_refused == 0) fail("no request of thread 0 was refused, so the case was not reached");
   if (old_seen == 0 || new_seen == 0) fail("the spin did not overlap the swap, so the case was not reached");
   if (env.memory.get_dword(pa) != released) fail($sformatf("the lock ends as %h, %h expected",
                                                            env.memory.get_dword(pa), released));
@@ -481,6 +635,8 @@ task automatic run_review_test(string name, output bit found);
   case (name)
     "review_amo_streams": test_review_amo_streams();
     "review_lock_release": test_review_lock_release();
+    "claim_amo_streams": test_claim_amo_streams();
+    "claim_lock_release": test_claim_lock_release();
     "review_head_crossing": test_review_head_crossing();
     "review_head_join": test_review_head_join();
     "review_head_owed": test_review_head_owed();

@@ -11,6 +11,7 @@ module blsu_miss_formal
     input mshr_req_t [Requesters-1:0] req_i,
     input logic      [NumThreads-1:0] claim_valid_i,
     input line_addr_t [NumThreads-1:0] claim_line_i,
+    input logic      [NumThreads-1:0] claim_paused_i,
     input logic                       miss_ready_i,
     input logic                       fill_valid_i,
     input mshr_idx_t                  fill_mshr_i
@@ -36,6 +37,7 @@ module blsu_miss_formal
       .resp_o      (resp),
       .claim_valid_i,
       .claim_line_i,
+      .claim_paused_i,
       .miss_valid_o(miss_valid),
       .miss_o      (miss),
       .miss_ready_i,

@@ -13,6 +13,7 @@ module tb_blsu_miss_formal;
   mshr_req_t [Requesters-1:0] req;
   logic [NumThreads-1:0] claim_valid;
   line_addr_t [NumThreads-1:0] claim_line;
+  logic [NumThreads-1:0] claim_paused;
   int unsigned claim_age[NumThreads];
   logic miss_ready;
   logic fill_valid;
@@ -28,6 +29,7 @@ module tb_blsu_miss_formal;
       .req_i        (req),
       .claim_valid_i(claim_valid),
       .claim_line_i (claim_line),
+      .claim_paused_i(claim_paused),
       .miss_ready_i (miss_ready),
       .fill_valid_i (fill_valid),
       .fill_mshr_i  (fill_mshr)
@@ -82,6 +84,7 @@ module tb_blsu_miss_formal;
     req = '0;
     claim_valid = '0;
     claim_line = '0;
+    claim_paused = '0;
     miss_ready = 1'b0;
     fill_valid = 1'b0;
     fill_mshr = '0;
@@ -120,8 +123,10 @@ module tb_blsu_miss_formal;
         req[r].kind   = ($urandom_range(0, 3) == 0) ? MissOwn : MissRead;
       end
 
-      // strict-mode claims of a line, each for at most LineClaimCycles cycles
+      // strict-mode claims of a line, each for at most LineClaimCycles counted cycles, with
+      // pauses that stand for the atomic's ownership and busy waits
       for (int t = 0; t < NumThreads; t++) begin
+        claim_paused[t] = claim_valid[t] && ($urandom_range(0, 3) == 0);
         if (!config_value.strict) begin
           claim_valid[t] = 1'b0;
         end else if (!claim_valid[t] && ($urandom_range(0, 19) == 0)) begin
@@ -131,7 +136,7 @@ module tb_blsu_miss_formal;
         end else if (claim_valid[t] && ((claim_age[t] == LineClaimCycles)
                                         || ($urandom_range(0, 15) == 0))) begin
           claim_valid[t] = 1'b0;
-        end else begin
+        end else if (!claim_paused[t]) begin
           claim_age[t]++;
         end
       end

@@ -45,6 +45,7 @@ module tb_blsu_atomic;
   logic                                            inval_hold_o;
   logic           [NumThreads-1:0]                 claim_valid_o;
   line_addr_t     [NumThreads-1:0]                 claim_line_o;
+  logic           [NumThreads-1:0]                 claim_paused_o;
   atomic_done_t                                    done_o;
   logic           [NumThreads-1:0]                 atomic_busy_o;
 
@@ -81,6 +82,7 @@ module tb_blsu_atomic;
       .inval_hold_o,
       .claim_valid_o,
       .claim_line_o,
+      .claim_paused_o,
       .done_o,
       .atomic_busy_o
   );
@@ -116,6 +118,8 @@ module tb_blsu_atomic;
     SeenStrictOverlap,
     SeenClaimTaken,
     SeenClaimBound,
+    SeenClaimPaused,
+    SeenClaimWithdrawn,
     SeenClaimRefusedWrite,
     SeenCount
   } seen_e;
@@ -280,9 +284,14 @@ module tb_blsu_atomic;
   // LINE CLAIM MODEL
   // Strict mode: from the cycle after the op's first read that is not made again for the
   // other thread, through its write answer done or its LR or failed-SC completion, for at most
-  // LineClaimCycles cycles, once per op
+  // LineClaimCycles counted cycles, once per op. The count stops while the op's granted
+  // ownership request waits for its fill, from that fill through the retried read, and from
+  // an own busy answer through the next read.
+  // A first read answered busy withdraws the claim.
   bit claim[NumThreads];
   longint claim_from[NumThreads];
+  int claim_count[NumThreads];
+  bit busy_retry[NumThreads];
   bit claimed[NumThreads];
   bit claim_start[NumThreads];
   bit claim_stop[NumThreads];
@@ -592,10 +601,26 @@ module tb_blsu_atomic;
       check(claim_valid_o[t] == claim[t], $sformatf("thread %0d claim %b expected %b", t,
                                                     claim_valid_o[t], claim[t]));
       if (claim[t]) begin
+        bit answer_busy;
+        bit paused;
         check(claim_line_o[t] == current[t].req.pa[PaW-1:LineOffW], "claim names the op's line");
-        if (cycle - claim_from[t] == LineClaimCycles - 1) begin
+        answer_busy = read_pending && read_thread == thread_t'(t) && !answer_taken &&
+            read_status == CacheBusy && !(current[t].req.op == OpSc && !(model_reserved[t] &&
+            model_line[t] == current[t].req.pa[PaW-1:LineOffW]));
+        paused = own_asked[t] || fill_hold[t] || busy_retry[t] || answer_busy;
+        if (paused) seen[SeenClaimPaused]++;
+        if (answer_busy && claim_from[t] == cycle) begin
+          claim_stop[t] = 1'b1;
+          claimed[t] = 1'b0;
+          seen[SeenClaimWithdrawn]++;
+        end else if (answer_busy) begin
+          busy_retry[t] = 1'b1;
+        end
+        if (!paused && claim_count[t] == LineClaimCycles - 1) begin
           claim_stop[t] = 1'b1;
           seen[SeenClaimBound]++;
+        end else if (!paused) begin
+          claim_count[t]++;
         end
       end
     end
@@ -879,6 +904,7 @@ module tb_blsu_atomic;
 
     // the fill hold lasts through the retried read
     if (cache_rd_valid_o) fill_hold[cache_rd_o.thread] = 1'b0;
+    if (cache_rd_valid_o) busy_retry[cache_rd_o.thread] = 1'b0;
     read_pending = cache_rd_valid_o;
     read_thread = next_read_thread;
     read_data = next_read_data;
@@ -897,6 +923,7 @@ module tb_blsu_atomic;
         claim[t] = 1'b1;
         claimed[t] = 1'b1;
         claim_from[t] = cycle + 1;
+        claim_count[t] = 0;
       end
       claim_start[t] = 1'b0;
       claim_stop[t] = 1'b0;
@@ -1137,6 +1164,8 @@ module tb_blsu_atomic;
       claim_start[t] = 1'b0;
       claim_stop[t] = 1'b0;
       claim_from[t] = -1;
+      claim_count[t] = 0;
+      busy_retry[t] = 1'b0;
       gap_until[t] = 0;
     end
     config_i = '0;
