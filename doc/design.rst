@@ -805,8 +805,10 @@ atomics unit, with a bound of ``OwnershipHoldCycles`` on the hold and the
 atomic window as its restart. The other thread keeps
 draining meanwhile. From the cycle of the fill done that the head waits on, the
 invalidation port's ready is held low for a notice of the head's line until the
-head has tried its write once, at most 4 cycles after the fill, so the line
-cannot be taken away between the fill and the retry. The hold covers the fill
+head has tried its write once, so the line cannot be taken away between the
+fill and the retry. The hold lasts at most 4 cycles after the fill, or after
+the other thread's atomic window on the line closes when the window holds the
+retry, so in strict mode at most 11 cycles after the fill. The hold covers the fill
 cycle itself because an invalidation accepted with the fill would remove the
 line before the retry. Notices of other lines pass, so in strict mode one
 thread's hold delays no notice of the other thread's ways. The compare of
@@ -1003,7 +1005,8 @@ L2 refuses is withdrawn at the end of the slot and the owner's oldest entry is
 presented again in its next slot, so one thread's backpressure never holds back
 the other thread's requests. An entry whose line the other thread's atomic
 claims takes no part in the pick until the claim ends (see Atomics, Strict
-mode), and younger entries of its thread go out past it.
+mode), and younger entries of its thread go out past it. The held entry keeps
+its MSHR, so it counts against its thread's quota while it waits.
 
 Fill done frees the entry and wakes its waiters. A load that found no MSHR
 within quota waits for an entry to be freed. In shared mode any fill done ends

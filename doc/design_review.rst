@@ -27,7 +27,7 @@ that keeps reservations over flushes, with the findings E-1 to E-6. A seventh
 reading covered the split SQ forwarding search, the SSIT-hit pick and the PC
 folds, with the finding G-1. An eighth reading covered the fair share with its
 quiet count and hold budget, with the findings F-1 to F-7. A ninth reading
-covered the strict-mode line claim of atomics, with the findings H-1 to H-3.
+covered the strict-mode line claim of atomics, with the findings H-1 to H-5.
 
 .. list-table::
    :header-rows: 1
@@ -1010,3 +1010,27 @@ covered the strict-mode line claim of atomics, with the findings H-1 to H-3.
        in this change. Thread 0 succeeds, so the constrained LR/SC rule of
        the RISC-V specification holds.
      - No run. Known issue ``atomic-lrsc-both-loops``.
+   * - H-4
+     - The interface bounded the CSB's ownership hold at 4 cycles after the
+       fill, while the design restarts it behind the other thread's atomic
+       window. A window opened in slot 1 holds the retried write to the next
+       slot 0, 6 cycles after the fill.
+     - medium
+     - Fixed in the specification. Both texts give the hold as at most 4
+       cycles after the fill or after the window on the line closes,
+       whichever is later, at most 11 cycles after the fill in strict mode.
+       The RTL was not changed.
+     - No new run. The ownership sequence's assertions ``a_hold_bound`` and
+       ``a_hold_retry_in_time`` count from the fill or the last restart.
+   * - H-5
+     - The two texts gave different lists of the reads that start a claim,
+       the table row on reads of both threads in one frame missed two cases,
+       and the claim was said to leave the other thread's misses to other
+       lines alone although its held entry keeps an MSHR.
+     - low
+     - Fixed in the specification. Both texts start the claim on a read
+       that hits or misses and withdraw it on a busy answer, the table row
+       names the op that has claimed already and the claim of the frame
+       before, and the miss port and Atomics say that the held entry keeps
+       its MSHR under the quota.
+     - No run of its own, wording only.

@@ -306,7 +306,8 @@ outstanding. In shared mode a request is held until ready. In strict mode a
 request is presented only in its owner's slot, so it is withdrawn when the slot
 ends and presented again in the owner's next slot. A request for a line that the
 other thread's atomic claims (see Atomics) is not presented while the claim
-stands, and the owner's requests for other lines are presented past it. In strict mode
+stands, and the owner's requests for other lines are presented past it. The
+held request keeps its MSHR under the owner's quota. In strict mode
 ``miss_ready_i`` answers the request of its own cycle, which is the owner's, and
 must not depend on the other thread's requests. The cache must therefore decide
 ready in the cycle of the request. The cache presents fill done for an index only after its request
@@ -336,7 +337,10 @@ gone from the cache from the cycle after the notice is accepted. Ready is low in
 reset, for a notice on the line of an atomic's read-write window or on a line
 that an LR holds (see Atomics), and, for a notice of the line of a CSB head
 that waits on a fill, from the cycle of that fill done until the head has
-presented its retried write, for at most 4 cycles after the fill. Notices of
+presented its retried write. The hold lasts at most 4 cycles after the fill,
+or after the other thread's atomic window on the line closes when that window
+holds the retried write, whichever is later, so in strict mode at most 11
+cycles after the fill. Notices of
 other lines are accepted during the CSB's hold. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
 that waits on an ownership fill holds ready low for a notice of its line from
@@ -681,7 +685,9 @@ threads' ways), all of which need a line that both threads use, a thread's
 atomics start, read, write, complete, claim and hold notices in the same cycles
 whether or not the other thread runs atomics. The claim starts and ends with
 the claiming thread's own op, fills and busy answers, so only the other
-thread's requests for the claimed line wait.
+thread's requests for the claimed line wait. A held request keeps its MSHR,
+so the other thread's misses to other lines can wait longer for a free MSHR
+under the quota.
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then
@@ -841,7 +847,9 @@ outcome.
    * - Strict mode, atomic reads of both threads on one line in one frame
      - Thread 0's read in slot 0 comes first and claims the line. Thread 1's
        read in slot 1 meets thread 0's window or claim and is made again in
-       its next frame.
+       its next frame. Thread 0's read makes no new claim when its op has
+       claimed already, and it is made again itself when thread 1's claim
+       from an earlier frame still stands.
    * - Strict mode, an atomic's claim and a miss request of the other thread
        for the same line (load, CSB or atomic)
      - The request is not presented until the claim has ended. The other
