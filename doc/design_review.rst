@@ -985,7 +985,8 @@ covered the strict-mode line claim of atomics, with the findings H-1 to H-5.
        wait on each other. Reserving an atomic's MSHR was not made in this
        change (known issue ``atomic-claim-quota-wait``).
      - ``claim_lock_release`` run 1, with thread 0's requests refused for
-       about 18 cycles each, and assertions ``a_claim_paused``,
+       about 18 cycles each, which fails on the RTL before the fix, and
+       assertions ``a_claim_paused``,
        ``a_claim_through_wait`` and the miss table's
        ``a_claim_hold_bound`` on counted cycles. The atomics unit
        testbench checks the claim and its paused count in every cycle.
@@ -998,7 +999,9 @@ covered the strict-mode line claim of atomics, with the findings H-1 to H-5.
        so thread 1's reads of the line are made again until thread 0's AMO
        completes.
      - ``claim_amo_streams`` run 1, both threads' AMO streams with thread
-       0's requests refused for about 18 cycles each.
+       0's requests refused for about 18 cycles each. It passes on the RTL
+       before the fix as well, so it does not reach the starving case, and
+       no run reproduces it.
    * - H-3
      - Both threads run LR/SC counter loops on one line. Thread 0's LR and
        SC claim the line in turn, and the gap between thread 1's LR and its

@@ -1038,6 +1038,11 @@ whose count does not stop in the fill hold     claim mismatches
                                                random run with paused claims
                                                (499 requests, 51 cycles held by
                                                a claim)
+``claim_lock_release`` 1 on the RTL before     failed, the swap not completed
+this change (its testbench build, with the     115 cycles after its turn, three
+new runs)                                      writes answered not writable
+``claim_amo_streams`` 1 on the RTL before      passed, so this run does not
+this change                                    reach the starved AMO of H-2
 =============================================  ==================================
 
 Loads passing stores
