@@ -667,13 +667,14 @@ their length does not depend on the op:
 * from an answer busy of the op's own read through its next read.
 
 An op claims once, so an op whose count has reached 32 goes on without a
-claim. An op that misses counts 7 cycles for thread 0 and 9 for thread 1
-from its first read to its write answer, and each write answered not writable
-adds 6 and 8, so an op that misses and then has its write refused twice
+claim. When each of its ownership requests is given an MSHR at once, an op
+that misses counts 7 cycles for thread 0 and 9 for thread 1 from its first
+read to its write answer, and each write answered not writable adds 6 and 8,
+so an op that misses and then has its write refused twice
 completes within its claim whatever the L2's ownership latency.
 The other thread's requests for the line wait per op for at most 32 cycles
 plus the op's paused cycles, so their wait grows with the L2's ownership
-latency and refusals, and strict mode needs no bound on either for the op to
+latency and refusals, and strict mode needs no bound on either for such an op to
 complete. The count does not stop while the ownership request waits for an
 MSHR under its thread's quota.
 
