@@ -1019,7 +1019,7 @@ wait, its fill hold and its busy retries (``make tb-build`` without coverage):
 =============================================  ==================================
 Run                                            Result
 =============================================  ==================================
-``make lint``                                  clean
+``make lint elab``                             clean
 ``claim_lock_release`` 1                       passed, swap read in cycle 48,
                                                written 84, done 87, 9 of thread
                                                0's presentations refused
@@ -1043,6 +1043,8 @@ this change (its testbench build, with the     115 cycles after its turn, three
 new runs)                                      writes answered not writable
 ``claim_amo_streams`` 1 on the RTL before      passed, so this run does not
 this change                                    reach the starved AMO of H-2
+mutant rows of the changed RTL files (10, 12,  4 killed, row 35 waived as
+24, 35 and 36), one schemata build             equivalent
 =============================================  ==================================
 
 Loads passing stores
