@@ -1449,7 +1449,13 @@ slack from the claim inputs to the miss port, with the block's 500 ps budgets
 on both ports, and a worst slack of 4.5 ps on a path from ``req_i`` to
 ``resp_o`` that the claim does not touch (-66.7 ps on the RTL before the claim,
 from the same target). ``make synth-unit UNIT=blsu_atomic`` gives 1,071.7 ps of
-worst slack.
+worst slack. With the paused count, which adds only an input that the miss table
+uses in its assertions, the same target gives 500.5 ps from the claim inputs to
+the miss port and a worst slack of -50.0 ps (TNS -81.6 ps), again from
+``req_i`` to ``resp_o``, against 4.5 ps for the RTL before from the same run
+conditions. The logic on that path is unchanged, so the difference comes from
+the synthesis of an equal netlist with one more port, and it has not been
+closed.
 
 The cost is the wait for the start slot, up to seven cycles, and the fill hold
 of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.
