@@ -1453,9 +1453,11 @@ worst slack. With the paused count, which adds only an input that the miss table
 uses in its assertions, the same target gives 500.5 ps from the claim inputs to
 the miss port and a worst slack of -50.0 ps (TNS -81.6 ps), again from
 ``req_i`` to ``resp_o``, against 4.5 ps for the RTL before from the same run
-conditions. The logic on that path is unchanged, so the difference comes from
-the synthesis of an equal netlist with one more port, and it has not been
-closed.
+conditions. The logic on that path is unchanged. A copy of the miss table
+without the new input gives 4.5 ps again, so the loss comes from the input
+port alone, through a different mapping of the same logic. Moving the
+assertion's pause out of the miss table would remove the port, and it has not
+been done.
 
 The cost is the wait for the start slot, up to seven cycles, and the fill hold
 of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.
