@@ -313,7 +313,8 @@ outstanding. In shared mode a request is held until ready. In strict mode a
 request is presented only in its owner's slot, so it is withdrawn when the slot
 ends and presented again in the owner's next slot. A request for a line that the
 other thread's atomic claims (see Atomics) is not presented while the claim
-stands, and the owner's requests for other lines are presented past it. In strict mode
+stands, and the owner's requests for other lines are presented past it. The
+held request keeps its MSHR under the owner's quota. In strict mode
 ``miss_ready_i`` answers the request of its own cycle, which is the owner's, and
 must not depend on the other thread's requests. The cache must therefore decide
 ready in the cycle of the request. The cache presents fill done for an index only after its request
@@ -343,7 +344,10 @@ gone from the cache from the cycle after the notice is accepted. Ready is low in
 reset, for a notice on the line of an atomic's read-write window or on a line
 that an LR holds (see Atomics), and, for a notice of the line of a CSB head
 that waits on a fill, from the cycle of that fill done until the head has
-presented its retried write, for at most 4 cycles after the fill. Notices of
+presented its retried write. The hold lasts at most 4 cycles after the fill,
+or after the other thread's atomic window on the line closes when that window
+holds the retried write, whichever is later, so in strict mode at most 11
+cycles after the fill. Notices of
 other lines are accepted during the CSB's hold. The CSB cannot tell a read fill
 from an ownership fill, so the hold follows every fill it waits on. An atomic
 that waits on an ownership fill holds ready low for a notice of its line from
@@ -682,18 +686,33 @@ only in its own slots.
 In strict mode an atomic also claims its line, so that the other thread's fills
 cannot move the line out of its ways between its reads, its ownership fills and
 its write. The claim starts in the cycle after the op's first read that is not
-made again for the other thread (below), whether that read hits, misses or is
-answered busy. It ends after the cycle in which the op's write is answered done,
-or after the completion cycle of an LR or a failed SC, and it lasts at most 32
-cycles. A write answered not writable does not end it. An op claims once, so an
-op whose claim has ended at the bound goes on without one. While the claim
-stands, the block presents no miss request of the other thread for the claimed
-line, whether it comes from a load, the CSB or an atomic (see Miss request and
-fill). The claim lasts four frames from the first read, so it covers every read
-of the op in those frames with its write and write answer. With every ownership
-request accepted when first presented and filled two cycles later, an op that
-misses once and then meets one fill of a request that the other thread made
-before the claim completes within its claim.
+made again for the other thread (below), whether that read hits or misses. A
+first read that the cache answers busy withdraws the claim in its answer cycle,
+and the next read starts it again. The claim ends after the cycle in which the
+op's write is answered done, or after the completion cycle of an LR or a failed
+SC. A write answered not writable does not end it. While the claim stands, the
+block presents no miss request of the other thread for the claimed line,
+whether it comes from a load, the CSB or an atomic (see Miss request and fill).
+
+The claim counts at most 32 cycles. The count stops in these cycles, because
+their length does not depend on the op:
+
+* from the cycle after the op's ownership request is given an MSHR through
+  the cycle of its fill done, which covers the L2's refusals and latency,
+* from the cycle after that fill through the op's retried read,
+* from an answer busy of the op's own read through its next read.
+
+An op claims once, so an op whose count has reached 32 goes on without a
+claim. When each of its ownership requests is given an MSHR at once, an op
+that misses counts 7 cycles for thread 0 and 9 for thread 1 from its first
+read to its write answer, and each write answered not writable adds 6 and 8,
+so an op that misses and then has its write refused twice
+completes within its claim whatever the L2's ownership latency.
+The other thread's requests for the line wait per op for at most 32 cycles
+plus the op's paused cycles, so their wait grows with the L2's ownership
+latency and refusals, and strict mode needs no bound on either for such an op to
+complete. The count does not stop while the ownership request waits for an
+MSHR under its thread's quota.
 
 A read whose line lies in the other thread's open window or claim is made again
 in the thread's next read slot, so the two threads' windows never overlap on one
@@ -702,9 +721,10 @@ ownership fills of the other thread on the line (which move it between the
 threads' ways), all of which need a line that both threads use, a thread's
 atomics start, read, write, complete, claim and hold notices in the same cycles
 whether or not the other thread runs atomics. The claim starts and ends with
-the claiming thread's own op and fills, so the other thread's requests for the
-line wait for at most 32 cycles per op, and its requests for other lines do not
-wait.
+the claiming thread's own op, fills and busy answers, so only the other
+thread's requests for the claimed line wait. A held request keeps its MSHR,
+so the other thread's misses to other lines can wait longer for a free MSHR
+under the quota.
 
 A load whose youngest older overlapping op of its thread is an AMO or SC waits
 until that op has committed. It wakes in the cycle after the commit and then
@@ -868,7 +888,9 @@ outcome.
    * - Strict mode, atomic reads of both threads on one line in one frame
      - Thread 0's read in slot 0 comes first and claims the line. Thread 1's
        read in slot 1 meets thread 0's window or claim and is made again in
-       its next frame.
+       its next frame. Thread 0's read makes no new claim when its op has
+       claimed already, and it is made again itself when thread 1's claim
+       from an earlier frame still stands.
    * - Strict mode, an atomic's claim and a miss request of the other thread
        for the same line (load, CSB or atomic)
      - The request is not presented until the claim has ended. The other
