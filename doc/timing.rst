@@ -123,7 +123,7 @@ Unit                      Before the latest change  Present RTL
 ``blsu_sq``               +196.6 ps, 33,630 um2     +59.8 ps, 33,498 um2
 ``blsu_load_pipe``        +1,052.0 ps, 677 um2      +953.0 ps, 856 um2
 ``blsu_lq``               -42.8 ps                  -119.7 ps (TNS -951.3 ps)
-``blsu_miss`` (4          -66.7 ps, 2,022 um2       +4.5 ps, 2,361 um2
+``blsu_miss`` (4          -66.7 ps, 2,022 um2       -50.0 ps (TNS -81.6 ps)
 requesters)
 ``blsu_atomic``           not run                   +1,071.7 ps, 1,049 um2
 ``blsu_sta_pipe``         +1,189.8 ps, 192 um2      unchanged
@@ -135,8 +135,10 @@ The SQ's new worst path runs from ``operand_i`` through the completion pick to
 ``complete_o``, logic the change does not touch. The LQ's runs from
 ``commit_tag_i`` through the replay select to ``replay_o``, an input-to-output
 path with 500 ps of outside logic on each side, in both runs. The miss table's
-worst path is ``req_i`` to ``resp_o`` in both of its runs, and the path of the
-atomics' line claim into the miss request port has 455 ps of slack. The issue
+worst path is ``req_i`` to ``resp_o`` in both of its runs. With the line claim
+it had +4.5 ps, and the claim's pause input, which the path does not use, made
+the same logic map to -50.0 ps. The claim's inputs reach the miss request port
+with 500.5 ps of slack. The issue
 unit's run on the RTL with its own mode register was still in ABC after two
 hours, so the figure of the present issue unit is not known. Its figure before
 came from seven port-to-port paths from ``config_i``'s strict-mode bit to
