@@ -553,12 +553,14 @@ module blsu_load_pipe
 
   // KEPT WORD UPDATE
   // A half is kept when the merged load waits on the other half. The word goes when the load
-  // is written back or killed.
+  // is written back or killed, and a kill in the P3 cycle stops the write through p3_live.
+  // A load that was not yet the head when it read may carry a snoop cancel on either half,
+  // and a cancelled word must not be kept, so that pass keeps nothing.
   logic keep_set;
   logic keep_set_high;
 
   assign keep_set = p3_live && merge && snoop_exempt(p3_op_q.thread, p3_op_q.rob_id) && !load_done
-      && p3_translated && (p3_done != partner_i.done);
+      && p3_translated && (p3_done != partner_i.done) && !load_snoop;
   assign keep_set_high = partner_i.done;
 
   always_comb begin
