@@ -24,6 +24,8 @@ module blsu_load_pipe
     input  load_half_t                      partner_i,
     output logic                            kept_high_o,       // P3 second half from the kept word
     input  logic                            kept_i,            // this pipe's P3 half is kept
+    output logic           [NumThreads-1:0] head_kept_low_o,        // head's first half kept
+    output logic           [NumThreads-1:0] head_kept_high_o,  // head's second half kept
     input  logic           [NumThreads-1:0] flush_valid_i,
     input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
     input  sq_vec_t                         sq_release_i,
@@ -318,6 +320,8 @@ module blsu_load_pipe
   end
 
   // Pipe 1 learns from pipe 0 that its second half is kept
+  assign head_kept_low_o = keep_valid_q & ~keep_high_q;
+  assign head_kept_high_o = keep_valid_q & keep_high_q;
   assign p3_kept = keep_first || (kept_i && p3_high_q);
   assign kept_high_o = keep_second;
 

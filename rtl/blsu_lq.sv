@@ -57,6 +57,9 @@ module blsu_lq
     input  inval_t                                                inval_i,
     input  logic           [  NumThreads-1:0]                     rob_head_valid_i,
     input  rob_id_t        [  NumThreads-1:0]                     rob_head_i,
+    input  thread_t                                               slot_thread_i,
+    input  logic           [  NumThreads-1:0]                     head_kept_low_i,   // head's first half kept
+    input  logic           [  NumThreads-1:0]                     head_kept_high_i,  // head's second half kept
     output logic                                                  head_hold_o,  // notice on inval_i held
     output logic           [  NumThreads-1:0]                     replay_valid_o,
     output replay_req_t    [  NumThreads-1:0]                     replay_o,
@@ -738,13 +741,17 @@ module blsu_lq
     end
   end
 
-  // The fill cycle is held as well, since a notice taken with the fill removes the line
+  // The fill cycle is held as well, since a notice taken with the fill removes the line. A
+  // kept half reads nothing the hold protects, so its line is not held. In strict mode a
+  // notice comes in the slots of the thread whose ways hold the line, and only the head's
+  // own slots are held, so a line in the other thread's ways never waits on this thread.
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
-      head_line_match[t] = (head_start[t] && (record_line_q[t] == inval_i.line
-          || record_split_q[t] && record_high_q[t] == inval_i.line))
-          || (head_hold_q[t] && (head_line_q[t] == inval_i.line
-          || head_split_q[t] && head_high_q[t] == inval_i.line));
+      head_line_match[t] = ((head_start[t] && (!head_kept_low_i[t] && record_line_q[t] == inval_i.line
+          || record_split_q[t] && !head_kept_high_i[t] && record_high_q[t] == inval_i.line))
+          || (head_hold_q[t] && (!head_kept_low_i[t] && head_line_q[t] == inval_i.line
+          || head_split_q[t] && !head_kept_high_i[t] && head_high_q[t] == inval_i.line)))
+          && (!config_i.strict || slot_thread_i == thread_t'(t));
     end
   end
 

@@ -134,6 +134,10 @@ module blsu_top
   lq_read_t     [LoadPipes-1:0]                         p1_op;
   load_half_t   [LoadPipes-1:0]                         load_half;
   logic         [LoadPipes-1:0]                         load_kept_high;
+  /* verilator lint_off UNUSEDSIGNAL */  // only pipe 0 keeps a word
+  logic         [LoadPipes-1:0][NumThreads-1:0]         head_kept_low;
+  logic         [LoadPipes-1:0][NumThreads-1:0]         head_kept_high;
+  /* verilator lint_on UNUSEDSIGNAL */
   sq_probe_t    [LoadPipes-1:0]                         sq_probe;
   sq_search_t   [LoadPipes-1:0]                         sq_search;
   sq_found_t    [LoadPipes-1:0]                         sq_found;
@@ -338,6 +342,9 @@ module blsu_top
     .inval_i,
     .rob_head_valid_i,
     .rob_head_i,
+    .slot_thread_i    (slot_thread),
+    .head_kept_low_i  (head_kept_low[0]),
+    .head_kept_high_i (head_kept_high[0]),
     .head_hold_o      (head_inval_hold),
     .replay_valid_o,
     .replay_o,
@@ -416,6 +423,8 @@ module blsu_top
       .partner_i       (load_half[Partner]),
       .kept_high_o     (load_kept_high[pipe]),
       .kept_i          (load_kept_high[Partner]),
+      .head_kept_low_o (head_kept_low[pipe]),
+      .head_kept_high_o (head_kept_high[pipe]),
       .flush_valid_i,
       .flush_rob_id_i,
       .sq_release_i    (sq_release),

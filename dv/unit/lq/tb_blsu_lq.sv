@@ -63,6 +63,10 @@ module tb_blsu_lq;
   events_t        [  NumThreads-1:0]                     events;
 
   line_addr_t                                            fill_line;  // strict mode only
+  thread_t                                               slot_thread;
+  logic           [  NumThreads-1:0]                     head_kept_low;
+  logic           [  NumThreads-1:0]                     head_kept_high;
+  logic                                                  head_hold;
 
   assign mshr_freed = {NumThreads{fill_valid}};
   assign fill_line  = '0;
@@ -115,6 +119,10 @@ module tb_blsu_lq;
       .inval_i         (inval),
       .rob_head_valid_i(rob_head_valid),
       .rob_head_i      (rob_head),
+      .slot_thread_i   (slot_thread),
+      .head_kept_low_i (head_kept_low),
+      .head_kept_high_i(head_kept_high),
+      .head_hold_o     (head_hold),
       .replay_valid_o  (replay_valid),
       .replay_o        (replay),
       .train_o         (train),
@@ -887,6 +895,9 @@ module tb_blsu_lq;
     inval = '0;
     rob_head_valid = '0;
     rob_head = '0;
+    slot_thread = '0;
+    head_kept_low = '0;
+    head_kept_high = '0;
   endtask
 
   // Inputs change just after the rising edge; the model and the checks run at the falling edge.
@@ -1885,6 +1896,57 @@ module tb_blsu_lq;
     tick();
   endtask
 
+  // HEAD-LOAD HOLD
+  // Thread 0's head load waits on MSHR 5 for line X and is filled. Notices of X are held
+  // while it is owed its retry, except a notice in thread 1's slot in strict mode and a
+  // notice of the line whose half is kept.
+  task automatic hold_check(line_addr_t line, bit strict, int slot, bit kept, bit expected,
+                            string what);
+    clear_inputs();
+    put_head(0, 8'd130);
+    config_in.strict = strict;
+    slot_thread = thread_t'(slot);
+    head_kept_low[0] = kept;
+    put_inval(line);
+    #1;
+    check(head_hold === expected, $sformatf("head hold: %s, held %b expected %b", what, head_hold,
+                                            expected));
+    tick();
+  endtask
+
+  task automatic test_head_hold();
+    pa_t x;
+    line_addr_t line_x;
+    $display("directed: head-load hold");
+    x = PaW'(64'h7000);
+    line_x = x[PaW-1:LineOffW];
+    make_waiting(0, 40, 8'd130, x, 5);
+    clear_inputs();
+    put_head(0, 8'd130);
+    tick();
+    clear_inputs();
+    put_head(0, 8'd130);
+    put_inval(line_x);
+    fill_valid = 1'b1;
+    fill_mshr  = mshr_idx_t'(5);
+    #1;
+    check(head_hold === 1'b1, "head hold: notice with the fill held");
+    tick();
+
+    hold_check(line_x, 1'b0, 1, 1'b0, 1'b1, "shared mode, any slot");
+    hold_check(line_x + 1, 1'b0, 0, 1'b0, 1'b0, "another line");
+    hold_check(line_x, 1'b1, 1, 1'b0, 1'b0, "strict mode, other thread's slot");
+    hold_check(line_x, 1'b1, 0, 1'b0, 1'b1, "strict mode, own slot");
+    hold_check(line_x, 1'b0, 0, 1'b1, 1'b0, "kept first half");
+    config_in = '0;
+
+    clear_inputs();
+    put_flush(0, 8'd130);
+    tick();
+    idle(OperandDrainCycles + 2);
+    check(lq_count[0] == 0, "head hold: thread 0 flushed");
+  endtask
+
   task automatic test_snoop();
     pa_t x;
     pa_t y;
@@ -2648,6 +2710,7 @@ module tb_blsu_lq;
     test_search_rules();
     test_storeset();
     test_snoop();
+    test_head_hold();
     test_split();
     $display("directed: %0d passed, %0d failed", passed, failed);
 
