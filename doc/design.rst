@@ -620,7 +620,12 @@ the head load's line over that gap.
   copy, one cycle later.
 * The hold keeps ``inval_ready_o`` low for a notice of the registered lines
   (the second line only for a load that crosses a line). The compare uses the
-  registered lines and ``inval_i``, as the CSB's hold does.
+  registered lines and ``inval_i``, as the CSB's hold does. The line of a kept
+  half is left out, from pipe 0's ``head_kept_low_o`` and ``head_kept_high_o``.
+* In strict mode the hold applies only in a slot of the head's thread
+  (``slot_o.owner``). The cache presents a notice only in the slots of the
+  thread whose ways hold the line, so the hold never delays a line in the other
+  thread's ways.
 * A pick of the held entry after the start sets a picked bit. The P3 result of
   that pass is registered, and the hold ends in the cycle after it, unless the
   answer was busy. A busy answer clears the bit and restarts the count. A result
@@ -641,7 +646,8 @@ the retry's result is seen then. A fill of the other thread for the same line
 in f+1 or f+3 moves the line out of the head's ways, and the retry misses and
 waits for another fill. The hold does not reach the other thread's miss
 requests, because in strict mode one thread's loads must not delay the other
-thread. In shared mode the pick can wait behind older
+thread. Such a head load has no cycle bound in strict mode, and the known
+issues list it. In shared mode the pick can wait behind older
 loads of the other thread and the fair share, so only the 32-cycle limit
 applies, and the hold then covers f to f+32.
 
@@ -667,12 +673,23 @@ Register           Content
 
 * The word is written in P3 when the load is its thread's ROB head, both halves
   translated, one half is done from the SQ, the CSB or the cache and the other
-  waits.
+  waits, and neither half carries a snoop cancel (the P2 or hold-stage cancel
+  flop or the P3 compare). A load that was not the head in its read cycle can
+  carry one, and its word is from before the notice.
 * A later pass of the same LQ index and ROB ID takes the kept half as done with
-  the kept word, ahead of its SQ, CSB and cache answers. Pipe 0 replaces its own
-  source word or pipe 1's, and tells pipe 1 over ``kept_high_o`` that its half
-  is kept, so that half makes no miss request.
-* The word goes when the load is written back or killed.
+  the kept word, ahead of its SQ, CSB and cache answers. The half is still
+  translated and reads the cache, and its fault or TLB miss goes ahead as in the
+  merge order below. Pipe 0 replaces its own source word or pipe 1's, and tells
+  pipe 1 over ``kept_high_o`` that its half is kept. Neither pipe makes a miss
+  request for a kept half.
+* The word goes when the load is written back or killed. The write is
+  qualified by the P3 kill, so a kill in the cycle of the write wins.
+
+The key has no allocation generation bit. Every kill of the load clears the
+word, the kill wins over a write in one cycle, and the load commits only after
+its writeback clears it, so no later op with the same LQ index and ROB ID can
+find it. The assertion ``a_keep_is_head`` checks that a valid word always
+belongs to the thread's ROB head.
 
 The word cannot go stale. Every older store of the head is committed and was
 resolved when the word was read, so the search of that pass saw every store of
@@ -890,8 +907,10 @@ P3     each pipe searches the SQ and the CSB and looks up the miss table for its
 =====  ==========================================================================
 
 Each pipe decides its half as for a whole load. Pipe 1 hands its outcome,
-source word, physical address and forwarding source to pipe 0 and writes back
-nothing. Pipe 0 merges in this order:
+wake tag and wake-seen bit, source word, physical address, snoop cancel and
+forwarding source to pipe 0 (``load_half_t``) and writes back nothing. The
+wake-seen bit carries a store's data written in the P3 cycle, so the load that
+waits on pipe 1's half does not miss that wake. Pipe 0 merges in this order:
 
 1. A fault of the first half, with the load's address in ``tval``.
 2. A TLB miss of the first half.

@@ -391,8 +391,9 @@ head load wait only on lines of their own thread's ways, and the CSB's hold, the
 head-load hold and the atomics unit's window, fill and LR/SC holds each hold
 back only notices of their own lines, so no hold delays a notice of the other
 thread's lines while the lines stay in their threads' ways. The head-load hold
-starts with a fill done of its own thread and ends with its own load's retry,
-so its length depends only on that thread's traffic.
+holds a notice only in a slot of the head's own thread. It starts with a fill
+done of its own thread and ends with its own load's retry, so its length
+depends only on that thread's traffic.
 
 ``inval_ready_o`` can depend on the line on ``inval_i``, on ``fill_valid_i`` and
 on ``fill_mshr_i`` within the cycle. The cache must therefore present
@@ -552,6 +553,10 @@ executed and is not committed when its line is invalidated, evicted or written
 by the other thread is replayed, except the thread's ROB head (``rob_head_i``
 in the notice cycle, before that cycle's commits), which keeps its value.
 
+The two halves of a split load are separate accesses, each performed at its
+own read. A crossing load can therefore return one half from before a store of
+another hart and the other half from after it.
+
 The ROB head stands in for the oldest uncommitted memory op of the thread. It
 is exempt only while no older op of another kind is uncommitted. That is
 enough for progress, because the ops older than the oldest memory op commit
@@ -583,9 +588,10 @@ thread's timing depend on this thread's traffic. The strict-mode bound is
 therefore counted from the head load's last fill. The head load writes back 5
 cycles after the first fill done of its own thread for its line that no fill of
 the other thread for that line follows before f+4. For a crossing load this is
-the fill of the line it waits on last. Each fill of the other thread answers a
-miss of the other thread on the line, so the head load is delayed only while the
-other thread misses on the line too, and each such fill costs it one more pass.
+the fill of the line it waits on last. Each fill of the other thread costs the
+head load one more pass, and the other thread can miss on the line again after
+every round, so a head load on a line that the other thread also fills has no
+cycle bound in strict mode (see the known issues).
 
 The cache may answer any number of retries busy, so the bound holds only for a
 cache that does not. In shared mode
@@ -594,16 +600,20 @@ delay the retry's pick, and a retry that reads after the hold has ended can be
 made to miss again, so no bound is given in shared mode.
 
 A head load that crosses a line keeps the value of a half that has it while the
-other half waits, and its later passes read only the other half. A notice of
-the kept half's line in that wait therefore has no effect on the load. When the
-load misses on both lines it waits on one fill at a time. Its retry after the
-first fill reads that line within the hold and keeps its half, and its retry
-after the fill of the other line writes back. Such a load therefore reaches its
-value at the first retry after the fill of its second line, with the same
-conditions as above (not busy, no TLB miss, read within the hold). Apart from
-the other thread's fills in strict mode, at most one retry that reads within the
-hold misses. In strict mode that retry comes in the same cycles as for a load
-on one line.
+other half waits. A half is kept only from a pass in which neither half is
+cancelled by a notice, so a load that became the head after its read keeps
+nothing from that pass. On later passes the kept half is still translated, and
+its fault or TLB miss is taken in the order given for split loads (see Meeting
+requests). It still reads the cache, but the answer is not used and it makes no
+miss request. A notice of the kept half's line in that wait therefore has no
+effect on the load, and the head-load hold does not hold it.
+
+When a crossing head load misses on both lines it waits on one fill at a time.
+A retry after a fill that reads within the hold keeps the half on the filled
+line. The load reaches its value at the first retry after the fill of the line
+it waits on last, with the same conditions as above (not busy, no TLB miss,
+read within the hold). In strict mode that retry comes in the same cycles as
+for a load on one line.
 
 For a notice accepted in cycle c, the exempt op is the one that ``rob_head_i``
 names in c, at every stage of the load (P2, P3, the strict-mode hold stage and
@@ -811,9 +821,14 @@ outcome.
    * - Fill done in cycle f for the MSHR a load joins in P3 in f
      - The load is ready again at once.
    * - Store data written in cycle d for the forwarding source of a load in
-       P3 in d, or of either half of a split load
+       P3 in d
      - The load is ready again at once. Picked at once, it is written back in
-       d+4 (shared mode).
+       d+4 in shared mode and in d+6 in strict mode.
+   * - Store data written in cycle d for the forwarding source of one half of
+       a split load in P3 in d
+     - As for a single load when the load waits on that half (see the
+       split-load wait order below). It is written back in d+4 (strict mode
+       d+6) only when the other half does not wait on that pass.
    * - Cache read and cache write on one line
      - The read returns the data from before the write. The writing CSB entry is
        still visible to the load's forwarding search.
