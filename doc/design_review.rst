@@ -26,7 +26,9 @@ reading covered the per-thread strict-mode atomics and the reservation rule
 that keeps reservations over flushes, with the findings E-1 to E-6. A seventh
 reading covered the split SQ forwarding search, the SSIT-hit pick and the PC
 folds, with the finding G-1. An eighth reading covered the fair share with its
-quiet count and hold budget, with the findings F-1 to F-7.
+quiet count and hold budget, with the findings F-1 to F-7. A ninth reading
+covered the kept half of a crossing head load, the store-data row for split
+loads and the strict-mode bound of the head load, with the findings J-1 to J-8.
 
 .. list-table::
    :header-rows: 1
@@ -984,3 +986,91 @@ quiet count and hold budget, with the findings F-1 to F-7.
        bit, as the RTL already did.
      - Assertion ``OneYieldingThread``, and the issue unit testbench's model,
        which applies the masks through the yield bit.
+   * - J-1
+     - Thread 0's ALU op at the ROB head commits in cycle c while the crossing
+       load right behind it reads line A (hit) and B (miss), and a notice of A
+       is accepted in c. The load is the head only from its P3 cycle, so its
+       first half carries a snoop cancel. The merge takes the second half's
+       wait, the word of A from before the notice was kept, and the load later
+       wrote back the old bytes of A.
+     - medium
+     - Fixed in the RTL and the specification. No word is kept from a pass in
+       which either half carries a snoop cancel (the P2 or hold-stage cancel
+       flop or the P3 compare), so that load reads both halves again.
+     - No directed run times a notice to that cycle. The ``review_head_*``,
+       ``split_*``, ``snoop_*`` and ``strict_*`` runs and random runs 1 to 18
+       pass with the fix.
+   * - J-2
+     - The store-data row said that data for the source of either half makes
+       a split load ready at once and written back in d+4. When the other half
+       waits on a miss the load waits on that miss first, and when the other
+       half misses on the next pass it is not written back in d+4. The row gave
+       no strict-mode cycle, and the design's hand-over list left out pipe 1's
+       wake-seen bit.
+     - medium
+     - Fixed in the specification. The single-load row gives d+4 (strict mode
+       d+6). A second row for split loads applies only when the load waits on
+       that half, and gives the writeback cycle only when the other half does
+       not wait. The hand-over list names the wake-seen bit, which the RTL
+       already passed in ``load_half_t``.
+     - ``split_data_wake``, which passes.
+   * - J-3
+     - In strict mode thread 1 fills the head load's line in f+1 or f+3 after
+       each of thread 0's fills, and a notice or its own eviction then lets it
+       miss again. The rounds can repeat, and the strict-mode bound counted from
+       the last fill gave no number of cycles.
+     - medium
+     - None in the RTL. Holding the other thread's miss requests for the line
+       would make its timing depend on this thread. The specification now says
+       that such a head load has no cycle bound in strict mode.
+     - No run. Known issue ``head-progress-strict-shared-line``.
+       ``review_head_shared_line`` covers the case without outside notices.
+   * - J-4
+     - Strict mode. Thread 0's crossing head load keeps A and waits on B, and
+       thread 1's fill has moved A to its ways. From thread 0's fill of B the
+       hold refused notices of A in thread 1's slots, so thread 1's timing
+       depended on thread 0's fills.
+     - medium
+     - Fixed in the RTL and the specification. In strict mode the hold applies
+       only in slots of the head's thread, and the line of a kept half is not
+       held.
+     - LQ unit testbench, directed head-load hold case (a notice in the other
+       thread's slot and a notice of the kept half's line are not held). It
+       fails on a copy of the RTL without the slot gate.
+   * - J-5
+     - The interface said that later passes read only the other half, and the
+       design kept the kept half translated. A kept half whose page is lost
+       makes the load wait on the walk, and a fault found then is reported.
+     - medium
+     - Fixed in the specification to match the RTL. The kept half is still
+       translated and reads the cache, its fault or TLB miss is taken in the
+       merge order, its cache answer is not used and it makes no miss request.
+     - Assertion ``a_keep_no_miss_request``. No run loses the kept half's
+       page.
+   * - J-6
+     - The kept word is keyed by LQ index and ROB ID only. If a flush in the
+       P3 cycle that writes the word did not stop the write, a later crossing
+       head load with the same index and ROB ID would take the stale word.
+     - low
+     - The RTL already qualified the write with the P3 kill, so the kill wins.
+       The specification now says so and why no generation bit is needed.
+     - Assertion ``a_keep_is_head`` in every run. No directed run flushes the
+       load in that cycle.
+   * - J-7
+     - Fills in the order B then A with a notice of B in between. The bound
+       read "the first retry after the fill of its second line", which does
+       not hold, and the hold's read was stated as a fact in shared mode.
+     - low
+     - Fixed in the specification. Both paragraphs say "the fill of the line
+       it waits on last", the read within the hold is a condition, and the
+       design states the property of ``a_head_retry_bound`` once.
+     - ``review_head_crossing``, which passes.
+   * - J-8
+     - Core 1 writes A's bytes, fences and writes B's bytes. The crossing head
+       load keeps old A and reads new B. The interface treated a load as one
+       access.
+     - low
+     - Fixed in the specification. Load values and ordering says that the two
+       halves of a split load are separate accesses, each performed at its own
+       read, as RVWMO allows for misaligned accesses.
+     - No run.
