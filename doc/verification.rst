@@ -1265,6 +1265,18 @@ whose split merge drops the second half's wake, ``split_data_wake`` fails at
 the first round with the data written in the second half's P3. The full list
 and the coverage build were not run on this RTL.
 
+With no word kept from a pass that carries a snoop cancel and the strict-mode
+head-load hold limited to the head's own slots, one build ran the
+``review_head_*`` runs, every ``split_``, ``snoop_`` and ``strict_`` run and
+the random lines 1 to 18, 64 runs in all, and every one passed. The LQ unit
+testbench passes with seeds 1, 2 and 3, and its directed head-load hold case
+checks a notice with the fill, in shared mode, in each thread's slot in strict
+mode and on the kept half's line. On a copy of the RTL without the slot gate
+that case fails at the notice in the other thread's slot. No run times a notice
+to the read cycle of a load that becomes the head in its P3 cycle, so the
+cancel rule of the kept word has no directed run. The full list and the
+coverage build were not run on this RTL.
+
 Measurements
 ------------
 

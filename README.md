@@ -339,6 +339,12 @@ that the assertion reads. `make synth-unit UNIT=blsu_lq` on this RTL gives
 `commit_tag_i` through the replay select to `replay_o`, the path of the figure
 before.
 
+The snoop-cancel term of the kept-word write and the two kept-half outputs to
+the LQ leave the load pipe at 925.9 ps worst slack (TNS 0) against the
+2,500 ps cycle, with 863 flops and 859.9 um2, the worst path unchanged from
+the SQ's answer to `load_wb_o`. The LQ with the slot gate of the head-load
+hold was not synthesized again.
+
 ## Place and route
 
 `make pnr` lays the block out unit by unit with the OpenROAD flow scripts for
