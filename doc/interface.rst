@@ -601,8 +601,8 @@ made to miss again, so no bound is given in shared mode.
 
 A head load that crosses a line keeps the value of a half that has it while the
 other half waits. A half is kept only from a pass in which neither half is
-cancelled by a notice, so a load that became the head after its read keeps
-nothing from that pass. On later passes the kept half is still translated, and
+cancelled by a notice or by a write of the other thread, so a load that became
+the head after its read keeps nothing from that pass. On later passes the kept half is still translated, and
 its fault or TLB miss is taken in the order given for split loads (see Meeting
 requests). It still reads the cache, but the answer is not used and it makes no
 miss request. A notice of the kept half's line in that wait therefore has no
