@@ -1272,7 +1272,9 @@ the random lines 1 to 18, 64 runs in all, and every one passed. The LQ unit
 testbench passes with seeds 1, 2 and 3, and its directed head-load hold case
 checks a notice with the fill, in shared mode, in each thread's slot in strict
 mode and on the kept half's line. On a copy of the RTL without the slot gate
-that case fails at the notice in the other thread's slot. No run times a notice
+that case fails at the notice in the other thread's slot. The six rows of the
+mutant table on the load pipe and the LQ were run from a schemata copy of this
+RTL, and all six were killed. No run times a notice
 to the read cycle of a load that becomes the head in its P3 cycle, so the
 cancel rule of the kept word has no directed run. The full list and the
 coverage build were not run on this RTL.
