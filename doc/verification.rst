@@ -1362,6 +1362,20 @@ the 18 replays of the compiled programs         pass
 
 The mutant rows of the changed files still find their lines and were not run.
 
+With no word kept from a pass that carries a snoop cancel and the strict-mode
+head-load hold limited to the head's own slots, one build ran the
+``review_head_*`` runs, every ``split_``, ``snoop_`` and ``strict_`` run and
+the random lines 1 to 18, 64 runs in all, and every one passed. The LQ unit
+testbench passes with seeds 1, 2 and 3, and its directed head-load hold case
+checks a notice with the fill, in shared mode, in each thread's slot in strict
+mode and on the kept half's line. On a copy of the RTL without the slot gate
+that case fails at the notice in the other thread's slot. The six rows of the
+mutant table on the load pipe and the LQ were run from a schemata copy of this
+RTL, and all six were killed. No run times a notice
+to the read cycle of a load that becomes the head in its P3 cycle, so the
+cancel rule of the kept word has no directed run. The full list and the
+coverage build were not run on this RTL.
+
 Measurements
 ------------
 

@@ -24,6 +24,8 @@ module blsu_load_pipe
     input  load_half_t                      partner_i,
     output logic                            kept_high_o,       // P3 second half from the kept word
     input  logic                            kept_i,            // this pipe's P3 half is kept
+    output logic           [NumThreads-1:0] head_kept_low_o,        // head's first half kept
+    output logic           [NumThreads-1:0] head_kept_high_o,  // head's second half kept
     input  logic           [NumThreads-1:0] flush_valid_i,
     input  rob_id_t        [NumThreads-1:0] flush_rob_id_i,
     input  sq_vec_t                         sq_release_i,
@@ -318,6 +320,8 @@ module blsu_load_pipe
   end
 
   // Pipe 1 learns from pipe 0 that its second half is kept
+  assign head_kept_low_o = keep_valid_q & ~keep_high_q;
+  assign head_kept_high_o = keep_valid_q & keep_high_q;
   assign p3_kept = keep_first || (kept_i && p3_high_q);
   assign kept_high_o = keep_second;
 
@@ -553,12 +557,14 @@ module blsu_load_pipe
 
   // KEPT WORD UPDATE
   // A half is kept when the merged load waits on the other half. The word goes when the load
-  // is written back or killed.
+  // is written back or killed, and a kill in the P3 cycle stops the write through p3_live.
+  // A load that was not yet the head when it read may carry a snoop cancel on either half,
+  // and a cancelled word must not be kept, so that pass keeps nothing.
   logic keep_set;
   logic keep_set_high;
 
   assign keep_set = p3_live && merge && snoop_exempt(p3_op_q.thread, p3_op_q.rob_id) && !load_done
-      && p3_translated && (p3_done != partner_i.done);
+      && p3_translated && (p3_done != partner_i.done) && !load_snoop;
   assign keep_set_high = partner_i.done;
 
   always_comb begin
