@@ -271,12 +271,15 @@ answer of the testbench's cache, also starts the count, which costs the thread
 on misses only its free slots.
 
 The cache interface now forbids a fill to make a read busy in shared mode, and
-the testbench's cache follows that rule and checks it on its own answers. The
-partner then loses no read to the fills of the thread on misses, also beside a
-strided stream whose owed picks each miss or a store miss stream, which the
-quiet count could not limit. A busy answer for a write of the cycle still
-starts the count, so it is not dead logic and is kept, but no fill case needs
-it any more.
+a line write may make busy only reads of its own thread. The testbench's cache
+follows both rules and checks them on its own answers. The partner then loses
+no read to the fills or writes of the thread on misses, also beside a strided
+stream whose owed picks each miss or a store miss stream, which the quiet count
+could not limit. A write that could make the partner's reads busy cost a
+loads-only partner two reads in 16 cycles beside a memset of the other thread
+(0.875 of its solo rate), because nothing holds that thread's line writes back.
+A busy answer for the thread's own write still starts the count, so it is not
+dead logic and is kept, but no fill case needs it any more.
 
 The quiet masks follow the yield bit, so they never apply while both threads are
 on misses, when the owed pick is not defined. They also need a registered bit per
@@ -329,8 +332,10 @@ thread on misses that takes pipe 0 from an eligible load of the other thread
 while no pick is owed adds 1 to the debt (2 when it crosses its word), as an
 owed crossing pick adds 1, and leaves the count running. The owed picks that
 the count reaches next are then skipped, and the partner's loss stays one pick
-in 16 cycles. The debt is a 2-bit count per thread, so it saturates at 3 and a
-fourth pick taken ahead is not paid back. A debt bit, as for crossing picks
+in 16 cycles while the debt stays below 3. The debt is a 2-bit count per thread,
+so it saturates at 3, and a pick of a head retry that finds it at 3 (two for a
+crossing load) is not paid back and adds to the partner's loss, as the
+interface's guarantee table states. A debt bit, as for crossing picks
 alone, lost the second of two head retries in one period, and ``fair_split``
 run 1 then lost 206 loads of the partner against 195 allowed. A first version
 restarted the count with that retry as with any fair pick, which moved the

@@ -28,7 +28,9 @@ reading covered the split SQ forwarding search, the SSIT-hit pick and the PC
 folds, with the finding G-1. An eighth reading covered the fair share with its
 quiet count and hold budget, with the findings F-1 to F-7. A ninth reading
 covered the SQ compare from registered entry addresses, with the findings K-1
-to K-4.
+to K-4. A tenth reading covered the issue unit's own mode register, the
+shared-mode head-load retry ahead of every other load with its debt, and the
+cache's busy rules, with the findings L-1 to L-5.
 
 .. list-table::
    :header-rows: 1
@@ -1059,3 +1061,68 @@ to K-4.
        both.
      - SQ unit testbench, which compares every forwarding answer with its
        model.
+   * - L-1
+     - The busy rules let a line write make any read busy, and nothing holds the
+       other thread's writes back. Thread 0's memset beside thread 1's all-hit
+       loads, with a cache that refuses every read on a written bank, costs
+       thread 1 two reads in 16 cycles (0.875 of its solo rate), and stores
+       that hit at stride 64 cost it far more.
+     - high
+     - Fixed in the interface. In shared mode a line write makes busy only reads
+       of the thread that wrote it, and the partner's guarantee lists those
+       reads. The testbench's cache follows the rule and fails a shared-mode
+       busy answer without a write of the read's thread on its bank whenever
+       its random busy answers are off.
+     - ``fair_store_memset`` run 2 and ``fair_store_hits`` run 1, with a cache
+       that refuses every read on a bank of a write it may refuse (1.000 of the
+       solo rate in both). ``fair_store_memset`` run 1 is a known issue, not
+       repeated after a fix of its page count.
+   * - L-2
+     - The two-busy rule counts per thread and word, so a crossing head load
+       whose two words are busy in turn, or a younger load of the same word
+       between the head's retries, resets the count. The head then never
+       reads, its hold restarts on every busy answer and ``inval_ready_o`` stays
+       low for a notice of its line. The interface's Cache read and
+       Invalidation sections also state the rule differently.
+     - medium
+     - Not fixed. The proposed rule marks a read after two busy passes of its
+       load (both halves of a crossing load) and obliges the cache to answer a
+       marked read hit or miss. It needs a field of ``cache_rd_req_t`` and the
+       load pipes, which were being changed at the same time. Listed as a known
+       issue.
+     - None. The testbench's cache keeps the per-word rule and checks it.
+   * - L-3
+     - A fill that never makes a read busy in shared mode can be kept by a
+       cache with one port per bank only by putting the fill off, without a
+       bound, beside a stream of hits on the fill's bank.
+     - medium
+     - Fixed in the interface. The Cache read section states that the rules
+       assume a write port per bank apart from the two read ports.
+     - None beyond the testbench's cache, which writes fills and line writes
+       beside its reads and never delays a fill for a read.
+   * - L-4
+     - Once the debt of the thread on misses saturates at 3, the picks of
+       further head retries are not paid back. The interface bounded the
+       partner only while the debt stays below 3, and the design notes said its
+       loss stays one pick in 16 cycles. Crossing misses that each take three
+       retries cost the partner 8 of 120 slots rather than 4.
+     - medium
+     - Fixed in the texts, which now give the same guarantee. The partner loses
+       one pick in 16 cycles on average and also every pick of a head retry
+       that finds the debt at 3 (two for a crossing load). The debt is not
+       widened, because the retries per fill are bounded only when L-2 is
+       fixed. Listed as a known issue together with L-2.
+     - ``fair_split`` and ``fairness`` runs, whose partner ratios stay at least
+       0.9. No run saturates the debt on purpose.
+   * - L-5
+     - A flush kills a held head in entry E before its retry is picked. The
+       LQ's mask is still set in the next cycle, E is allocated again in that
+       cycle, and the issue unit's registered copy makes the new load go ahead
+       of older loads of its thread in the cycle after.
+     - low
+     - Not fixed. Clearing the registered bit in a cycle that allocates its
+       entry passed the issue unit testbench with a directed case for it, but
+       ``random_speculation`` runs 1 and 4 failed on a build with that change,
+       and whether the change caused the failures was not settled. Listed as a
+       known issue.
+     - None.

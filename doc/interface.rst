@@ -263,12 +263,19 @@ reads of one cycle are always on different banks (PA[5:3]). Busy means a bank
 conflict with a write or a fill inside the cache, and the block tries again.
 The cache must keep two rules on busy answers:
 
-* In shared mode a fill never makes a read busy. In strict mode a fill may make
-  a read busy only in the cycle of the fill (``fill_valid_i``) and only on a
-  bank that the fill writes. Both belong to the owner of the cycle there.
+* In shared mode a fill never makes a read busy, and a line write makes busy
+  only reads of the thread that wrote it. In strict mode a fill may make a read
+  busy only in the cycle of the fill (``fill_valid_i``) and only on a bank that
+  the fill writes. Both belong to the owner of the cycle there.
 * Of the reads of one thread to one 8-byte word, at most two in a row are
   answered busy. The next read of that word by that thread after two busy
   answers is answered hit or miss.
+
+These rules assume a cache with a write port per bank apart from its two read
+ports, so that a fill is written into its banks without refusing a read. A cache
+with one port per bank would have to put off a fill beside a stream of hits on
+its banks, and the interface gives no bound on the time from a miss request to
+its fill done.
 
 A read with need-writable set (atomics only) answers miss unless the line is
 writable.
@@ -962,7 +969,8 @@ does not restart the count.
 From the second cycle after a load of the other thread has a P3 outcome of a
 busy read, the thread on misses gets only its owed picks for 127 cycles. A
 cache that never answers busy never starts the count. Since a fill never makes
-a read busy in shared mode, the count follows only busy answers for writes. The limit applies only to a thread whose yield bit is set
+a read busy in shared mode, the count follows only busy answers for the other
+thread's own line writes. The limit applies only to a thread whose yield bit is set
 (exactly one thread on misses), and only in cycles after one in which the other
 thread had a ready load.
 
@@ -996,11 +1004,14 @@ On misses                             An owed pick as the count gives it, so at 
 Not on misses                         Every load-pipe slot its loads can take, less at
                                       most one pick in every 16 cycles on average (two
                                       together for a crossing load, and a head-load
-                                      retry of the thread on misses counted as one,
-                                      while its debt stays below 3), the pipe 0 slot
-                                      of every held atomic cycle (on the bank of the
-                                      other thread's atomic at most one of its held
-                                      cycles in 16 cycles on average).
+                                      retry of the thread on misses counted as one),
+                                      every pick of a head-load retry that finds the
+                                      debt of the thread on misses at 3 (two for a
+                                      crossing load), the pipe 0 slot of every held
+                                      atomic cycle (on the bank of the other thread's
+                                      atomic at most one of its held cycles in 16
+                                      cycles on average), and in shared mode the reads
+                                      that its own line writes make busy.
                                       It keeps at least 16 free LQ
                                       pool entries whenever the thread on misses borrows
 ====================================  ==================================================

@@ -640,6 +640,9 @@ fair_atomics_bank      Fair-share measurement of a partner on the bank of the ot
                        thread's atomics, below
 fair_fill_busy         Fair-share measurement of a one-bank partner with a cache that makes
                        reads busy for writes and strict-mode fills of their bank, below
+fair_store_memset      Fair-share measurement of an all-hit partner beside a memset of the
+                       other thread, with a cache that makes reads busy for writes, below
+fair_store_hits        The same beside stores that hit at stride 64, below
 fair_atomics_both      AMOs of both threads, the other thread's on the bank of the first
                        thread's ready loads, below
 fair_lr_spin           Fair-share measurement of a partner on the bank of an LR spin loop,
@@ -1394,6 +1397,14 @@ fair_fill_busy              The same with thread 1's loads all on bank 0 beside 
                             write or a strict-mode fill of its cycle
                             (``+knob_bank_conflict=1``) and spares the
                             shared-mode reads of fill cycles
+fair_store_memset           The same as fair_atomics beside thread 0 storing     at least 0.9
+                            doublewords in address
+                            order over absent lines, where the cache answers
+                            busy to every read on the bank of a line write it
+                            may refuse (``+knob_bank_conflict=1``). In shared
+                            mode that is only a read of the writing thread
+fair_store_hits             The same beside thread 0 storing one doubleword per  at least 0.9
+                            line at stride 64 over its warm pages
 fair_lr_spin                The same with thread 1's loads all on bank 0 beside  at least 0.9
                             thread 0 running LR after LR to one word on bank 0
 fair_atomics_both_other_*   Thread 0's AMOs completed in the window, all on      at least 23
@@ -1524,6 +1535,9 @@ thread's own fills failed ``dr3_cap_oldest``, ``miss_same_line``,
   idle thread 1. ``fair_lq_gaps``: 0.984, thread 0 at most 32 entries.
 * ``fair_fill_busy``: 0.977 and 0.983 of a one-bank solo rate of 1.000, with 52
   and 20 reads answered busy for a fill in the windows.
+* ``fair_store_memset`` run 2 and ``fair_store_hits`` run 1: 1.000 of a solo
+  rate of 2.000. Run 1 of ``fair_store_memset`` ran out of mapped pages in its
+  first version and was not run again after the fix.
 * The thread on misses takes 1.000 to 3.709 of its guaranteed picks in the
   ``fair_`` runs that measure them.
 * ``throughput``: 2.00 loads and 1.00 stores per cycle. ``latency``: 4 cycles

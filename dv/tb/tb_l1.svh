@@ -133,6 +133,7 @@ class tb_l1;
   int late_fills;  // fill done presented after its due cycle
   int bank_clashes;  // reads answered busy for the write or fill of their cycle
   int fill_reads_spared;  // shared-mode reads on a fill's bank that bank_conflict left alone
+  int write_reads_spared;  // shared-mode reads on the other thread's write bank left alone
   int invalidations;
   int remote_writes;
 
@@ -207,11 +208,17 @@ class tb_l1;
   endfunction
 
   // A fill writes every bank of the array, a line write the banks of its mask.
-  function bit bank_taken(longint unsigned pa);
+  function bit write_on_bank(int pipe);
     int bank;
-    bank = int'((pa >> WordOffW) & (Banks - 1));
-    if (fill_index >= 0) return 1;
+    bank = int'((read_req[pipe].pa >> WordOffW) & (Banks - 1));
     return write_valid && write_req.mask[bank*WordBytes+:WordBytes] != 0;
+  endfunction
+
+  // In shared mode a line write clashes only with reads of its own thread.
+  function bit bank_taken(int pipe);
+    if (fill_index >= 0) return 1;
+    if (!read_strict[pipe] && write_req.thread != read_req[pipe].thread) return 0;
+    return write_on_bank(pipe);
   endfunction
 
   // Strict mode: a notice goes out only in slots of the thread whose ways hold its line.
@@ -233,8 +240,9 @@ class tb_l1;
   endfunction
 
   // BUSY RULES
-  // In shared mode a fill never makes a read busy, and no read of a thread's word is
-  // answered busy more than BusyRunMax times in a row.
+  // In shared mode a fill never makes a read busy and a write makes busy only reads of
+  // the writing thread. No read of a thread's word is answered busy more than BusyRunMax
+  // times in a row.
   function longint unsigned busy_key(int pipe);
     return {63'(read_req[pipe].pa >> WordOffW), 1'(read_req[pipe].thread)};
   endfunction
@@ -264,6 +272,14 @@ class tb_l1;
       fail($sformatf("cache read port %0d: shared-mode read of PA %h answered busy in a fill cycle", pipe,
                      read_req[pipe].pa));
     end
+
+    // The random busy answers stand for conflicts the model does not track, so the writer
+    // check is made only with them off.
+    if (knobs.read_busy == 0 && !read_strict[pipe] &&
+        !(write_on_bank(pipe) && write_req.thread == read_req[pipe].thread)) begin
+      fail($sformatf("cache read port %0d: thread %0d's shared-mode read of PA %h answered busy without a write of its thread on its bank",
+                     pipe, read_req[pipe].thread, read_req[pipe].pa));
+    end
     busy_seen[key] = busy_seen.exists(key) ? busy_seen[key] + 1 : 1;
     if (busy_seen[key] > BusyRunMax) begin
       fail($sformatf("cache read port %0d: thread %0d's read of PA %h answered busy %0d times in a row", pipe,
@@ -292,7 +308,7 @@ class tb_l1;
         if (busy_allowed(pipe) && rng.chance(knobs.read_busy)) begin
           rd_resp[pipe].status = CacheBusy;
           last_busy = cycle;
-        end else if (busy_allowed(pipe) && knobs.bank_conflict != 0 && bank_taken(read_req[pipe].pa)) begin
+        end else if (busy_allowed(pipe) && knobs.bank_conflict != 0 && bank_taken(pipe)) begin
           rd_resp[pipe].status = CacheBusy;
           last_busy = cycle;
           bank_clashes++;
@@ -311,6 +327,10 @@ class tb_l1;
         if (knobs.bank_conflict != 0 && !read_strict[pipe] && fill_index >= 0
             && rd_resp[pipe].status != CacheBusy) begin
           fill_reads_spared++;
+        end
+        if (knobs.bank_conflict != 0 && !read_strict[pipe] && write_on_bank(pipe)
+            && write_req.thread != read_req[pipe].thread && rd_resp[pipe].status != CacheBusy) begin
+          write_reads_spared++;
         end
         count_busy(pipe);
         check_busy(pipe, fill_index >= 0);

@@ -13,6 +13,7 @@ localparam int FairSeqGap = 16;  // lines per absent line of a sequential partne
 localparam int FairIdleLoads = 400;  // loads between the idle gaps of a partner
 localparam int FairIdleCycles = 16;  // idle cycles with no LQ entry held
 localparam int FairBusyLoads = 8000;  // doubleword misses beside a one-bank partner
+localparam int FairStorePages = 32;  // absent pages of a memset, enough for 5,000 cycles
 
 typedef struct {
   real rate;  // ops of the measured thread per cycle
@@ -454,6 +455,49 @@ task automatic test_fair_fill_busy();
   pass();
 endtask
 
+// Doubleword stores in address order, one a cycle at most, so that the thread's CSB
+// writes one line in eight cycles. With absent set they start on lines never touched
+// before (a memset), and otherwise they run at stride 64 over the warm pages, one line
+// write per store.
+function automatic void fair_store_stream(int thread, bit absent);
+  for (int index = 0; index < (fair_window_cycles + fair_warmup_cycles) * 3; index++) begin
+    longint unsigned va;
+    if (absent) begin
+      va = fair_miss_next[thread];
+      fair_miss_next[thread] += 8;
+    end else begin
+      va = env.normal_pages[thread][(index / LinesPerPage) % 3] + longint'((index % LinesPerPage) * LineBytes)
+          + longint'((index / (3 * LinesPerPage)) % (LineBytes / 8) * 8);
+    end
+    env.add(thread, with_operands(env.store(va, SizeDouble, rng.next()), OperandWithDispatch,
+                                  OperandWithDispatch));
+  end
+endfunction
+
+// The cache answers busy to every read that meets a write on its bank. Thread 0 runs a
+// store stream beside thread 1's all-hit loads, and in shared mode the interface lets
+// thread 0's writes make only its own reads busy, so thread 1 must keep its rate.
+task automatic fair_store_run(string name, bit absent);
+  fair_window_t solo;
+  fair_window_t shared;
+  int spared;
+  fair_setup(FairStorePages);
+  knobs.bank_conflict = 1;
+  fair_hit_loads(1, 0);
+  fair_window(1, solo);
+  spared = env.l1.write_reads_spared;
+  fair_hit_loads(1, 0);
+  fair_store_stream(0, absent);
+  fair_window(1, shared);
+  spared = env.l1.write_reads_spared - spared;
+  note($sformatf("%0d reads of thread 1 on a bank of thread 0's line write not busy", spared));
+  if (spared == 0) fail("no read of thread 1 met a line write of thread 0");
+  info_measure({name, "_solo_rate"}, solo.rate);
+  fair_judge(name, solo.rate, shared, 0);
+  finish_checks();
+  pass();
+endtask
+
 // Thread 1 runs an AMO on bank 2 between every four loads on bank 5, and thread 0 runs
 // AMOs on bank 5 only, so thread 0's atomics face thread 1's ready loads and must still
 // complete beside thread 1's atomics
@@ -531,6 +575,8 @@ task automatic run_fair_test(string name, output bit found);
     "fair_lq_gaps": test_fair_lq_gaps();
     "fair_atomics_bank": test_fair_atomics_bank();
     "fair_fill_busy": test_fair_fill_busy();
+    "fair_store_memset": fair_store_run("fair_store_memset", 1);
+    "fair_store_hits": fair_store_run("fair_store_hits", 0);
     "fair_atomics_both": test_fair_atomics_both();
     "fair_lr_spin": test_fair_lr_spin();
     default: found = 0;
