@@ -1073,10 +1073,9 @@ cache's busy rules, with the findings L-1 to L-5.
        reads. The testbench's cache follows the rule and fails a shared-mode
        busy answer without a write of the read's thread on its bank whenever
        its random busy answers are off.
-     - ``fair_store_memset`` run 2 and ``fair_store_hits`` run 1, with a cache
-       that refuses every read on a bank of a write it may refuse (1.000 of the
-       solo rate in both). ``fair_store_memset`` run 1 is a known issue, not
-       repeated after a fix of its page count.
+     - ``fair_store_memset`` runs 1 and 2 and ``fair_store_hits`` run 1, with a
+       cache that refuses every read on a bank of a write it may refuse (1.000
+       of the solo rate in all three).
    * - L-2
      - The two-busy rule counts per thread and word, so a crossing head load
        whose two words are busy in turn, or a younger load of the same word

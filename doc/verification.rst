@@ -1535,9 +1535,8 @@ thread's own fills failed ``dr3_cap_oldest``, ``miss_same_line``,
   idle thread 1. ``fair_lq_gaps``: 0.984, thread 0 at most 32 entries.
 * ``fair_fill_busy``: 0.977 and 0.983 of a one-bank solo rate of 1.000, with 52
   and 20 reads answered busy for a fill in the windows.
-* ``fair_store_memset`` run 2 and ``fair_store_hits`` run 1: 1.000 of a solo
-  rate of 2.000. Run 1 of ``fair_store_memset`` ran out of mapped pages in its
-  first version and was not run again after the fix.
+* ``fair_store_memset`` runs 1 and 2 and ``fair_store_hits``: 1.000 of a solo
+  rate of 2.000.
 * The thread on misses takes 1.000 to 3.709 of its guaranteed picks in the
   ``fair_`` runs that measure them.
 * ``throughput``: 2.00 loads and 1.00 stores per cycle. ``latency``: 4 cycles

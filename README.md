@@ -143,7 +143,7 @@ Measured by `make test`, targets from the requirements:
 | Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.032 | at least 1 (the specification's minimum) |
 | A loads-only partner whose loads all fall on the bank of the other thread's ownership-miss AMOs, fill latency 1 and 80 | `fair_atomics_bank` (`make test`) | 0.943, 0.981 | at least 0.9 |
 | A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy for every write and strict-mode fill on a read's bank (shared-mode fills never make a read busy), fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.970, 0.978 | at least 0.9 |
-| A loads-only all-hit partner beside a memset (fill latency 80) and beside stores that hit at stride 64, with a cache that answers busy for every write it may refuse on a read's bank (in shared mode only the writing thread's reads) | `fair_store_memset` run 2, `fair_store_hits` run 1 (`make test`) | 1.000, 1.000 | at least 0.9 |
+| A loads-only all-hit partner beside a memset (fill latency 1 and 80) and beside stores that hit at stride 64, with a cache that answers busy for every write it may refuse on a read's bank (in shared mode only the writing thread's reads) | `fair_store_memset`, `fair_store_hits` (`make test`) | 1.000, 1.000, 1.000 | at least 0.9 |
 | A one-bank loads-only partner beside an LR spin loop on its bank | `fair_lr_spin` (`make test`) | 0.945 | at least 0.9 |
 | AMOs of a thread whose bank has the other thread's ready loads, beside that thread's own AMO stream, 3,000 cycles | `fair_atomics_both` (`make test`) | 187 | at least 23 |
 | A partner loading doublewords in address order with one absent line in 16, fill latency 1 and 80, never on misses | `fair_seq_partner` (`make test`) | 0.985, 0.976 | at least 0.9 |
