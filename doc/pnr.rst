@@ -240,17 +240,17 @@ alloc       1,117 (its two queues)  clean
 
 The routed runs, from ``make pnr-report`` (slack in ps, propagated clocks):
 
-==========  =====  =====  ========  ===  ========  =======  ========  =======
-Run         Cells  Nets   Unrouted  DRC  Setup WC  Hold WC  Setup BC  Hold BC
-==========  =====  =====  ========  ===  ========  =======  ========  =======
-issue       4,180  5,085  0         0    250.9     31.5     930.6     27.7
-storeset    3,992  4,892  0         0    952.6     33.1     1,242.3   40.6
-sta_pipe    963    1,685  0         0    1,096.1   38.1     1,316.3   32.7
-alloc       1,321  1,588  0         0    836.9     38.5     1,189.7   43.7
-csr         8,261  10,131 0         0    1,187.4   36.6     1,619.1   35.5
-load_pipe0  4,313  6,798  0         0    877.1     36.4     1,212.7   41.5
-load_pipe1  4,313  6,798  0         0    877.1     36.4     1,212.7   41.5
-==========  =====  =====  ========  ===  ========  =======  ========  =======
+==========  =====  ======  ========  ===  ========  =======  ========  =======
+Run         Cells  Nets    Unrouted  DRC  Setup WC  Hold WC  Setup BC  Hold BC
+==========  =====  ======  ========  ===  ========  =======  ========  =======
+issue       4,180  5,085   0         0    250.9     31.5     930.6     27.7
+storeset    3,992  4,892   0         0    952.6     33.1     1,242.3   40.6
+sta_pipe    963    1,685   0         0    1,096.1   38.1     1,316.3   32.7
+alloc       1,321  1,588   0         0    836.9     38.5     1,189.7   43.7
+csr         8,261  10,131  0         0    1,187.4   36.6     1,619.1   35.5
+load_pipe0  4,313  6,798   0         0    877.1     36.4     1,212.7   41.5
+load_pipe1  4,313  6,798   0         0    877.1     36.4     1,212.7   41.5
+==========  =====  ======  ========  ===  ========  =======  ========  =======
 
 The whole-block synthesis keeps the allocation unit's own logic in
 ``blsu_top``, which has 248 cells of its own there. Alone, at the earlier
@@ -283,6 +283,14 @@ core per thread. What was run:
   detailed routing when these notes were written. The two load pipe runs give
   the same figures, and whether ``PipeIndex`` 1 reached the second run's
   synthesis was not checked.
+* The LQ, SQ, CSB, atomics unit and miss table runs were started again from
+  the sources at the start of the latest changes, one core each beside a
+  full-size synthesis and several testbench builds. Each passed placement,
+  clock tree synthesis and global routing. The LQ, SQ and CSB runs were
+  stopped in the first iteration of detailed routing and the atomics unit's in
+  the second (2,181 violations after the first), to free the machine for the
+  CI run. The miss table's was in its fourth iteration (291 violations after
+  the third) at the last reading. None of the five has routed figures.
 
 The gate-level checks ran on a netlist of ``make gls-synth`` from the sources of
 commit 0ef4a60: 131,099 cells (16,033 um2), 11,076 of them flip-flops, with

@@ -37,6 +37,13 @@ the head-load hold and the last atomics and fair-share
 changes)
 ==========================================================  ===========  ===========  =============
 
+An eighth run, of the sources at the start of the latest changes (the seventh
+run's RTL with the head-load hold and the per-thread atomics and fair-share
+changes), was stopped unfinished after three hours, most of the last hour in
+ABC on the issue unit. A run of the issue unit alone (``make synth-unit
+UNIT=blsu_issue``) on the RTL with its own mode register was in ABC after two
+hours as well.
+
 The best figure is the fifth run's, -270 ps. The present RTL, with the SQ
 compare from registered entry addresses, the line claim of strict-mode
 atomics, the kept word of a crossing head load and the issue unit's head

@@ -86,7 +86,7 @@ Measured by `make test`, targets from the requirements:
 | The same with both threads' loads on one bank (1.0 per cycle alone) | `fairness` (`make test`) | 0.937 to 0.938 | at least 0.9 |
 | Picks of the thread on misses per 16 cycles with an eligible load, loads-only streams | `fairness` (`make test`) | 1.000 to 1.032 | at least 1 (the specification's minimum) |
 | A loads-only partner whose loads all fall on the bank of the other thread's ownership-miss AMOs, fill latency 1 and 80 | `fair_atomics_bank` (`make test`) | 0.943, 0.981 | at least 0.9 |
-| A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy for every write and strict-mode fill on a read's bank (shared-mode fills never make a read busy), fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.970, 0.978 | at least 0.9 |
+| A one-bank loads-only partner beside sequential doubleword misses, with a cache that answers busy for every strict-mode fill and for every write of the reading thread on a read's bank (in shared mode fills and the other thread's writes never make a read busy), fill latency 1 and 80 | `fair_fill_busy` (`make test`) | 0.970, 0.978 | at least 0.9 |
 | A loads-only all-hit partner beside a memset (fill latency 1 and 80) and beside stores that hit at stride 64, with a cache that answers busy for every write it may refuse on a read's bank (in shared mode only the writing thread's reads) | `fair_store_memset`, `fair_store_hits` (`make test`) | 1.000, 1.000, 1.000 | at least 0.9 |
 | A one-bank loads-only partner beside an LR spin loop on its bank | `fair_lr_spin` (`make test`) | 0.945 | at least 0.9 |
 | AMOs of a thread whose bank has the other thread's ready loads, beside that thread's own AMO stream, 3,000 cycles | `fair_atomics_both` (`make test`) | 187 | at least 23 |
@@ -133,7 +133,7 @@ per entry and the atomics' line claim to a depth of 8 cycles
 The full-size block is synthesized with `make synth` and timed with `make
 timing` (OpenSTA, slow corner, ideal clocks, before placement), outside CI.
 Timing at 2,500 ps is not met. The best full-size figure is -270 ps (fifth
-run), and the seventh run has -562.0 ps. The present RTL
+run), and the last finished run, the seventh, has -562.0 ps. The present RTL
 compares the SQ's forwarding search against registered entry addresses, which
 acts on the seventh run's worst paths, and has not been timed at full size.
 `doc/timing.rst` gives every run, its worst paths and the unit runs (`make
@@ -171,11 +171,25 @@ Failing runs, features not yet built and missed targets stand in one list,
 `dv/tests/known_issues.txt`, a line and a reason each. A listed run does not
 fail `make test`. In short:
 
+- Four runs that passed before fail since the issue unit took its own mode
+  register and the shared-mode head retry: `random_speculation` 1 and 4 (a
+  violation request with no store of the thread in S3) and `iss_sweep` 1 and 2
+  (the trace differs from the reference run before the interrupt). The cause
+  is not found. `f1_idle_partner` no longer reaches its case under the new
+  cache busy rules.
+- Strict-mode atomics: an atomic's claim still counts while its ownership
+  request waits for an MSHR under the thread's quota, and LR/SC loops of both
+  threads on one line can keep one thread's SC failing (H-1, H-3).
+- Head loads: a strict-mode head load on a line that the other thread also
+  fills has no cycle bound (J-3). The cache's two-busy limit counts per word,
+  not per load (L-2), and a stale head mask can promote a reallocated entry
+  (L-5).
+- Fair share: a re-miss with two lines in flight counts twice (F-5), a
+  17-cycle atomic loop can lock onto the owed pick (F-6), and a head retry that
+  finds the debt at 3 is not paid back (L-4).
 - Timing at 2,500 ps is not met at full size (see Timing).
 - Five of the twelve layout runs have no routed figures, and `make gls-reset`
   fails on the netlist from X-pessimism (see Place and route).
-- Fair share: a re-miss with two lines in flight counts twice (F-5), and a
-  17-cycle atomic loop can lock onto the owed pick (F-6).
 - The SQ count rule beside the operand drain hold was not worked through
   (K-1).
 - On two cores the CI run is past its half-hour aim (see Running).
