@@ -250,6 +250,7 @@ alloc       1,321  1,588   0         0    836.9     38.5     1,189.7   43.7
 csr         8,261  10,131  0         0    1,187.4   36.6     1,619.1   35.5
 load_pipe0  4,313  6,798   0         0    877.1     36.4     1,212.7   41.5
 load_pipe1  4,313  6,798   0         0    877.1     36.4     1,212.7   41.5
+miss        4,450  4,979   0         0    225.0     73.1     917.7     45.6
 ==========  =====  ======  ========  ===  ========  =======  ========  =======
 
 The whole-block synthesis keeps the allocation unit's own logic in
@@ -289,8 +290,9 @@ core per thread. What was run:
   clock tree synthesis and global routing. The LQ, SQ and CSB runs were
   stopped in the first iteration of detailed routing and the atomics unit's in
   the second (2,181 violations after the first), to free the machine for the
-  CI run. The miss table's was in its fourth iteration (291 violations after
-  the third) at the last reading. None of the five has routed figures.
+  CI run. The miss table's run routed with no violation after its fourth
+  iteration and is clean (the row ``miss`` above). It is of the miss table
+  before the line claim of atomics, which has since added the claim inputs.
 
 The gate-level checks ran on a netlist of ``make gls-synth`` from the sources of
 commit 0ef4a60: 131,099 cells (16,033 um2), 11,076 of them flip-flops, with

@@ -152,10 +152,10 @@ ASAP7, one run per unit instance (twelve runs), from `syn/pnr.mk` and the same
 `syn/constraint.sdc` as synthesis, at reduced sizes (LQ 8, SQ 5, CSB 2 lines
 per thread, 4 MSHRs, selected by `BLSU_REDUCED`) at which every unit has fewer
 than 40,000 cells. `make pnr-report` fails unless every run is routed with no
-router violation and no negative setup or hold slack at WC and BC. Seven
+router violation and no negative setup or hold slack at WC and BC. Eight
 runs are routed and clean (issue unit, CSR, store-set predictor, both load
-pipes, store-address pipe, allocation unit). The LQ, SQ, CSB, atomics unit
-and miss table runs have no routed figures yet.
+pipes, store-address pipe, allocation unit, miss table). The LQ, SQ, CSB and
+atomics unit runs were stopped in detailed routing and have no routed figures.
 Paths between units are checked only against the port budgets of the SDC.
 
 `make gls-test` passes `csb_order` on the synthesized netlist of the whole
@@ -188,7 +188,7 @@ fail `make test`. In short:
   17-cycle atomic loop can lock onto the owed pick (F-6), and a head retry that
   finds the debt at 3 is not paid back (L-4).
 - Timing at 2,500 ps is not met at full size (see Timing).
-- Five of the twelve layout runs have no routed figures, and `make gls-reset`
+- Four of the twelve layout runs have no routed figures, and `make gls-reset`
   fails on the netlist from X-pessimism (see Place and route).
 - The SQ count rule beside the operand drain hold was not worked through
   (K-1).
