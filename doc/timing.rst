@@ -128,7 +128,7 @@ and out.
 Unit                      Before the latest change  Present RTL
 ========================  ========================  ========================
 ``blsu_sq``               +196.6 ps, 33,630 um2     +59.8 ps, 33,498 um2
-``blsu_load_pipe``        +1,052.0 ps, 677 um2      +953.0 ps, 856 um2
+``blsu_load_pipe``        +1,052.0 ps, 677 um2      +925.9 ps, 860 um2
 ``blsu_lq``               -42.8 ps                  -119.7 ps (TNS -951.3 ps)
 ``blsu_miss`` (4          -66.7 ps, 2,022 um2       -50.0 ps (TNS -81.6 ps)
 requesters)
@@ -138,7 +138,8 @@ requesters)
                           -1,128.7 ps)
 ========================  ========================  ========================
 
-The SQ's new worst path runs from ``operand_i`` through the completion pick to
+The load pipe's worst path runs from the SQ's answer to ``load_wb_o`` in both
+runs, and the kept word of a crossing head load adds its flops. The SQ's new worst path runs from ``operand_i`` through the completion pick to
 ``complete_o``, logic the change does not touch. The LQ's runs from
 ``commit_tag_i`` through the replay select to ``replay_o``, an input-to-output
 path with 500 ps of outside logic on each side, in both runs. The miss table's

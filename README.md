@@ -139,12 +139,6 @@ acts on the seventh run's worst paths, and has not been timed at full size.
 `doc/timing.rst` gives every run, its worst paths and the unit runs (`make
 synth-unit`).
 
-The snoop-cancel term of the kept-word write and the two kept-half outputs to
-the LQ leave the load pipe at 925.9 ps worst slack (TNS 0) against the
-2,500 ps cycle, with 863 flops and 859.9 um2, the worst path unchanged from
-the SQ's answer to `load_wb_o`. The LQ with the slot gate of the head-load
-hold was not synthesized again.
-
 ## Place and route
 
 `make pnr` lays the block out unit by unit with the OpenROAD flow scripts for
