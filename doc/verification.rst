@@ -1948,11 +1948,12 @@ Unit                 Cover points
 ``blsu_storeset``    ``c_train_merge`` ``c_group_store_named`` ``c_release_hides_store``
                      ``c_killed_store_lane`` ``c_interval_clear``
 ``blsu_csb``         ``c_merge`` ``c_merge_when_full`` ``c_both_request`` ``c_refused``
-                     ``c_fill_in_grant_cycle`` ``c_inval_held``
+                     ``c_inval_held``
+``blsu_ownership``   ``c_fill_in_grant_cycle``
 ``blsu_miss``        ``c_same_cycle_merge`` ``c_join`` ``c_three_alloc`` ``c_upgrade``
                      ``c_quota_refusal``
-``blsu_atomic``      ``c_sc_fail`` ``c_miss_retry`` ``c_fill_in_grant_cycle``
-                     ``c_both_wait_fill`` ``c_both_eligible`` ``c_kill_armed``
+``blsu_atomic``      ``c_sc_fail`` ``c_miss_retry`` ``c_both_wait_fill``
+                     ``c_both_eligible`` ``c_kill_armed``
 ``blsu_csr``         ``c_mode_switch`` ``c_pending_blocked`` ``c_counter_clear_with_event``
 ``blsu_top``         ``c_inval_head_held``
 ===================  ======================================================================
