@@ -97,7 +97,7 @@ Measured by `make test`, targets from the requirements:
 | Load-to-use of a split load, both halves hitting, across a word, a line and a page | `split_latency` | 4 cycles | 4 cycles |
 | The same with either half missing, fill latency 10, against an aligned miss (19 cycles) | `split_latency` | 19 cycles | no worse than one miss |
 | Flush-to-quiet after an interrupt, over every cycle of a window of a compiled program, thread 0 (run 1) and thread 1 (run 2) | `iss_sweep` | max 34, median 34 cycles for each thread | none stated |
-| RTL line and branch coverage (Verilator points), top-level runs of `make test` | `make coverage` | 99.7% lines, 99.7% branches | at least 90% each |
+| RTL line and branch coverage (Verilator points), top-level runs of `make test` | `make coverage` | 99.7% lines, 99.2% branches | at least 90% each |
 | Thread 1's completion trace in strict mode, differences with and without thread 0's traffic of four kinds (five with atomics in run 2), with a cache whose reads and writes of one bank delay each other | `strict_trace` | 0 | 0 |
 | The measured thread's completion trace in strict mode, both threads running AMOs and LR/SC on their own lines with notices to each thread's lines, with and without the other thread's traffic, thread 1 (runs 1 and 3) and thread 0 (run 2) measured | `strict_trace_atomics` (`make test`) | 0 | 0 |
 
@@ -185,7 +185,8 @@ fail `make test`. In short:
 - Four of the twelve layout runs have no routed figures, and `make gls-reset`
   fails on the netlist from X-pessimism (see Place and route).
 - The SQ count rule beside the operand drain hold was not worked through
-  (K-1).
+  (K-1), and two new cover points (a line claim that runs to its bound, a
+  kept word refused for a snoop cancel) are not hit by any run.
 - On two cores the CI run is past its half-hour aim (see Running).
 
 ## Documents
