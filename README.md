@@ -245,7 +245,9 @@ writes `coverage.dat` in the working folder unless
 `+verilator+coverage+file+PATH` names another file.
 
 CI aims at half an hour and must finish inside 120 minutes. `.ci/run` on a
-clean clone with an empty `HOME`, pinned to two cores (`taskset -c 6,7`,
+clean clone of commit bae9a23 with an empty `HOME`, on this 8-core machine
+with the default jobs and nothing else running, passed in 607 s (10
+minutes). Pinned to two cores (`taskset -c 6,7`,
 `JOBS=2 TB_JOBS=2`), passed in 4,245 s (71 minutes) on the sources of commit
 ea1c8ce, on a shared machine whose memory ran short during part of the build.
 The two-LSU testbench was the longest build then (27 minutes), and it is now
