@@ -20,5 +20,5 @@ set_input_delay -min $io_min -clock core_clock -reference_pin $io_reference $dat
 set_output_delay -max $io_max -clock core_clock -reference_pin $io_reference [all_outputs]
 set_output_delay -min $io_min -clock core_clock -reference_pin $io_reference [all_outputs]
 
-# The reset is asynchronous on assertion and released on a clock edge outside the block
-set_false_path -from [get_ports rst_ni]
+# rst_ni is released on a clock edge outside the block, so it keeps the port delays above and its
+# release is timed by the recovery and removal checks of every asynchronously reset register

@@ -5,7 +5,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
 CELL_LIMIT = 40000
 BASE = ("asap7", "blsu", "base")
 

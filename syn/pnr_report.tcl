@@ -44,6 +44,19 @@ foreach corner $::env(CORNERS) {
     set slack [expr {[sta::worst_slack_scene $scene $path_delay] * 1e12}]
     puts [format "pnr %s %s %.1f" $check $corner $slack]
   }
+
+  # Release of the asynchronous reset at every reset pin
+  foreach {check path_delay} {recovery max removal min} {
+    report_checks -scenes $corner -path_delay $path_delay -to [all_registers -async_pins] \
+      -group_path_count 3 -fields {input_pin slew capacitance} -digits 1
+    set ends [find_timing_paths -scenes $corner -path_delay $path_delay -to [all_registers -async_pins] \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      puts "pnr $check $corner none"
+    } else {
+      puts [format "pnr %s %s %.1f" $check $corner [expr {[[lindex $ends 0] slack] * 1e12}]]
+    }
+  }
 }
 report_tns -digits 1
 report_check_types -max_slew -max_capacitance -max_fanout -violators
