@@ -767,8 +767,8 @@ The compare uses the P3 flops and the kept registers only, so it is ready early
 and adds one select level on each source word ahead of the 16-byte shift. The
 LQ assertion ``a_head_retry_bound`` checks the bound. A retry that reads within
 the hold misses at most once for a crossing head load and never for another
-head load, except in strict mode after a fill of the other thread for a held
-line.
+head load, except in strict mode after a fill of the other thread for a line
+of the load.
 
 Load pipes
 ~~~~~~~~~~
@@ -1382,7 +1382,7 @@ answer (R+1)   register the word, check the reservation of an SC, miss or busy e
 ALU (R+2)      compute the new value and the result from registers, LR and a failed
                SC complete here
 write (R+3)    request the write port through the CSB arbiter, wait for the grant
-done           AMO and SC complete on a done answer (strict mode a cycle later)
+done           AMO and SC complete on a done answer
 =============  ====================================================================
 
 The read uses load pipe 0's read port. The held pick is two cycles before R in
@@ -1521,9 +1521,9 @@ atomic write in the cycle of an atomic write answer, and writes in slots 4 and
 5 would meet that rule on every frame, so thread 1 writes in slot 7 and its
 window lasts two cycles longer. The window output shows the window of the
 thread that does not own the cycle, because the CSB checks the owner's ring
-head against the other thread's window. A thread completes only in its own
-slots, so an AMO or SC completes two cycles after its write grant, one cycle
-later than in shared mode. The ALU steps of the two threads fall in different
+head against the other thread's window. The completion port is registered, so
+an AMO or SC completes two cycles after its write grant, as in shared mode, in
+a slot of its own thread. The ALU steps of the two threads fall in different
 slots, so one ALU serves both.
 
 Two windows must never overlap on one line, or one thread's write could land

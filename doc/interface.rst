@@ -606,10 +606,12 @@ thread's timing depend on this thread's traffic. The strict-mode bound is
 therefore counted from the head load's last fill. The head load writes back 5
 cycles after the first fill done of its own thread for its line that no fill of
 the other thread for that line follows before f+4. For a crossing load this is
-the fill of the line it waits on last. Each fill of the other thread costs the
-head load one more pass, and the other thread can miss on the line again after
-every round, so a head load on a line that the other thread also fills has no
-cycle bound in strict mode (see the known issues).
+the fill of the line it waits on last, and no fill of the other thread for its
+other line, unless that half is kept, may come between its last pass and f+4.
+Each fill of the other thread costs the head load one more pass, and the other
+thread can miss on the line again after every round, so a head load on a line
+that the other thread also fills has no cycle bound in strict mode (see the
+known issues).
 
 In shared mode
 the held head load goes ahead of every other load on both load pipes until its
@@ -697,8 +699,7 @@ starts four cycles before that slot when its op is at the head and the thread
 has no access in flight, and its held pick lies three cycles before the read.
 Its write goes out only in slot 4 of the frame for thread 0 and slot 7 for
 thread 1 (n mod 8). An AMO or a successful SC completes two cycles after its
-write is granted (one cycle in shared mode), so a thread's atomics complete
-only in its own slots.
+write is granted, so a thread's atomics complete only in its own slots.
 
 In strict mode an atomic also claims its line, so that the other thread's fills
 cannot move the line out of its ways between its reads, its ownership fills and
@@ -862,12 +863,14 @@ outcome.
    * - Store data written in cycle d for the forwarding source of a load in
        P3 in d
      - The load is ready again at once. Picked at once, it is written back in
-       d+4 in shared mode and in d+6 in strict mode.
+       d+4 in shared mode, and in strict mode in d+5 when d+2 is a slot of its
+       thread and in d+6 otherwise.
    * - Store data written in cycle d for the forwarding source of one half of
        a split load in P3 in d
      - As for a single load when the load waits on that half (see the
        split-load wait order below). It is written back in d+4 (strict mode
-       d+6) only when the other half does not wait on that pass.
+       d+5 or d+6, as for a single load) only when the other half does not
+       wait on that pass.
    * - Cache read and cache write on one line
      - The read returns the data from before the write. The writing CSB entry is
        still visible to the load's forwarding search.
