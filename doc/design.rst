@@ -684,8 +684,9 @@ the head load's line over that gap.
   copy, one cycle later.
 * The hold keeps ``inval_ready_o`` low for a notice of the registered lines
   (the second line only for a load that crosses a line). The compare uses the
-  registered lines and ``inval_i``, as the CSB's hold does. The line of a kept
-  half is left out, from pipe 0's ``head_kept_low_o`` and ``head_kept_high_o``.
+  registered lines and ``inval_i``, as the CSB's hold does. The compare of a
+  kept half is left out, from pipe 0's ``head_kept_low_o`` and
+  ``head_kept_high_o``.
 * In strict mode the hold applies only in a slot of the head's thread
   (``slot_o.owner``). The cache presents a notice only in the slots of the
   thread whose ways hold the line, so the hold never delays a line in the other
@@ -694,8 +695,9 @@ the head load's line over that gap.
   that pass is registered, and the hold ends in the cycle after it, unless the
   answer was busy. A busy answer clears the bit and restarts the count. A result
   of a pass picked before the start never ends the hold, and a start wins over
-  an end in one cycle. A kill of the entry ends the hold in the next cycle, and
-  so does the count at 32.
+  an end in one cycle. A kill of the entry ends the hold in the next cycle, or
+  one cycle later when it falls in the cycle of the fill done, and the count at
+  32 ends it as well.
 * The miss table gives the line of the entry filled in the cycle, and the top
   level holds a notice of that line in the fill cycle. This covers the one
   cycle that the registered start misses.

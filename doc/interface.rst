@@ -367,15 +367,16 @@ slot (see Atomics), whatever the other thread does. ``atomic_busy_o`` of the
 waiting thread is high over the hold.
 
 A head load that waits on a fill holds ready low for a notice of its line, and
-of both its lines when it crosses a line. The head load is the load that
-``rob_head_i`` names in the cycle before the fill done f. Its retry is its first
-pick after f. Ready is low for the line from f through the cycle after the
-retry's P3 cycle, and through f+32 at the latest. When the retry is answered
-busy, the load's next pick is the retry, and the hold and its limit start again
-from the cycle after the busy answer. A start of the hold wins over an end in the same cycle. A
-flush of the load ends the hold in the next cycle. When the fill done falls in
-the cycle of the load's own miss answer, the hold starts one cycle later.
-Notices of other lines are accepted during this hold.
+of both its lines when it crosses a line and keeps neither half. The head load
+is the load that ``rob_head_i`` names in the cycle before the fill done f. Its
+retry is its first pick after f. Ready is low for the line from f through the
+cycle after the retry's P3 cycle, and through f+32 at the latest. When the
+retry is answered busy, the load's next pick is the retry, and the hold and its
+limit start again from the cycle after the busy answer. A start of the hold
+wins over an end in the same cycle. A flush of the load ends the hold in the
+next cycle, or one cycle later when it falls in the cycle of the fill done.
+When the fill done falls in the cycle of the load's own miss answer, the hold
+starts one cycle later. Notices of other lines are accepted during this hold.
 
 In the cycle of a fill done, ready is also low for a notice of the filled line.
 
@@ -502,7 +503,8 @@ Mode changes take effect only when the block is empty. A write to MODE that
 changes the mode sets pending and lowers every credit. In the first cycle in
 which both threads are quiet, the new mode becomes active and pending clears.
 The strict-mode slot counter restarts then, with thread 0 owning the next cycle.
-A write that requests the active mode clears a pending change.
+A write that requests the active mode clears a pending change. A MODE write in
+the cycle in which a pending change takes effect is taken after the change.
 
 Quota and cap writes take effect from the next cycle. A thread above a new quota
 allocates no MSHR until it falls below, and a thread above a new cap gets no
@@ -624,14 +626,15 @@ other thread's atomics hold more than 27 pick cycles after f. The cache answers
 at most two retries of one load busy in a row (see Cache read), so in both modes
 the head load reads at its third retry at the latest.
 
-A head load that crosses a line keeps the value of a half that has it while the
-other half waits. A half is kept only from a pass in which neither half is
-cancelled by a notice or by a write of the other thread, so a load that became
-the head after its read keeps nothing from that pass. On later passes the kept half is still translated, and
-its fault or TLB miss is taken in the order given for split loads (see Meeting
+A split head load keeps the value of a half that has it while the other half
+waits. A half is kept only from a pass whose P3 cycle finds the load at the
+head and in which neither half is cancelled by a notice or by a write of the
+other thread. On later passes the kept half is still translated, and its fault
+or TLB miss is taken in the order given for split loads (see Meeting
 requests). It still reads the cache, but the answer is not used and it makes no
 miss request. A notice of the kept half's line in that wait therefore has no
-effect on the load, and the head-load hold does not hold it.
+effect on the load, and the head-load hold holds it only when it is also the
+other half's line.
 
 When a crossing head load misses on both lines it waits on one fill at a time.
 A retry after a fill that reads within the hold keeps the half on the filled
