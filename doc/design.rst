@@ -28,8 +28,12 @@ ROB ID                     8 bits per thread (wrap bit and 7-bit index)
 Clock                      400 MHz, one clock, one asynchronous reset
 =========================  ==================================================
 
-Every size is a parameter of ``blsu_pkg``. Reduced builds for layout change
-parameters only.
+Every size is a parameter of ``blsu_pkg``. The reduced build
+(``BLSU_REDUCED``), used for layout, changes parameters only. It has LQ 8 and
+SQ 5 with reserves of 2 and 1 entries per thread, 2 CSB lines per thread and 4
+MSHRs, and a thread on misses borrows an LQ pool entry only while more than 2
+are free. In strict mode each thread has 4 LQ entries, 2 SQ entries and 2
+MSHRs.
 
 Units
 -----
@@ -1143,10 +1147,10 @@ on a line in the table joins that entry. In strict mode a miss matches only its
 own thread's entries. A new entry needs a free entry and its thread below its
 quota. One miss request leaves per cycle, from the oldest pending entry. In
 strict mode only the entries of the cycle's owner take part in the pick, and
-``miss_ready_i`` is read as the answer to that owner's request. A request the
-L2 refuses is withdrawn at the end of the slot and the owner's oldest entry is
-presented again in its next slot, so one thread's backpressure never holds back
-the other thread's requests. An entry whose line the other thread's atomic
+``miss_ready_i`` is read as the answer to that owner's request. A request that
+is not accepted is withdrawn at the end of the slot and presented again in a
+later slot of the owner, so one thread's backpressure never holds back the
+other thread's requests. An entry whose line the other thread's atomic
 claims takes no part in the pick until the claim ends (see Atomics, Strict
 mode), and younger entries of its thread go out past it. The held entry keeps
 its MSHR, so it counts against its thread's quota while it waits.

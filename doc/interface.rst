@@ -52,8 +52,9 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 ``dispatch_valid_i``   in     [thread][lane] valid
 ``dispatch_op_i``      in     [thread][lane] ``dispatch_op_t``: ROB ID, op class, AMO function,
-                              fence pred and succ, size, sign, aq, rl, PC, 12-bit immediate,
-                              base operand with valid, store data with valid
+                              fence pred and succ (bits 3 to 0: I, O, R, W, as in the RISC-V
+                              FENCE encoding), size, sign, aq, rl, PC, 12-bit immediate, base
+                              operand with valid, store data with valid
 ``credit_o``           out    [thread] ``credit_t``: LQ can take one, LQ can take two,
                               SQ can take one, SQ can take two
 ``dispatch_tag_o``     out    [thread][lane] ``alloc_tag_t``: queue (0 LQ, 1 SQ), index,
@@ -87,7 +88,8 @@ has a fixed half (32 LQ, 24 SQ entries). A full queue lowers only its own thread
 While a mode change is pending every credit is low.
 
 Base operand and store data may come with dispatch (``base_valid``,
-``data_valid``) or later on the late-operand ports.
+``data_valid``) or later on the late-operand ports. A load or an LR takes no
+store data and a fence takes no operand, so their valid bits are ignored.
 
 Late operands
 ~~~~~~~~~~~~~
@@ -139,13 +141,14 @@ Port                   Dir    Content
 
 Every SQ op completes exactly once per allocation unless a flush kills it
 first. Data is zero for stores and fences, the old memory value for an AMO, the
-loaded value for LR, and 0 (success) or 1 (failure) for SC. A store completes
-when its address is translated without a fault and its data is present, and never
-before the cycle after its violation search (S3), so the ROB never commits a
-store before a replay request that the store causes. A fence completes when the
-ROB head names it, and a FENCE with W in its predecessor set and R in its
-successor set only once every older store of its thread has been written to the
-cache.
+loaded value for LR, and 0 (success) or 1 (failure) for SC. A word-sized AMO or
+LR returns its word sign-extended to 64 bits, whatever sign says. A store
+completes when its address is translated without a fault and its data is
+present, and never before the cycle after its violation search (S3), so the ROB
+never commits a store before a replay request that the store causes. A fence
+completes when the ROB head names it, and a FENCE with W in its predecessor set
+and R in its successor set only once every older store of its thread has been
+written to the cache.
 
 Replay request
 ~~~~~~~~~~~~~~
@@ -264,9 +267,10 @@ conflict with a write or a fill inside the cache, and the block tries again.
 The cache must keep two rules on busy answers:
 
 * In shared mode a fill never makes a read busy, and a line write makes busy
-  only reads of the thread that wrote it. In strict mode a fill may make a read
-  busy only in the cycle of the fill (``fill_valid_i``) and only on a bank that
-  the fill writes. Both belong to the owner of the cycle there.
+  only reads of the thread that wrote it, in the cycle of the write and on a
+  bank whose bytes its mask sets. In strict mode a fill may make a read busy
+  only in the cycle of the fill (``fill_valid_i``) and only on a bank that the
+  fill writes. Both belong to the owner of the cycle there.
 * Of the reads of one thread to one 8-byte word, at most two in a row are
   answered busy. The next read of that word by that thread after two busy
   answers is answered hit or miss.
@@ -307,7 +311,8 @@ Miss request and fill
 =====================  =====  ===============================================================
 Port                   Dir    Content
 =====================  =====  ===============================================================
-``miss_valid_o``       out    valid, held with its content until ready
+``miss_valid_o``       out    valid, held with its content until ready (in strict mode until
+                              the end of the slot, see below)
 ``miss_o``             out    ``miss_req_t``: MSHR index, line address, thread, kind (read or
                               ownership)
 ``miss_ready_i``       in     ready
@@ -316,12 +321,13 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 
 The block allocates the cache's 16 MSHRs. An index has at most one request
-outstanding. In shared mode a request is held until ready. In strict mode a
-request is presented only in its owner's slot, so it is withdrawn when the slot
-ends and presented again in the owner's next slot. A request for a line that the
-other thread's atomic claims (see Atomics) is not presented while the claim
-stands, and the owner's requests for other lines are presented past it. The
-held request keeps its MSHR under the owner's quota. In strict mode
+outstanding. In shared mode a request is held until ready. In strict mode each
+slot of the owner presents its oldest pending request that no claim of the
+other thread holds, so a request that is not accepted is withdrawn when the
+slot ends and presented again in a later slot of the owner. A request for a
+line that the other thread's atomic claims (see Atomics) is not presented while
+the claim stands, and the owner's requests for other lines are presented past
+it. The held request keeps its MSHR under the owner's quota. In strict mode
 ``miss_ready_i`` answers the request of its own cycle, which is the owner's, and
 must not depend on the other thread's requests. The cache must therefore decide
 ready in the cycle of the request. The cache presents fill done for an index only after its request
@@ -445,8 +451,9 @@ Port                   Dir    Content
 =====================  =====  ===============================================================
 
 Occupancy counts the thread's held entries, including entries in the operand
-drain hold. Quiet is high when every count of the thread is zero. Status is
-registered.
+drain hold. Status counts a committed load through the cycle after its commit,
+and a committed fence or atomic through the second cycle after it. Quiet is
+high when every count of the thread is zero. Status is registered.
 
 ``slot_o`` is registered and valid in the cycle it names. ``strict`` is the
 active mode (MODE bit 0), and ``owner`` is the thread that owns the cycle while
@@ -477,14 +484,18 @@ Offset  Name              Bits    Reset     Meaning
 ======  ================  ======  ========  =============================================
 
 A written quota or cap outside its range is clamped to the nearest limit. The
-quota limit of 15 keeps at least one MSHR for the other thread. Counters are 32
-bits and wrap. Counter offsets within a thread's block:
+quota limit of 15 keeps at least one MSHR for the other thread. In the reduced
+build MSHR_QUOTA resets to 3 and takes 1 to 3, and REPLAY_CAP takes 1 to 8. A
+clear written to PREDICTOR bit 1 in the cycle of a violation request also drops
+that request's training. Counters are 32 bits and wrap. An event in the cycle
+of a write that clears its counter, or in the cycle before it, may or may not
+be counted. Counter offsets within a thread's block:
 
 ======  ====================================================================
 Offset  Counts
 ======  ====================================================================
 0x00    loads written back without an exception
-0x08    store completions presented
+0x08    completions of plain stores presented, faulting ones included
 0x10    loads written back with forwarded data
 0x18    load waits on a TLB miss
 0x20    load waits on a cache miss
@@ -508,7 +519,9 @@ the cycle in which a pending change takes effect is taken after the change.
 
 Quota and cap writes take effect from the next cycle. A thread above a new quota
 allocates no MSHR until it falls below, and a thread above a new cap gets no
-first-time picks until it falls below. Held entries are never taken back.
+first-time picks until it falls below. Held entries are never taken back. The
+cap counts a thread's loads that are in a load pipe or wait on an event, not
+woken loads that await their replay pick.
 
 Timing at the ports
 -------------------
@@ -697,12 +710,13 @@ In shared mode the block runs one atomic access at a time and alternates
 between the threads when both offer one. In strict mode each thread's atomics
 run apart from the other thread's. An atomic of thread t reads the cache only
 in a slot n with n mod 8 equal to t, where slot 0 is the first cycle in which
-``slot_o.strict`` is high and thread 0 owns the even slots. It
-starts four cycles before that slot when its op is at the head and the thread
-has no access in flight, and its held pick lies three cycles before the read.
-Its write goes out only in slot 4 of the frame for thread 0 and slot 7 for
-thread 1 (n mod 8). An AMO or a successful SC completes two cycles after its
-write is granted, so a thread's atomics complete only in its own slots.
+``slot_o.strict`` is high and thread 0 owns the even slots. It starts four
+cycles before that slot when its op is at the head, its address pass has
+finished (the cycle after its S3) and the thread has no other access in flight,
+and its held pick lies three cycles before the read. Its write goes out only in
+slot 4 of the frame for thread 0 and slot 7 for thread 1 (n mod 8). An AMO or a
+successful SC completes two cycles after its write is granted, so a thread's
+atomics complete only in its own slots.
 
 In strict mode an atomic also claims its line, so that the other thread's fills
 cannot move the line out of its ways between its reads, its ownership fills and
@@ -859,8 +873,9 @@ outcome.
        load
      - No request is presented.
    * - Fill done in cycle f, load on that line reading the cache in f
-     - The read misses. The load allocates an MSHR again, the request completes
-       at once because the line is present, and the load is read again.
+     - The read misses. The load allocates an MSHR again, its request is
+       served like any other, and its fill done leaves the line as it is. The
+       load is then read again.
    * - Fill done in cycle f for the MSHR a load joins in P3 in f
      - The load is ready again at once.
    * - Store data written in cycle d for the forwarding source of a load in
@@ -884,11 +899,12 @@ outcome.
    * - A CSB write miss on a line whose read miss is already in the table
      - A load's miss reaches the table in P3, the cycle after its cache read. A
        CSB write miss reaches it in the cycle after the not-writable answer,
-       two cycles after the write. The write joins the entry. If the read request has not yet been
-       presented, it becomes an ownership request. If it has been presented
-       (even if it is still held waiting for ready), the write waits for the read
-       fill, is refused again and then requests ownership, so the line takes two
-       requests in turn but never two entries at once.
+       two cycles after the write. The write joins the entry. If the read
+       request is neither accepted nor on the port in that cycle (in strict
+       mode also after it was withdrawn at the end of a slot), it becomes an
+       ownership request. If it is accepted or on the port, the write waits for
+       the read fill, is refused again and then requests ownership, so the line
+       takes two requests in turn but never two entries at once.
    * - Late operand and a flush that kills its entry
      - The operand is dropped and counted.
    * - Late operand with the tag of a freed and reallocated entry
