@@ -28,8 +28,12 @@ ROB ID                     8 bits per thread (wrap bit and 7-bit index)
 Clock                      400 MHz, one clock, one asynchronous reset
 =========================  ==================================================
 
-Every size is a parameter of ``blsu_pkg``. Reduced builds for layout change
-parameters only.
+Every size is a parameter of ``blsu_pkg``. The reduced build
+(``BLSU_REDUCED``), used for layout, changes parameters only. It has LQ 8 and
+SQ 5 with reserves of 2 and 1 entries per thread, 2 CSB lines per thread and 4
+MSHRs, and a thread on misses borrows an LQ pool entry only while more than 2
+are free. In strict mode each thread has 4 LQ entries, 2 SQ entries and 2
+MSHRs.
 
 Units
 -----
@@ -684,8 +688,9 @@ the head load's line over that gap.
   copy, one cycle later.
 * The hold keeps ``inval_ready_o`` low for a notice of the registered lines
   (the second line only for a load that crosses a line). The compare uses the
-  registered lines and ``inval_i``, as the CSB's hold does. The line of a kept
-  half is left out, from pipe 0's ``head_kept_low_o`` and ``head_kept_high_o``.
+  registered lines and ``inval_i``, as the CSB's hold does. The compare of a
+  kept half is left out, from pipe 0's ``head_kept_low_o`` and
+  ``head_kept_high_o``.
 * In strict mode the hold applies only in a slot of the head's thread
   (``slot_o.owner``). The cache presents a notice only in the slots of the
   thread whose ways hold the line, so the hold never delays a line in the other
@@ -694,8 +699,9 @@ the head load's line over that gap.
   that pass is registered, and the hold ends in the cycle after it, unless the
   answer was busy. A busy answer clears the bit and restarts the count. A result
   of a pass picked before the start never ends the hold, and a start wins over
-  an end in one cycle. A kill of the entry ends the hold in the next cycle, and
-  so does the count at 32.
+  an end in one cycle. A kill of the entry ends the hold in the next cycle, or
+  one cycle later when it falls in the cycle of the fill done, and the count at
+  32 ends it as well.
 * The miss table gives the line of the entry filled in the cycle, and the top
   level holds a notice of that line in the fill cycle. This covers the one
   cycle that the registered start misses.
@@ -767,8 +773,8 @@ The compare uses the P3 flops and the kept registers only, so it is ready early
 and adds one select level on each source word ahead of the 16-byte shift. The
 LQ assertion ``a_head_retry_bound`` checks the bound. A retry that reads within
 the hold misses at most once for a crossing head load and never for another
-head load, except in strict mode after a fill of the other thread for a held
-line.
+head load, except in strict mode after a fill of the other thread for a line
+of the load.
 
 Load pipes
 ~~~~~~~~~~
@@ -1141,10 +1147,10 @@ on a line in the table joins that entry. In strict mode a miss matches only its
 own thread's entries. A new entry needs a free entry and its thread below its
 quota. One miss request leaves per cycle, from the oldest pending entry. In
 strict mode only the entries of the cycle's owner take part in the pick, and
-``miss_ready_i`` is read as the answer to that owner's request. A request the
-L2 refuses is withdrawn at the end of the slot and the owner's oldest entry is
-presented again in its next slot, so one thread's backpressure never holds back
-the other thread's requests. An entry whose line the other thread's atomic
+``miss_ready_i`` is read as the answer to that owner's request. A request that
+is not accepted is withdrawn at the end of the slot and presented again in a
+later slot of the owner, so one thread's backpressure never holds back the
+other thread's requests. An entry whose line the other thread's atomic
 claims takes no part in the pick until the claim ends (see Atomics, Strict
 mode), and younger entries of its thread go out past it. The held entry keeps
 its MSHR, so it counts against its thread's quota while it waits.
@@ -1382,7 +1388,7 @@ answer (R+1)   register the word, check the reservation of an SC, miss or busy e
 ALU (R+2)      compute the new value and the result from registers, LR and a failed
                SC complete here
 write (R+3)    request the write port through the CSB arbiter, wait for the grant
-done           AMO and SC complete on a done answer (strict mode a cycle later)
+done           AMO and SC complete on a done answer
 =============  ====================================================================
 
 The read uses load pipe 0's read port. The held pick is two cycles before R in
@@ -1521,9 +1527,9 @@ atomic write in the cycle of an atomic write answer, and writes in slots 4 and
 5 would meet that rule on every frame, so thread 1 writes in slot 7 and its
 window lasts two cycles longer. The window output shows the window of the
 thread that does not own the cycle, because the CSB checks the owner's ring
-head against the other thread's window. A thread completes only in its own
-slots, so an AMO or SC completes two cycles after its write grant, one cycle
-later than in shared mode. The ALU steps of the two threads fall in different
+head against the other thread's window. The completion port is registered, so
+an AMO or SC completes two cycles after its write grant, as in shared mode, in
+a slot of its own thread. The ALU steps of the two threads fall in different
 slots, so one ALU serves both.
 
 Two windows must never overlap on one line, or one thread's write could land
