@@ -65,7 +65,7 @@ module blsu_atomic
     StepAlu         = 3'd4,
     StepWrite       = 3'd5,  // waiting for the write port
     StepWriteAnswer = 3'd6,
-    StepDone        = 3'd7   // strict mode, completion in the thread's own slot
+    StepDone        = 3'd7   // strict mode, LR or failed SC a cycle after the ALU
   } step_e;
 
   // SEQUENCERS
@@ -311,15 +311,22 @@ module blsu_atomic
             step_d[t] = StepIdle;
           end
         end
-        StepAlu: step_d[t] = (op_q[t].op == OpLr || sc_fail_q[t]) ? StepIdle : StepWrite;
+        // In strict mode the ALU step lies in a slot of the thread, and the SQ's completion
+        // register would move a done given there into the other thread's slot. An LR or a
+        // failed SC is therefore done a cycle later.
+        StepAlu: begin
+          if (op_q[t].op == OpLr || sc_fail_q[t]) begin
+            step_d[t] = config_i.strict ? StepDone : StepIdle;
+          end else begin
+            step_d[t] = StepWrite;
+          end
+        end
         StepWrite: begin
           if (write_grant[t]) begin
             step_d[t] = StepWriteAnswer;
           end
         end
-        // The write answer falls in the other thread's slot, so strict mode completes a cycle
-        // later, in a slot of its own, and the two threads never meet at the completion port.
-        StepWriteAnswer: step_d[t] = (write_done[t] && config_i.strict) ? StepDone : StepIdle;
+        StepWriteAnswer: step_d[t] = StepIdle;
         default: step_d[t] = StepIdle;
       endcase
     end
@@ -408,14 +415,17 @@ module blsu_atomic
   end
 
   // COMPLETION
-  // LR and a failed SC finish in the ALU step, AMO and SC once the write is done
+  // The SQ registers done_o, so an op is on complete_o in the cycle after it is done here. AMO
+  // and SC are done with the write answer, two cycles from the grant to complete_o in both
+  // modes. LR and a failed SC are done in the ALU step, or in strict mode a cycle later.
   logic [NumThreads-1:0] done;
+  logic [NumThreads-1:0] completing_q;  // on complete_o now
   thread_t               done_thread;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      done[t] = (computing[t] && (op_q[t].op == OpLr || sc_fail_q[t]))
-          || (config_i.strict ? (step_q[t] == StepDone) : write_done[t]);
+      done[t] = (computing[t] && (op_q[t].op == OpLr || sc_fail_q[t]) && !config_i.strict)
+          || (step_q[t] == StepDone) || write_done[t];
     end
   end
 
@@ -555,8 +565,10 @@ module blsu_atomic
   // the op's line, hit or miss. While the claim stands the miss table keeps back the other
   // thread's requests for the line, because their fills would move the line out of this
   // thread's ways between its read, its ownership fill and its write. The claim ends with the
-  // write answered done, with the completion of an LR or a failed SC, or after
-  // LineClaimCycles counted cycles, and an op claims once.
+  // write answered done, with the cycle in which an LR or a failed SC is on complete_o, or
+  // after LineClaimCycles counted cycles, and an op claims once. An AMO or SC is on
+  // complete_o after its write answer, when the claim has already ended, so completing_q
+  // ends only the claims of LR and failed SC.
   // The count stops while the op's own ownership request waits on the L2, from that fill
   // to the retried read, and from an own busy answer to the next read, because none of
   // these waits is the op's to shorten. A first read answered busy withdraws its claim,
@@ -571,8 +583,7 @@ module blsu_atomic
       claim_start[t] = config_i.strict && reading[t] && !line_taken[t] && !claimed_q[t];
       claim_withdraw[t] = claim_new_q[t] && answer_busy[t];
       claim_paused[t] = own_wait_fill[t] || fill_hold[t] || busy_retry_q[t] || answer_busy[t];
-      claim_end[t] = write_done[t] || (computing[t] && ((op_q[t].op == OpLr) || sc_fail_q[t]))
-          || claim_withdraw[t]
+      claim_end[t] = write_done[t] || completing_q[t] || claim_withdraw[t]
           || (!claim_paused[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1)));
       claim_d[t] = claim_start[t] || (claim_q[t] && !claim_end[t]);
       claim_count_d[t] = claim_start[t] ? '0 :
@@ -608,6 +619,7 @@ module blsu_atomic
       claim_count_q <= '0;
       claim_new_q   <= '0;
       busy_retry_q  <= '0;
+      completing_q  <= '0;
     end else begin
       step_q      <= step_d;
       lead_q      <= lead_d;
@@ -627,6 +639,7 @@ module blsu_atomic
       claim_count_q <= claim_count_d;
       claim_new_q   <= claim_start;
       busy_retry_q  <= busy_retry_d;
+      completing_q  <= done;
     end
   end
 
@@ -720,10 +733,11 @@ module blsu_atomic
     `BLSU_COVER(c_claim_to_bound,
                 claim_q[t] && (claim_count_q[t] == ClaimCountW'(LineClaimCycles - 1)))
     `BLSU_COVER(c_read_in_claim, line_taken[t] && claim_q[1-t] && !window[1-t])
-    // strict mode: reads in the thread's frame slot, everything else in its own slots
+    // strict mode: reads and writes in the thread's frame slots
     `BLSU_ASSERT(a_strict_read_slot,
                  (config_i.strict && reading[t]) |-> (frame_slot == FrameW'(t)))
-    `BLSU_ASSERT(a_strict_done_slot, (config_i.strict && done[t]) |-> (slot_thread_i == thread_t'(t)))
+    // done_o comes a cycle ahead of complete_o, so in the other thread's slot
+    `BLSU_ASSERT(a_strict_done_slot, (config_i.strict && done[t]) |-> (slot_thread_i != thread_t'(t)))
     `BLSU_ASSERT(a_strict_write_slot,
                  (config_i.strict && write_grant[t]) |-> (frame_slot == WriteSlot[t]))
   end
