@@ -1380,10 +1380,15 @@ arm            hold the pipe 0 pick for one cycle, then wait for the read cycle
 read (R)       cache read on port 0 with need-writable, atomic-busy rises
 answer (R+1)   register the word, check the reservation of an SC, miss or busy ends
 ALU (R+2)      compute the new value and the result from registers, LR and a failed
-               SC complete here
+               SC are done here (strict mode a cycle later)
 write (R+3)    request the write port through the CSB arbiter, wait for the grant
-done           AMO and SC complete on a done answer (strict mode a cycle later)
+done           AMO and SC are done on a done answer
 =============  ====================================================================
+
+The unit gives a finished op to the SQ on ``done_o``, and the SQ registers it
+before ``complete_o``, so the op completes in the cycle after it is done. An
+AMO or SC therefore completes two cycles after its write grant, and an LR or a
+failed SC in R+3 (R+4 in strict mode).
 
 The read uses load pipe 0's read port. The held pick is two cycles before R in
 shared mode and three in strict mode. In that cycle pipe 0 picks nothing, and
@@ -1504,9 +1509,11 @@ sequencer is free
 held pick                                   5           6
 read (R)                                    0           1
 answer                                      1           2
-ALU, LR and failed SC complete              2           3
+ALU                                         2           3
+LR and failed SC done                       3           4
+LR and failed SC complete                   4           5
 write offered and granted                   4           7
-write answer                                5           0
+write answer, AMO and SC done               5           0
 AMO and SC complete                         6           1
 ==========================================  ==========  ==========
 
@@ -1522,9 +1529,13 @@ atomic write in the cycle of an atomic write answer, and writes in slots 4 and
 window lasts two cycles longer. The window output shows the window of the
 thread that does not own the cycle, because the CSB checks the owner's ring
 head against the other thread's window. A thread completes only in its own
-slots, so an AMO or SC completes two cycles after its write grant, one cycle
-later than in shared mode. The ALU steps of the two threads fall in different
-slots, so one ALU serves both.
+slots. The SQ's completion register adds a cycle after ``done_o``, so an op is
+done in a slot of the other thread. The write answer already falls there, and
+an AMO or SC completes two cycles after its grant as in shared mode. The ALU
+step falls in a slot of the op's own thread, so an LR or a failed SC takes one
+more step (``StepDone``) and is done in the cycle after its ALU step. The ALU
+steps of the two threads fall in different slots, so one ALU serves both, and
+their done cycles (slots 3 and 5 against 4 and 0) never meet.
 
 Two windows must never overlap on one line, or one thread's write could land
 between the other thread's read and write. A read whose line lies in the other
@@ -1547,8 +1558,9 @@ therefore claims the line of its op:
   from the next cycle (``claim_valid_o``, ``claim_line_o``). A first read
   answered busy withdraws it in the answer cycle (``claim_new_q``), and the
   next read starts it again.
-* It ends with the write answered done, or with the ALU step of an LR or a
-  failed SC, or when its count reaches ``LineClaimCycles`` (32). A refused
+* It ends with the write answered done, or with the cycle in which an LR or a
+  failed SC completes on ``complete_o`` (``completing_q``, one cycle after
+  ``done_o``), or when its count reaches ``LineClaimCycles`` (32). A refused
   write keeps it. The op claims only once (``claimed_q``).
 * The count stops (``claim_paused_o``) while the ownership sequence waits for
   the fill of a granted MSHR (``wait_fill_o``), during the fill hold up to and
@@ -1632,16 +1644,20 @@ address and need-writable, the held pick two (strict three) cycles before the
 read, the read and write slots, serialization in shared mode, the window and
 the invalidation hold (both exactly), the fill hold, atomic-busy against its
 own model, every write byte against its own ALU and every result, and the
-completion cycle (R+2 for an LR or failed SC, one cycle after the write grant
-in shared mode and two in strict mode). In strict mode it numbers the slots
+completion cycle on ``complete_o``, which it takes as the cycle after
+``done_o`` (R+3 for an LR or failed SC, R+4 in strict mode, and two cycles
+after the write grant in both modes). It keeps the ROB's commit after that
+cycle. In strict mode it numbers the slots
 from the switch and checks that each thread's held pick comes exactly in the
 cycle after its start slot whenever its op is offered, its sequencer is free
 and it waits on no ownership, whatever the other thread does, that reads fall
-in slot t and writes in slot 4 or 7 of the frame, that the window output shows
+in slot t, writes in slot 4 or 7 and completions in slots 4 and 6 (thread 0)
+or 5 and 1 (thread 1) of the frame, that the window output shows
 the window of the thread that does not own the cycle, and that a read of a
 line in the other thread's window or claim is made again. It keeps the claim
 in its own model and checks ``claim_valid_o`` and ``claim_line_o`` of both
-threads in every cycle, exactly, including claims that end at the bound,
+threads in every cycle, exactly, including claims that stand through an LR's
+completion cycle, claims that end at the bound,
 claims that last over a refused write, counts that stop for the ownership
 wait, the fill hold and busy retries, and claims withdrawn by a busy answer. No atomic write may be
 offered in the cycle of an atomic write answer. The reservation is kept in a
@@ -1677,6 +1693,14 @@ top-level ``atomic_*`` (4 runs),                    passed
 ``random`` 14 and 15, ``strict_trace`` 2
 two-LSU ``mp_litmus`` 134 to 137 (``mp_amo``,       passed, lrsc_counter with 85
 ``sb_amo``, ``corr_amo``, ``lrsc_counter``)         outcomes in 200 iterations
+atomics unit testbench with completions counted     1,448,194 to 1,480,484 checks
+on ``complete_o``, seeds 1 to 16                    each, all passed
+the same testbench on the RTL before, whose         seeds 1 and 3 fail (completion
+strict-mode ops were done in the ALU step and a     cycle and slot, and the LR's
+cycle after the write answer                        claim one cycle short)
+top-level ``atomic`` and ``claim_`` runs, the       49 runs, all passed
+``strict`` and ``review_`` runs, ``random`` 11 to
+15 and 18, ``fair_lr_spin``, ``a6_amo_late_base``
 ==================================================  ==================================
 
 The single-LSU top-level runs in the table were made with a testbench binary

@@ -121,6 +121,7 @@ module tb_blsu_atomic;
     SeenClaimPaused,
     SeenClaimWithdrawn,
     SeenClaimRefusedWrite,
+    SeenClaimAtCompletion,
     SeenCount
   } seen_e;
 
@@ -200,7 +201,7 @@ module tb_blsu_atomic;
     bit              read_seen;
     longint          read_cycle;
     bit              done;
-    longint          done_cycle;
+    longint          done_cycle;  // on done_o, a cycle ahead of complete_o
     longint          commit_cycle;
     bit              expect_pass;  // SC
     bit              flush_kept;  // a flush with an older op left kept the reservation
@@ -283,10 +284,10 @@ module tb_blsu_atomic;
 
   // LINE CLAIM MODEL
   // Strict mode: from the cycle after the op's first read that is not made again for the
-  // other thread, through its write answer done or its LR or failed-SC completion, for at most
-  // LineClaimCycles counted cycles, once per op. The count stops while the op's granted
-  // ownership request waits for its fill, from that fill through the retried read, and from
-  // an own busy answer through the next read.
+  // other thread, through its write answer done or the cycle in which its LR or failed SC is
+  // on complete_o, for at most LineClaimCycles counted cycles, once per op. The count stops
+  // while the op's granted ownership request waits for its fill, from that fill through the
+  // retried read, and from an own busy answer through the next read.
   // A first read answered busy withdraws the claim.
   bit claim[NumThreads];
   longint claim_from[NumThreads];
@@ -295,6 +296,7 @@ module tb_blsu_atomic;
   bit claimed[NumThreads];
   bit claim_start[NumThreads];
   bit claim_stop[NumThreads];
+  longint claim_complete_at[NumThreads];  // LR or failed SC on complete_o
 
   function automatic atomic_req_t make_op(bit t, op_class_e op, amo_func_e func, mem_size_e size,
                                           int line_pick, int word_pick, bit upper,
@@ -622,7 +624,9 @@ module tb_blsu_atomic;
         end else if (!paused) begin
           claim_count[t]++;
         end
+        if (claim_complete_at[t] == cycle) seen[SeenClaimAtCompletion]++;
       end
+      if (claim_complete_at[t] == cycle) claim_stop[t] = 1'b1;
     end
 
     // strict mode shows the window of the thread that does not own the cycle
@@ -790,6 +794,7 @@ module tb_blsu_atomic;
       thread_t t;
       bit found;
       longint unsigned expected_result;
+      longint complete_cycle;
       bit word;
       found = 1'b0;
       for (int u = 0; u < NumThreads; u++) begin
@@ -829,19 +834,31 @@ module tb_blsu_atomic;
                                                         current[t].req.op.name(), done_o.data,
                                                         expected_result));
         check(!in_window[t], "completion after the write");
-        check(!config_i.strict || slot_thread_i == t, "strict completion slot");
+        // The SQ registers done_o, so the op is on complete_o in the next cycle and in strict
+        // mode in a slot of its own thread: 4 or 5 for an LR or failed SC, 6 or 1 after a write.
+        complete_cycle = cycle + 1;
         if (current[t].req.op == OpLr || (current[t].req.op == OpSc && !current[t].expect_pass)) begin
-          check(cycle == current[t].read_cycle + 2, "LR or failed SC done two cycles after the read");
-          claim_stop[t] = 1'b1;
+          check(complete_cycle == current[t].read_cycle + (config_i.strict ? 4 : 3),
+                $sformatf("LR or failed SC on complete_o %0d cycles after the read, expected %0d",
+                          complete_cycle - current[t].read_cycle, config_i.strict ? 4 : 3));
+          check(!config_i.strict || (slot + 1) % 8 == 4 + t,
+                $sformatf("thread %0d LR or failed SC on complete_o in frame slot %0d", t,
+                          (slot + 1) % 8));
+          claim_complete_at[t] = complete_cycle;
         end else begin
-          check(cycle == grant_at[t] + (config_i.strict ? 2 : 1),
-                $sformatf("done %0d cycles after the write grant", config_i.strict ? 2 : 1));
+          check(complete_cycle == grant_at[t] + 2,
+                $sformatf("on complete_o %0d cycles after the write grant, expected 2",
+                          complete_cycle - grant_at[t]));
+          check(!config_i.strict || (slot + 1) % 8 == (t == 0 ? 6 : 1),
+                $sformatf("thread %0d AMO or SC on complete_o in frame slot %0d", t,
+                          (slot + 1) % 8));
         end
         seq_busy[t] = 1'b0;
         claimed[t] = 1'b0;
         current[t].done = 1'b1;
         current[t].done_cycle = cycle;
-        current[t].commit_cycle = cycle + 1 + $urandom_range(0, 4);
+        // the ROB commits after the completion cycle
+        current[t].commit_cycle = complete_cycle + 1 + $urandom_range(0, 4);
       end
     end
 
@@ -1163,6 +1180,7 @@ module tb_blsu_atomic;
       claimed[t] = 1'b0;
       claim_start[t] = 1'b0;
       claim_stop[t] = 1'b0;
+      claim_complete_at[t] = -1;
       claim_from[t] = -1;
       claim_count[t] = 0;
       busy_retry[t] = 1'b0;
