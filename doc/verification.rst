@@ -201,8 +201,10 @@ cache write                    line in the thread's pages. Non-empty mask. The w
                                to the line is done
 miss request                   shared mode: held with its content until ready. Strict mode: never
                                two cycles in a row for one thread, and a request not taken comes
-                               back unchanged two cycles later, in its owner's next slot. A new
-                               request only on an MSHR
+                               back unchanged two cycles later, in its owner's next slot. While an
+                               atomic of the other thread that has read its line is uncommitted,
+                               which covers the line claim, it may come back in a later slot. A
+                               new request only on an MSHR
                                with none outstanding. No second outstanding request for a line.
                                Line in the thread's pages
 invalidation                   ready low only in reset, within four cycles after an ownership
@@ -649,6 +651,18 @@ fair_lr_spin           Fair-share measurement of a partner on the bank of an LR 
                        below
 strict_trace           Strict-mode isolation measurement, below
 strict_trace_atomics   Strict-mode isolation with atomics and notices on both threads, below
+strict_atomic_slots    Quiet core and memory, fills of 20 cycles. In strict mode both threads
+                       run AMOs, LR and SC pairs, SCs without a reservation and LRs alone, on
+                       writable and on absent lines. Every atomic must complete on
+                       ``complete_o`` in a slot of its own thread, the owner taken from the
+                       slot rule and checked against ``slot_o``, and an AMO or a successful
+                       SC exactly two cycles after its write is granted. In eight rounds an
+                       LR or a failing SC of one thread, its first read a hit or a miss,
+                       meets the other thread's load miss on its line, whose request the
+                       cache refuses until the atomic's first read. That request must not be
+                       presented before the cycle after the atomic's completion. In shared
+                       mode an AMO or a successful SC must complete two cycles after its
+                       grant. Fails when a kind of op, first answer or round did not occur
 snoop_corr             Two loads of one word on thread 0, the older waiting for a late base and
                        the younger written back first. Another hart then writes the word and
                        its L2 invalidation is taken in cycle c. The younger load must be named
@@ -1073,6 +1087,28 @@ this change                                    reach the starved AMO of H-2
 mutant rows of the changed RTL files (10, 12,  4 killed, row 35 waived as
 24, 35 and 36), one schemata build             equivalent
 =============================================  ==================================
+
+Atomic completion slots
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``strict_atomic_slots`` judges every atomic completion from the ports. Slot n
+counts from the first cycle with ``slot_o.strict`` high, and the owner that the
+slot rule gives must agree with ``slot_o``. A write is granted in the cycle it
+is presented on the cache write port. In the claim rounds the other thread's
+request is refused until the atomic's first read, so it is pending when the
+claim starts, and a round fails when it was not. None of these atomics counts
+near the claim's bound of 32 cycles.
+
+We ran it once on the present RTL (``strict_atomic_slots`` 1). It fails at the
+first completion, thread 0's ``amoadd.d`` read in cycle 24 (slot 0), granted in
+cycle 28 (slot 4) and completed in cycle 31 (slot 7), where the Atomics rules
+give cycle 30 (slot 6). It is listed among the known issues. On a build that
+printed the three checks instead of failing, which is not kept, all 64
+strict-mode completions fell in a slot of the other thread, the 24 strict-mode
+AMOs and successful SCs completed three cycles after their grant, and in all
+eight claim rounds the other thread's request was presented in the cycle of
+the LR's or failed SC's completion. The shared-mode AMOs and SCs completed two
+cycles after their grant, and the rest of the run passed.
 
 Loads passing stores
 ~~~~~~~~~~~~~~~~~~~~

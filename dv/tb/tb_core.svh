@@ -1059,6 +1059,16 @@ class tb_core;
     return "";
   endfunction
 
+  // An uncommitted atomic of the thread that has read the line.
+  function bit atomic_on_line(int thread, longint unsigned line);
+    foreach (threads[thread].rob[index]) begin
+      tb_flight flight;
+      flight = threads[thread].rob[index];
+      if (is_atomic_op(flight.op.op) && flight.first_access >= 0 && (pa_of(thread, flight.op.va) >> LineOffW) == line) return 1;
+    end
+    return 0;
+  endfunction
+
   function tb_flight atomic_for_write(int thread, line_addr_t line, bit [LineBytes-1:0] mask);
     foreach (threads[thread].rob[index]) begin
       tb_flight flight;

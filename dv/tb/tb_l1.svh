@@ -780,14 +780,20 @@ class tb_l1;
   endfunction
 
   // Strict mode: a request is presented only in its owner's slot. One not taken
-  // is withdrawn when the slot ends and comes back unchanged in the next one.
+  // is withdrawn when the slot ends and comes back unchanged in the next one. A
+  // request for a line that the other thread's atomic has read waits while that
+  // atomic is uncommitted, which spans its line claim.
   function void check_strict_miss(logic miss_valid, miss_req_t miss_req, logic ready);
     if (miss_held && cycle == miss_held_cycle + NumThreads) begin
-      if (!miss_valid || miss_req != miss_held_req) begin
+      if (miss_valid && miss_req == miss_held_req) begin
+        miss_held = 0;
+      end else if (core.atomic_on_line(1 - int'(miss_held_req.thread), longint'(miss_held_req.line))) begin
+        miss_held_cycle = cycle;
+      end else begin
         fail($sformatf("strict mode: thread %0d miss request on MSHR %0d not presented again in its next slot",
                        miss_held_req.thread, miss_held_req.mshr));
+        miss_held = 0;
       end
-      miss_held = 0;
     end
     if (miss_valid && miss_last_valid && miss_req.thread == miss_last_thread) begin
       fail($sformatf("strict mode: thread %0d miss requests in two consecutive cycles", miss_req.thread));

@@ -759,6 +759,7 @@ task automatic run_strict_test(string name, output bit found);
     "strict_invalidation": test_strict_invalidation();
     "strict_switch_lines": test_strict_switch_lines();
     "strict_trace_atomics": test_strict_trace_atomics();
+    "strict_atomic_slots": test_strict_atomic_slots();
     default: found = 0;
   endcase
 endtask

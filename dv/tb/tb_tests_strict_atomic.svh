@@ -302,3 +302,361 @@ task automatic test_strict_trace_atomics();
   finish_checks();
   pass();
 endtask
+
+// ATOMIC COMPLETION SLOTS
+localparam int CompletionFill = 20;
+localparam int CompletionRounds = 2;
+localparam int CompletionMissLine = 32;  // first absent line of a thread's first page
+localparam int CompletionSharedLine = 56;  // lines of the shared-mode phase
+localparam longint unsigned CompletionShareBase = 64'h6800_0000;  // the other thread's view of a claim page
+
+typedef struct {
+  longint          cycle;
+  int              thread;
+  longint unsigned line;
+  bit              ready;
+} completion_miss_t;
+
+bit completion_watch;
+completion_miss_t completion_misses[$];  // every miss request presented
+int completion_answer[longint];  // status of an atomic's first read, by thread and program position
+int completion_counts[string];
+int completion_atomics;
+
+function automatic longint completion_key(tb_flight flight);
+  return (longint'(flight.thread) << 32) | longint'(flight.index);
+endfunction
+
+function automatic longint unsigned completion_va(int thread, int page, int line, int word, int offset = 0);
+  return env.normal_pages[thread][page] + longint'(line) * LineBytes + longint'(word * WordBytes + offset);
+endfunction
+
+function automatic void completion_add(int thread, tb_op_t op);
+  env.add(thread, with_operands(op, OperandWithDispatch, OperandWithDispatch));
+  if (is_atomic_op(op.op)) completion_atomics++;
+endfunction
+
+function automatic string completion_answer_text(tb_flight flight);
+  if (!completion_answer.exists(completion_key(flight))) return "no read";
+  case (cache_status_e'(completion_answer[completion_key(flight)]))
+    CacheHit: return "hit";
+    CacheMiss: return "miss";
+    default: return "busy";
+  endcase
+endfunction
+
+function automatic string completion_kind(tb_flight flight, xdata_t data);
+  case (flight.op.op)
+    OpAmo: return "AMO";
+    OpLr: return "LR";
+    default: return data == 0 ? "successful SC" : "failed SC";
+  endcase
+endfunction
+
+// Every kind of atomic of one thread on its own first page, on writable lines and on
+// absent ones. The SCs that fail have no reservation on their line.
+function automatic void completion_program(int thread, int round);
+  int hit;
+  int miss;
+  hit = round * 8;
+  miss = CompletionMissLine + round * 8;
+
+  // writable lines
+  completion_add(thread, env.amo(AmoAdd, completion_va(thread, 0, hit, 0), SizeDouble, rng.next()));
+  completion_add(thread, env.lr(completion_va(thread, 0, hit + 1, 1), SizeDouble));
+  completion_add(thread, env.sc(completion_va(thread, 0, hit + 1, 1), SizeDouble, rng.next()));
+  completion_add(thread, env.sc(completion_va(thread, 0, hit + 2, 2), SizeWord, rng.next()));
+  completion_add(thread, env.amo(AmoSwap, completion_va(thread, 0, hit + 3, 3, 4), SizeWord, rng.next()));
+  completion_add(thread, env.lr(completion_va(thread, 0, hit + 4, 4), SizeWord));
+  completion_add(thread, env.sc(completion_va(thread, 0, hit + 5, 5), SizeDouble, rng.next()));
+
+  // absent lines
+  completion_add(thread, env.amo(AmoMaxu, completion_va(thread, 0, miss, 0), SizeDouble, rng.next()));
+  completion_add(thread, env.lr(completion_va(thread, 0, miss + 1, 1), SizeDouble));
+  completion_add(thread, env.sc(completion_va(thread, 0, miss + 1, 1), SizeDouble, rng.next()));
+  completion_add(thread, env.sc(completion_va(thread, 0, miss + 2, 2), SizeWord, rng.next()));
+  completion_add(thread, env.lr(completion_va(thread, 0, miss + 3, 3), SizeDouble));
+  completion_add(thread, env.sc(completion_va(thread, 0, hit, 6), SizeDouble, rng.next()));
+  completion_add(thread, env.amo(AmoOr, completion_va(thread, 0, miss + 4, 7, 4), SizeWord, rng.next()));
+endfunction
+
+// One completion on complete_o, judged by the interface's Atomics rules. Slot n counts
+// from the first cycle with slot_o.strict high, and thread 0 owns the even slots.
+function automatic void completion_check(int thread, completion_t complete);
+  tb_flight flight;
+  string kind;
+  string answer;
+  string text;
+  bit writes;
+  longint slot;
+  int owner;
+  flight = env.core.sq_owner[complete.sq_index];
+  if (flight == null || !is_atomic_op(flight.op.op) || complete.cause != ExcNone) return;
+  kind = completion_kind(flight, complete.data);
+  writes = flight.op.op == OpAmo || (flight.op.op == OpSc && complete.data == 0);
+  answer = completion_answer_text(flight);
+  text = $sformatf("%0s thread %0d %0s %0s", slot_o.strict ? "strict" : "shared", thread, kind, answer);
+  completion_counts[text]++;
+
+  // slot owner
+  slot = slot_o.strict ? cycle - slot_starts[$] : 0;
+  owner = int'(slot % NumThreads);
+  text = $sformatf("%0s (%0s, first read %0s) last read in cycle %0d", flight.text(), kind, answer, flight.last_read);
+  if (writes) text = {text, $sformatf(", write granted in cycle %0d", flight.write_cycle)};
+  text = {text, $sformatf(", completed on complete_o in cycle %0d", cycle)};
+  if (slot_o.strict) begin
+    text = {text, $sformatf(", frame slots %0d", (flight.last_read - slot_starts[$]) % 8)};
+    if (writes) text = {text, $sformatf(", %0d", (flight.write_cycle - slot_starts[$]) % 8)};
+    text = {text, $sformatf(", %0d", slot % 8)};
+  end
+  note(text);
+  if (slot_o.strict && int'(slot_o.owner) != owner) begin
+    fail($sformatf("slot_o names thread %0d in cycle %0d, slot %0d, which thread %0d owns", slot_o.owner, cycle, slot % 8,
+                   owner));
+  end
+  if (slot_o.strict && owner != thread) begin
+    fail($sformatf("strict mode: %0s completed on complete_o in cycle %0d, slot %0d of the frame, a slot of thread %0d",
+                   flight.text(), cycle, slot % 8, owner));
+  end
+
+  // write grant to completion, two cycles in both modes
+  if (writes && flight.write_cycle < 0) begin
+    fail($sformatf("%0s completed with %h in cycle %0d with no write answered done", flight.text(), complete.data, cycle));
+  end else if (writes && cycle != flight.write_cycle + 2) begin
+    fail($sformatf("%0s completed on complete_o in cycle %0d, %0d cycles after its write was granted in cycle %0d, 2 expected",
+                   flight.text(), cycle, cycle - flight.write_cycle, flight.write_cycle));
+  end
+
+  // The claim of an LR or a failed SC stands from the cycle after its first read
+  // through its completion cycle. None of these ops counts near the 32-cycle bound.
+  if (!writes && slot_o.strict) begin
+    longint unsigned line;
+    line = flight.pa >> LineOffW;
+    foreach (completion_misses[index]) begin
+      completion_miss_t miss;
+      miss = completion_misses[index];
+      if (miss.thread == thread || miss.line != line || miss.cycle <= flight.first_access) continue;
+      fail($sformatf("strict mode: thread %0d's miss request for line %h presented in cycle %0d, inside the claim of %0s (first read in cycle %0d, completion on complete_o in cycle %0d)",
+                     miss.thread, line << LineOffW, miss.cycle, flight.text(), flight.first_access, cycle));
+    end
+  end
+endfunction
+
+task automatic completion_monitor();
+  bit read_last[LoadPipes];
+  cache_rd_req_t request_last[LoadPipes];
+  read_last = '{default: 0};
+  while (completion_watch) begin
+    @(cycle_done);
+
+    // answers to last cycle's atomic reads
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      tb_flight flight;
+      if (!read_last[pipe] || !request_last[pipe].need_writable) continue;
+      flight = env.core.atomic_at(int'(request_last[pipe].thread), longint'(request_last[pipe].pa));
+      if (flight != null && flight.first_access == cycle - 1) begin
+        completion_answer[completion_key(flight)] = int'(cache_rd_resp_i[pipe].status);
+      end
+    end
+    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
+      read_last[pipe] = cache_rd_valid_o[pipe];
+      request_last[pipe] = cache_rd_o[pipe];
+    end
+
+    if (miss_valid_o) completion_misses.push_back('{cycle, int'(miss_o.thread), longint'(miss_o.line), miss_ready_i});
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (complete_valid_o[thread]) completion_check(thread, complete_o[thread]);
+    end
+  end
+endtask
+
+function automatic longint unsigned completion_shared_va(int owner, longint unsigned va);
+  return CompletionShareBase + longint'(1 - owner) * PageBytes + (va & (PageBytes - 1));
+endfunction
+
+// The other thread's load of line X misses and its request is refused until the
+// claiming op's first read, so the request is pending when the claim starts. The
+// block must not present it again before the cycle after the op's completion.
+task automatic completion_claim_round(int owner, bit lr, int line_index);
+  int other;
+  int op_index;
+  int waited;
+  longint start_cycle;
+  longint held_since;
+  longint accepted;
+  longint again;
+  longint unsigned va;
+  longint unsigned line;
+  tb_flight op;
+  string answer;
+  string key;
+  other = 1 - owner;
+  va = completion_va(owner, 1, line_index, 2);
+  line = line_pa(owner, va);
+  start_cycle = cycle;
+  env.add(other, with_operands(env.load(completion_shared_va(owner, va), SizeDouble), OperandWithDispatch, 0));
+  op_index = program_size(owner);
+  if (lr) completion_add(owner, env.lr(va, SizeDouble));
+  else completion_add(owner, env.sc(va, SizeDouble, rng.next()));
+
+  // the other thread's request, refused
+  env.l1.refuse[other] = 1;
+  env.core.threads[other].dispatch_enable = 1;
+  held_since = -1;
+  waited = 0;
+  while (held_since < 0) begin
+    @(cycle_done);
+    foreach (completion_misses[index]) begin
+      if (completion_misses[index].cycle > start_cycle && completion_misses[index].thread == other &&
+          completion_misses[index].line == line) held_since = completion_misses[index].cycle;
+    end
+    if (++waited > 200) fail($sformatf("thread %0d made no miss request for line %h", other, line << LineOffW));
+  end
+
+  // the claiming op
+  env.core.threads[owner].dispatch_enable = 1;
+  waited = 0;
+  while (!env.core.threads[owner].incarnation.exists(op_index) ||
+         env.core.threads[owner].incarnation[op_index].first_access < 0) begin
+    @(cycle_done);
+    if (++waited > 200) fail($sformatf("thread %0d's op %0d made no cache read", owner, op_index));
+  end
+  env.l1.refuse[other] = 0;
+  op = flight_of(owner, op_index);
+  wait_thread_idle(owner, 2000, "claiming op");
+  wait_thread_idle(other, 2000, "load");
+
+  // reached: the request was pending when the claim started
+  accepted = -1;
+  again = -1;
+  foreach (completion_misses[index]) begin
+    completion_miss_t miss;
+    miss = completion_misses[index];
+    if (miss.cycle <= start_cycle || miss.thread != other || miss.line != line) continue;
+    if (miss.ready && accepted < 0) accepted = miss.cycle;
+    if (miss.cycle > op.first_access && again < 0) again = miss.cycle;
+  end
+  if (held_since > op.first_access || accepted <= op.first_access) begin
+    fail($sformatf("thread %0d's request for line %h was not pending at the first read of %0s in cycle %0d, so the case was not reached",
+                   other, line << LineOffW, op.text(), op.first_access));
+  end
+  answer = completion_answer_text(op);
+  note($sformatf("claim: %0s (first read %0s) read in cycle %0d, completed in %0d; thread %0d's request held since %0d, presented again in %0d",
+                 op.text(), answer, op.first_access, op.done_cycle, other, held_since, again));
+  if (op.done_cycle < 0 || (!lr && op.value != 1)) fail($sformatf("%0s did not complete as a failed SC", op.text()));
+  key = $sformatf("claim thread %0d %0s %0s", owner, lr ? "LR" : "failed SC", answer);
+  completion_counts[key]++;
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+endtask
+
+// Strict mode: AMOs, successful and failed SCs and LRs of both threads complete only in
+// their own slots, an AMO or a successful SC two cycles after its write is granted, and
+// the claim of an LR or a failed SC lasts through its completion cycle. Shared mode: an
+// AMO or a successful SC completes two cycles after its grant.
+task automatic test_strict_atomic_slots();
+  int claim_line;
+  string required[$];
+  knobs.quiet_core();
+  knobs.quiet_memory();
+  knobs.fill_min = CompletionFill;
+  knobs.fill_max = CompletionFill;
+  env.standard_pages(2, 0, 0);
+  env.warm_everything();
+
+  // each thread's second page seen by the other, absent lines for misses
+  for (int owner = 0; owner < NumThreads; owner++) begin
+    longint unsigned page;
+    page = env.translate(owner, env.normal_pages[owner][1]) & ~longint'(PageBytes - 1);
+    env.share_page(1 - owner, completion_shared_va(owner, 0), page);
+    for (int line = CompletionMissLine; line < CompletionSharedLine; line++) begin
+      env.l1.set_line(line_pa(owner, completion_va(owner, 0, line, 0)), LineAbsent);
+    end
+    for (int line = CompletionSharedLine + 4; line < LinesPerPage; line++) begin
+      env.l1.set_line(line_pa(owner, completion_va(owner, 0, line, 0)), LineAbsent);
+    end
+    for (int line = 8; line < 16; line++) begin
+      if (line % 2 == 1) env.l1.set_line(line_pa(owner, completion_va(owner, 1, line, 0)), LineAbsent);
+    end
+  end
+  foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
+  completion_atomics = 0;
+  for (int round = 0; round < CompletionRounds; round++) begin
+    for (int thread = 0; thread < NumThreads; thread++) completion_program(thread, round);
+  end
+  env.core.threads[0].dispatch_enable = 0;
+  env.core.threads[1].dispatch_enable = 0;
+  start();
+  set_mode(1);
+  completion_watch = 1;
+  fork
+    completion_monitor();
+  join_none
+
+  // both threads at once
+  env.core.threads[0].dispatch_enable = 1;
+  env.core.threads[1].dispatch_enable = 1;
+  run_programs();
+  wait_quiet(1000);
+
+  // claims against the other thread's pending request, hit lines even and absent lines odd
+  for (int owner = 0; owner < NumThreads; owner++) begin
+    claim_line = 8;
+    for (int lr = 0; lr < 2; lr++) begin
+      for (int absent = 0; absent < 2; absent++) begin
+        env.core.threads[0].dispatch_enable = 0;
+        env.core.threads[1].dispatch_enable = 0;
+        completion_claim_round(owner, 1'(lr), claim_line + absent);
+        wait_quiet(1000);
+      end
+      claim_line += 2;
+    end
+  end
+
+  // shared mode
+  set_mode(0);
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    completion_add(thread, env.amo(AmoAdd, completion_va(thread, 0, CompletionSharedLine, 0), SizeDouble, rng.next()));
+    completion_add(thread, env.lr(completion_va(thread, 0, CompletionSharedLine + 1, 1), SizeDouble));
+    completion_add(thread, env.sc(completion_va(thread, 0, CompletionSharedLine + 1, 1), SizeDouble, rng.next()));
+    completion_add(thread, env.amo(AmoXor, completion_va(thread, 0, CompletionSharedLine + 4, 2, 4), SizeWord, rng.next()));
+    completion_add(thread, env.lr(completion_va(thread, 0, CompletionSharedLine + 5, 3), SizeWord));
+    completion_add(thread, env.sc(completion_va(thread, 0, CompletionSharedLine + 5, 3), SizeWord, rng.next()));
+  end
+  env.core.threads[0].dispatch_enable = 1;
+  env.core.threads[1].dispatch_enable = 1;
+  run_programs();
+  wait_quiet(1000);
+  completion_watch = 0;
+
+  // the cases must have happened
+  foreach (completion_counts[name]) note($sformatf("%0s: %0d", name, completion_counts[name]));
+  for (int thread = 0; thread < NumThreads; thread++) begin
+    required.delete();
+    required.push_back($sformatf("strict thread %0d AMO hit", thread));
+    required.push_back($sformatf("strict thread %0d AMO miss", thread));
+    required.push_back($sformatf("strict thread %0d successful SC hit", thread));
+    required.push_back($sformatf("strict thread %0d failed SC hit", thread));
+    required.push_back($sformatf("strict thread %0d failed SC miss", thread));
+    required.push_back($sformatf("strict thread %0d LR hit", thread));
+    required.push_back($sformatf("strict thread %0d LR miss", thread));
+    required.push_back($sformatf("shared thread %0d AMO hit", thread));
+    required.push_back($sformatf("shared thread %0d AMO miss", thread));
+    required.push_back($sformatf("shared thread %0d successful SC hit", thread));
+    required.push_back($sformatf("claim thread %0d LR hit", thread));
+    required.push_back($sformatf("claim thread %0d LR miss", thread));
+    required.push_back($sformatf("claim thread %0d failed SC hit", thread));
+    required.push_back($sformatf("claim thread %0d failed SC miss", thread));
+    foreach (required[index]) begin
+      if (!completion_counts.exists(required[index])) fail($sformatf("no case of %0s", required[index]));
+    end
+  end
+  begin
+    string problem;
+    problem = slot_summary();
+    if (problem != "") fail(problem);
+  end
+  finish_checks();
+  expect_commits(completion_atomics);
+  pass();
+endtask
