@@ -151,6 +151,10 @@ ownership fill takes the line from every other L1 through an L2 invalidation.
   records it as a store of that hart and one write at the coherence point, so
   the sequential check and the RVWMO checker see a legal write. When the line
   is absent at the due cycle the store lands at once, without a notice.
+* A test can hold the fills of a line until a given cycle, for every thread or
+  for one, and can have the next read of a thread's word answered busy, which
+  stands for a conflict the model does not track, like the random busy
+  answers.
 * Pages can be mapped by both threads, so that one thread's line writes meet
   the other thread's loads.
 * The miss handling of the cache model is reset with the block, so requests
@@ -2506,6 +2510,66 @@ All seven pass:
 
 An earlier version of ``f3_atomic_budget`` ran 6 loads of thread 1 per AMO and
 started its counts after thread 1's first loads, and saw no contested start.
+
+Crossing head loads
+-------------------
+
+Two directed tests put a crossing head load where its kept half meets a flush
+of younger ops, and where the other thread moves its unkept line in strict
+mode. Each shows from the ports that it reached its case, and fails when it
+did not. Lines A and B below hold the load's first and second half.
+
+==================  ====================================================================
+Test                What it checks
+==================  ====================================================================
+head_kept_flush     Thread 0's load reads behind an ALU op at the ROB head, misses on A
+                    and hits on B. A notice then takes B, the load becomes the head, and
+                    its retry after the fill of A hits on A and misses on B. A directed
+                    flush of the four loads behind it falls 1 to 8 cycles after the fill
+                    of A, so in one round it falls in the P3 cycle of the retry. A notice
+                    then takes A, and B is filled. The load must make no miss request
+                    for A after that P3 cycle and must write back with the model's value
+                    by 6 cycles after the fill of B (5 in strict mode, run 2 with
+                    ``+strict``). The thread's last load that kept a half lies 160 ROB
+                    IDs back in every round. In the first round it is a head load that
+                    keeps its first half under a notice of that line, with the same
+                    checks
+head_strict_refill  Strict mode. Thread 1's load on a page that thread 0 maps as well
+                    reads behind an ALU op, hits on A and misses on B, and a notice
+                    taken 1 to 3 cycles after the read takes A. The load becomes the
+                    head, and its retry after thread 1's fill of B misses on A and is
+                    answered busy on B, so it keeps nothing and waits on A. Thread 0
+                    then misses on B, and its fill, which moves B to thread 0's ways,
+                    is placed from 6 cycles before thread 1's fill of A to 3 after it.
+                    The load must write back 5 cycles after thread 1's last fill of A or
+                    B, every value must match the model, and every assertion must hold
+                    to the end of the run. The run fails unless thread 0's fill falls
+                    between the busy retry and the fill of A in some round
+==================  ====================================================================
+
+We ran the three runs of the list on the present RTL, on a top-level build
+without coverage. All three fail, and the known issues list them:
+
+* ``head_kept_flush`` 1: rounds 0 to 2 pass. In round 3 the flush falls in
+  the P3 cycle of the retry (cycle 116), and the load makes a miss request
+  for A in cycle 126, five cycles after the fill of B.
+* ``head_kept_flush`` 2: rounds 0 to 3 pass. In round 4 the flush falls in the
+  P3 cycle (175), and the load is not written back 5 cycles after the fill of
+  B in cycle 180.
+* ``head_strict_refill`` 1: the LQ assertion ``a_head_retry_bound`` fails at
+  the end of cycle 49, in round 0, where thread 0's fill of B came in cycle 38
+  and thread 1's fill of A in cycle 43. With ``+verilator+noassert`` the run
+  passes. The fill of thread 0 falls before the fill of A in 6 of the 10
+  rounds, and in each round the load writes back 5 cycles after thread 1's
+  last fill.
+
+In a local build whose last keeping load lies 40 ROB IDs back, which is not
+part of the tree, both runs of ``head_kept_flush`` pass, and in the round with
+the flush in the keeping P3 cycle the load writes back 4 (shared) and 5
+(strict) cycles after the fill of B. On the build of the tree, ``random`` 2, 11
+and 12, ``strict_random`` 1 and 2, ``split_values`` 1 and 2, every
+``snoop_head_*`` and ``review_head_*`` run, ``d6_fill_notice`` and
+``d8_head_flush`` pass. The full list and the coverage build were not run.
 
 Planned cases
 -------------

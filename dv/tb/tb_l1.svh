@@ -91,6 +91,7 @@ class tb_l1;
   longint last_busy = -100;  // last read answered busy
   int busy_run[longint unsigned];  // busy answers in a row, per thread and word
   int busy_seen[longint unsigned];  // the same, counted by the rule check from the answers
+  bit busy_next[longint unsigned];  // per thread and word, the next read is answered busy (tests only)
   longint atomic_read_cycle[NumThreads] = '{default: -100};  // last need-writable read
   line_addr_t atomic_read_line[NumThreads];
   bit strict_mode;
@@ -99,6 +100,7 @@ class tb_l1;
   miss_req_t miss_held_req;
   longint miss_held_cycle;
   longint fill_not_before[longint unsigned];  // per line, no fill done before this cycle (tests only)
+  longint thread_fill_not_before[NumThreads][longint unsigned];  // the same for one thread's fills
   bit miss_last_valid;
   thread_t miss_last_thread;
   longint unsigned last_own_line;
@@ -252,6 +254,10 @@ class tb_l1;
     return !busy_run.exists(busy_key(pipe)) || busy_run[busy_key(pipe)] < BusyRunMax;
   endfunction
 
+  function void answer_busy(int thread, longint unsigned pa);
+    busy_next[{63'(pa >> WordOffW), 1'(thread)}] = 1;
+  endfunction
+
   function void count_busy(int pipe);
     if (rd_resp[pipe].status == CacheBusy) begin
       busy_run[busy_key(pipe)] = busy_run.exists(busy_key(pipe)) ? busy_run[busy_key(pipe)] + 1 : 1;
@@ -305,7 +311,11 @@ class tb_l1;
         line = read_req[pipe].pa >> LineOffW;
         current = visible(line, read_req[pipe].thread, read_strict[pipe]) ? line_state(line) : LineAbsent;
         reads++;
-        if (busy_allowed(pipe) && rng.chance(knobs.read_busy)) begin
+        if (busy_allowed(pipe) && busy_next.exists(busy_key(pipe))) begin
+          rd_resp[pipe].status = CacheBusy;
+          last_busy = cycle;
+          busy_next.delete(busy_key(pipe));
+        end else if (busy_allowed(pipe) && rng.chance(knobs.read_busy)) begin
           rd_resp[pipe].status = CacheBusy;
           last_busy = cycle;
         end else if (busy_allowed(pipe) && knobs.bank_conflict != 0 && bank_taken(pipe)) begin
@@ -380,6 +390,8 @@ class tb_l1;
         if (mshr[index].busy && mshr[index].due <= cycle && !fill_blocked(mshr[index].line) &&
             memory.fill_allowed(this, index) && (!slot.strict || mshr[index].thread == slot.owner) &&
             !(fill_not_before.exists(mshr[index].line) && cycle < fill_not_before[mshr[index].line]) &&
+            !(thread_fill_not_before[mshr[index].thread].exists(mshr[index].line) &&
+              cycle < thread_fill_not_before[mshr[index].thread][mshr[index].line]) &&
             (pick < 0 || mshr[index].due < mshr[pick].due)) begin
           pick = index;
         end

@@ -376,6 +376,7 @@ module tb_top;
   `include "tb_tests_strict_atomic.svh"
   `include "tb_tests_storeset.svh"
   `include "tb_tests_release.svh"
+  `include "tb_tests_head.svh"
 
   initial begin : control
     int seed;
