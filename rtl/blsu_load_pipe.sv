@@ -558,6 +558,8 @@ module blsu_load_pipe
   // KEPT WORD UPDATE
   // A half is kept when the merged load waits on the other half. The word goes when the load
   // is written back or killed, and a kill in the P3 cycle stops the write through p3_live.
+  // The flush clear compares the stored ROB ID, which may belong to an earlier head, so it
+  // is applied ahead of the write. Otherwise a flush of younger ops drops the new word.
   // A load that was not yet the head when it read may carry a snoop cancel on either half,
   // and a cancelled word must not be kept, so that pass keeps nothing.
   logic keep_set;
@@ -574,16 +576,16 @@ module blsu_load_pipe
     keep_rob_id_d = keep_rob_id_q;
     keep_data_d   = keep_data_q;
     for (int unsigned t = 0; t < NumThreads; t++) begin
+      if ((load_wb_valid_o && keep_hit && p3_op_q.thread == thread_t'(t))
+          || (flush_valid_i[t] && rob_killed(keep_rob_id_q[t], flush_rob_id_i[t]))) begin
+        keep_valid_d[t] = 1'b0;
+      end
       if (PipeIndex == 0 && keep_set && p3_op_q.thread == thread_t'(t)) begin
         keep_valid_d[t]  = 1'b1;
         keep_high_d[t]   = keep_set_high;
         keep_index_d[t]  = p3_index_q;
         keep_rob_id_d[t] = p3_op_q.rob_id;
         keep_data_d[t]   = keep_set_high ? partner_data : source_data;
-      end
-      if ((load_wb_valid_o && keep_hit && p3_op_q.thread == thread_t'(t))
-          || (flush_valid_i[t] && rob_killed(keep_rob_id_q[t], flush_rob_id_i[t]))) begin
-        keep_valid_d[t] = 1'b0;
       end
     end
   end
