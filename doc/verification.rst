@@ -1383,22 +1383,23 @@ Measurements
 ------------
 
 A measurement prints ``MEASURE name value target t MET`` or ``MISSED``, or
-``target none INFO`` when it has no target. A missed target is reported and
-does not fail the test, and every value of the run is still checked. Missed
-targets are listed with their best value in the known-issues file as comments.
+``target none INFO`` when it has no target. A missed target fails the test once
+every measurement of the run has been printed, and the test runner also fails
+any run that prints a ``MISSED`` line. A missed figure stands in the
+known-issues file as a ``target`` line with its value and reason, and its run
+as a known run. Load-to-use is judged by its slowest round.
 
 ==========================  ===================================================  ========
 Name                        How                                                  Target
 ==========================  ===================================================  ========
 load_to_use_hit             Cycles from the base on the dispatch port to the     at most 4
                             value on the writeback port, warm line and TLB,
-                            median of nine
+                            slowest of nine
 load_to_use_hit_late_base   The same with the base on a late-operand port        at most 4
 load_to_use_forward         A load of a resolved, uncommitted store's bytes      at most 4
 load_to_use_ssit_no_store   ``latency`` run 2 (``+ssit``). A load whose PC hits  at most 4
                             the SSIT, trained by a violation, with no store of
-                            its set in the SQ, largest of nine. The test fails
-                            above the target
+                            its set in the SQ, largest of nine
 load_to_use_ssit_store\_    The same with the set's store named, its address     at most 4
 resolved                    resolved and the store uncommitted, largest of nine
 load_ssit_unresolved\_      The same with the named store's base 10 cycles       none
@@ -1504,12 +1505,12 @@ strict_load_to_use_thread*  Cycles from the base to the value of a lone hit of  
                             cycles of both owners. A smaller value also fails
                             the test
 split_load_to_use_hit       Cycles from the base to the value of a lone split    at most 4
-                            load, warm lines and TLB, median of 27 (nine each
+                            load, warm lines and TLB, slowest of 27 (nine each
                             across a word, a line and a page)
 split_load_*_half_miss      The same with only the first or only the second      aligned
-                            half's line absent and a fill latency of 10, median  miss
-                            of nine, against an aligned load's miss measured
-                            the same way
+                            half's line absent and a fill latency of 10,         miss
+                            slowest of nine, against the median of nine misses
+                            of an aligned load
 ==========================  ===================================================  ========
 
 ``latency`` run 2 trains the predictor with one violation before it measures.
@@ -1874,9 +1875,10 @@ adds ``+verilator+rand+reset+2 +verilator+seed+N``, so state the design does
 not reset starts random, and every RTL assertion is live. ``make tb-test`` runs
 the list with ``run_tests.py``. A run passes only with its ``TEST PASSED``
 line and exit status zero. A crash, a time-out (600 s, raised from 300 s when
-the build gained coverage), an assertion error or a missing line is a failure. Runs named in ``dv/tests/known_issues.txt`` fail
-as ``KNOWN`` without failing the suite, and a listed run that passes is
-reported so that its line can go.
+the build gained coverage), an assertion error, a missing line or a ``MISSED``
+target is a failure. Runs named in ``dv/tests/known_issues.txt`` fail as
+``KNOWN`` without failing the suite, and a listed run that passes is reported
+so that its line can go.
 
 Coverage
 --------

@@ -116,6 +116,7 @@ def run_one(binary, logs, timeout, run, coverage=None):
         passed_line = re.search(rf"^TEST PASSED {re.escape(test)}$", text, re.MULTILINE)
     failed_line = re.search(r"^TEST FAILED .*$", text, re.MULTILINE)
     measures = re.findall(r"^(?:MEASURE|LITMUS) .*$", text, re.MULTILINE)
+    missed = [line for line in measures if line.startswith("MEASURE ") and line.endswith(" MISSED")]
     if timed_out:
         reason = f"timed out after {timeout:.0f} s"
     elif failed_line:
@@ -126,6 +127,8 @@ def run_one(binary, logs, timeout, run, coverage=None):
         reason = f"exit status {code}" + (f": {last[0]}" if last else "")
     elif not passed_line:
         reason = "no closing count of checks" if unit_binary else "no TEST PASSED line"
+    elif missed:
+        reason = f"target missed: {missed[0]}"
     else:
         reason = ""
     return run_id, reason == "", reason, seconds, measures

@@ -87,6 +87,7 @@ function automatic void measure(string name, real value, real target, bit higher
   bit met;
   met = higher_better ? value >= target : value <= target;
   $display("MEASURE %0s %0.3f target %0.3f %0s", name, value, target, met ? "MET" : "MISSED");
+  if (!met) missed_targets.push_back(name);
 endfunction
 
 // RANDOM
@@ -976,9 +977,9 @@ task automatic test_latency();
   hit_late.sort();
   forward.sort();
   note($sformatf("load to use: hit %p, hit with late base %p, full forward %p", hit, hit_late, forward));
-  measure("load_to_use_hit", real'(hit[hit.size() / 2]), 4.0, 0);
-  measure("load_to_use_hit_late_base", real'(hit_late[hit_late.size() / 2]), 4.0, 0);
-  measure("load_to_use_forward", real'(forward[forward.size() / 2]), 4.0, 0);
+  measure("load_to_use_hit", real'(hit[$]), 4.0, 0);
+  measure("load_to_use_hit_late_base", real'(hit_late[$]), 4.0, 0);
+  measure("load_to_use_forward", real'(forward[$]), 4.0, 0);
   finish_checks();
   pass();
 endtask

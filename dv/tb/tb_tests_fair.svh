@@ -529,7 +529,7 @@ task automatic test_fair_atomics_both();
     fail($sformatf("thread 0 completed only %0d AMOs in %0d cycles beside thread 1's atomics, at least %0d expected",
                    shared.atomics, fair_window_cycles, fair_window_cycles / (8 * FairPickCycles)));
   end
-  info_measure("fair_atomics_both_other_amos", real'(shared.atomics));
+  measure("fair_atomics_both_other_amos", real'(shared.atomics), real'(fair_window_cycles / (8 * FairPickCycles)), 1);
   finish_checks();
   pass();
 endtask

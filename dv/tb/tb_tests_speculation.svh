@@ -999,8 +999,8 @@ task automatic test_ssit_load_to_use();
   no_store.sort();
   resolved.sort();
   note($sformatf("SSIT hit load to use: no store %p, resolved store %p", no_store, resolved));
-  measure("ssit_load_to_use_no_store", real'(no_store[no_store.size() / 2]), 4.0, 0);
-  measure("ssit_load_to_use_resolved_store", real'(resolved[resolved.size() / 2]), 4.0, 0);
+  measure("ssit_load_to_use_no_store", real'(no_store[$]), 4.0, 0);
+  measure("ssit_load_to_use_resolved_store", real'(resolved[$]), 4.0, 0);
   if (no_store[$] != 4 || resolved[$] != 4) begin
     fail($sformatf("SSIT hit load to use above four cycles: no store %p, resolved store %p", no_store, resolved));
   end

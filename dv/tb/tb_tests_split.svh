@@ -801,6 +801,11 @@ function automatic int split_median(int values[$]);
   return values[values.size() / 2];
 endfunction
 
+function automatic int split_slowest(int values[$]);
+  values.sort();
+  return values[$];
+endfunction
+
 // Base to writeback of one load alone in the thread.
 task automatic load_latency(longint unsigned va, output int latency);
   int index;
@@ -862,10 +867,10 @@ task automatic test_split_latency();
                  line_hit, page_hit));
   note($sformatf("fill latency 10: aligned miss %p, split with its first half missing %p, its second half %p",
                  aligned_miss, first_miss, second_miss));
-  info_measure("load_to_use_aligned_hit", real'(split_median(aligned_hit)));
-  measure("split_load_to_use_hit", real'(split_median(split_hit)), 4.0, 0);
-  measure("split_load_first_half_miss", real'(split_median(first_miss)), real'(split_median(aligned_miss)), 0);
-  measure("split_load_second_half_miss", real'(split_median(second_miss)), real'(split_median(aligned_miss)), 0);
+  info_measure("load_to_use_aligned_hit", real'(split_slowest(aligned_hit)));
+  measure("split_load_to_use_hit", real'(split_slowest(split_hit)), 4.0, 0);
+  measure("split_load_first_half_miss", real'(split_slowest(first_miss)), real'(split_median(aligned_miss)), 0);
+  measure("split_load_second_half_miss", real'(split_slowest(second_miss)), real'(split_median(aligned_miss)), 0);
   finish_checks();
   pass();
 endtask

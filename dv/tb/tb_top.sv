@@ -256,6 +256,8 @@ module tb_top;
   else fail("miss request dropped or changed before miss_ready_i");
 
   // TEST CONTROL
+  string missed_targets[$];
+
   task automatic wait_cycles(int count);
     repeat (count) @(cycle_done);
   endtask
@@ -347,6 +349,11 @@ module tb_top;
   endtask
 
   task automatic pass();
+    if (missed_targets.size() != 0) begin
+      string names;
+      foreach (missed_targets[index]) names = {names, index == 0 ? "" : ", ", missed_targets[index]};
+      fail($sformatf("target missed: %0s", names));
+    end
     $display("[%0d] stats: commits %0d/%0d exceptions %0d/%0d flushes %0d/%0d replays %0d/%0d dropped %0d/%0d",
              cycle, env.core.threads[0].committed, env.core.threads[1].committed,
              env.core.threads[0].exceptions, env.core.threads[1].exceptions,
