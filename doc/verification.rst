@@ -1876,9 +1876,12 @@ not reset starts random, and every RTL assertion is live. ``make tb-test`` runs
 the list with ``run_tests.py``. A run passes only with its ``TEST PASSED``
 line and exit status zero. A crash, a time-out (600 s, raised from 300 s when
 the build gained coverage), an assertion error, a missing line or a ``MISSED``
-target is a failure. Runs named in ``dv/tests/known_issues.txt`` fail as
-``KNOWN`` without failing the suite, and a listed run that passes is reported
-so that its line can go.
+target is a failure. A run named in ``dv/tests/known_issues.txt`` gives the
+failure it is expected to show, a regular expression between slashes that must
+match the whole failure reason (the ``TEST FAILED`` line, the time-out or the
+exit status with its first error). A run that fails that way counts as
+``KNOWN`` and does not fail the suite. Any other failure of the run counts as
+a failure, and a listed run that passes is reported so that its line can go.
 
 Coverage
 --------

@@ -55,10 +55,11 @@ def read_runs(paths, mp_binary=None):
 
 
 KNOWN_KINDS = ("run", "feature", "target")
+KNOWN_RUN = re.compile(r"run\s+(\S+)\s+/((?:[^/\\]|\\.)+)/\s+(\S.*)")
 
 
 def read_known(path):
-    """Runs that may fail, from the project's one known-issues list."""
+    """Runs that may fail, each with the failure it must show, from the known-issues list."""
     known = {}
     if not path:
         return known
@@ -70,8 +71,16 @@ def read_known(path):
             fields = line.split(None, 2)
             if len(fields) < 3 or fields[0] not in KNOWN_KINDS:
                 sys.exit(f"{path}:{number}: expected 'run|feature|target NAME reason'")
-            if fields[0] == "run":
-                known[fields[1]] = fields[2]
+            if fields[0] != "run":
+                continue
+            match = KNOWN_RUN.fullmatch(line)
+            if not match:
+                sys.exit(f"{path}:{number}: expected 'run NAME /FAILURE/ reason'")
+            try:
+                expected = re.compile(match.group(2))
+            except re.error as error:
+                sys.exit(f"{path}:{number}: bad failure pattern: {error}")
+            known[match.group(1)] = (expected, match.group(3))
     return known
 
 
@@ -176,9 +185,13 @@ def main():
             elif ok:
                 passed += 1
                 print(f"PASS   {run_id} ({seconds:.1f} s)")
-            elif listed is not None:
+            elif listed is not None and listed[0].fullmatch(reason):
                 known_failed += 1
-                print(f"KNOWN  {run_id} ({seconds:.1f} s): {reason} [{listed}]")
+                print(f"KNOWN  {run_id} ({seconds:.1f} s): {reason} [{listed[1]}]")
+            elif listed is not None:
+                failed += 1
+                print(f"FAIL   {run_id} ({seconds:.1f} s): {reason}, listed as known with the failure "
+                      f"/{listed[0].pattern}/")
             else:
                 failed += 1
                 print(f"FAIL   {run_id} ({seconds:.1f} s): {reason}")
