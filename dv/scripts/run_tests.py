@@ -55,10 +55,11 @@ def read_runs(paths, mp_binary=None):
 
 
 KNOWN_KINDS = ("run", "feature", "target")
+KNOWN_RUN = re.compile(r"run\s+(\S+)\s+/((?:[^/\\]|\\.)+)/\s+(\S.*)")
 
 
 def read_known(path):
-    """Runs that may fail, from the project's one known-issues list."""
+    """Runs that may fail, each with the failure it must show, from the known-issues list."""
     known = {}
     if not path:
         return known
@@ -70,8 +71,16 @@ def read_known(path):
             fields = line.split(None, 2)
             if len(fields) < 3 or fields[0] not in KNOWN_KINDS:
                 sys.exit(f"{path}:{number}: expected 'run|feature|target NAME reason'")
-            if fields[0] == "run":
-                known[fields[1]] = fields[2]
+            if fields[0] != "run":
+                continue
+            match = KNOWN_RUN.fullmatch(line)
+            if not match:
+                sys.exit(f"{path}:{number}: expected 'run NAME /FAILURE/ reason'")
+            try:
+                expected = re.compile(match.group(2))
+            except re.error as error:
+                sys.exit(f"{path}:{number}: bad failure pattern: {error}")
+            known[match.group(1)] = (expected, match.group(3))
     return known
 
 
@@ -116,6 +125,7 @@ def run_one(binary, logs, timeout, run, coverage=None):
         passed_line = re.search(rf"^TEST PASSED {re.escape(test)}$", text, re.MULTILINE)
     failed_line = re.search(r"^TEST FAILED .*$", text, re.MULTILINE)
     measures = re.findall(r"^(?:MEASURE|LITMUS) .*$", text, re.MULTILINE)
+    missed = [line for line in measures if line.startswith("MEASURE ") and line.endswith(" MISSED")]
     if timed_out:
         reason = f"timed out after {timeout:.0f} s"
     elif failed_line:
@@ -126,6 +136,8 @@ def run_one(binary, logs, timeout, run, coverage=None):
         reason = f"exit status {code}" + (f": {last[0]}" if last else "")
     elif not passed_line:
         reason = "no closing count of checks" if unit_binary else "no TEST PASSED line"
+    elif missed:
+        reason = f"target missed: {missed[0]}"
     else:
         reason = ""
     return run_id, reason == "", reason, seconds, measures
@@ -173,9 +185,13 @@ def main():
             elif ok:
                 passed += 1
                 print(f"PASS   {run_id} ({seconds:.1f} s)")
-            elif listed is not None:
+            elif listed is not None and listed[0].fullmatch(reason):
                 known_failed += 1
-                print(f"KNOWN  {run_id} ({seconds:.1f} s): {reason} [{listed}]")
+                print(f"KNOWN  {run_id} ({seconds:.1f} s): {reason} [{listed[1]}]")
+            elif listed is not None:
+                failed += 1
+                print(f"FAIL   {run_id} ({seconds:.1f} s): {reason}, listed as known with the failure "
+                      f"/{listed[0].pattern}/")
             else:
                 failed += 1
                 print(f"FAIL   {run_id} ({seconds:.1f} s): {reason}")
