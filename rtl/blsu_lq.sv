@@ -1021,17 +1021,69 @@ module blsu_lq
   end
 
 `ifndef SYNTHESIS
-  // A retry that reads within the hold finds the held lines present. A load that crosses a
-  // line keeps the half that has its value, so at most one of its retries misses, on the
-  // other line, and a load that does not cross never misses. In strict mode a fill of the
-  // other thread moves a held line out of the head's ways, and that retry is left out.
-  logic [NumThreads-1:0] retry_miss_d, retry_miss_q;
-  logic [NumThreads-1:0] retry_moved_d, retry_moved_q;
-  logic [NumThreads-1:0] retry_missed_d, retry_missed_q;  // a retry of this head missed before
-  logic [NumThreads-1:0] retry_other_fill;
+  // A retry that reads within the hold finds the line it waits on, since the hold keeps
+  // notices of it away. A load that crosses a line may miss once on its other line, because
+  // it waits on one fill at a time, but never while that half is kept. In strict mode a fill
+  // of the other thread moves a line out of the head's ways without a notice. A miss is then
+  // left out after such a fill of the waited line from its fill on, or of the unkept other
+  // line from the load's last pass on, in either case up to the retry's read.
+  logic       [NumThreads-1:0] other_fill;  // strict mode, a fill not of this thread
+  line_addr_t                  fill_line_q;
+  line_addr_t [NumThreads-1:0] wait_line_d, wait_line_q;  // line of the fill that started the hold
+  logic       [NumThreads-1:0] wait_moved_d, wait_moved_q;
+  lq_vec_t                     pass_moved_low_d, pass_moved_low_q;  // since the entry's last pass
+  lq_vec_t                     pass_moved_high_d, pass_moved_high_q;
+  logic       [NumThreads-1:0] head_crossing;  // its halves lie on two lines
+  logic       [NumThreads-1:0] wait_low;  // the first half's line is the waited line
+  logic       [NumThreads-1:0] kept;
+  logic       [NumThreads-1:0] other_moved;
+  logic       [NumThreads-1:0] retry_miss_d, retry_miss_q;
+  logic       [NumThreads-1:0] retry_exempt_d, retry_exempt_q;
+  logic       [NumThreads-1:0] retry_may_miss_d, retry_may_miss_q;  // crossing, other half not kept
+  logic       [NumThreads-1:0] retry_missed_d, retry_missed_q;  // a retry of this head missed before
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
+      other_fill[t] = config_i.strict && fill_valid_i && !mshr_freed_i[t];
+    end
+  end
+
+  // Other-thread fills of each entry's lines since its last P3 result, which are the lines of
+  // that pass. A fill in the result cycle comes after the pass's read.
+  always_comb begin
+    for (int unsigned i = 0; i < LqEntries; i++) begin
+      pass_moved_low_d[i] = pass_moved_low_q[i]
+          || (other_fill[entry_thread[i]] && fill_line_i == entry_line[i]);
+      pass_moved_high_d[i] = pass_moved_high_q[i] || (other_fill[entry_thread[i]]
+          && entry_split[i] && fill_line_i == entry_line_high[i]);
+      for (int unsigned p = 0; p < LoadPipes; p++) begin
+        if (result_i[p].valid && result_i[p].index == lq_idx_t'(i)) begin
+          pass_moved_low_d[i] = other_fill[entry_thread[i]]
+              && fill_line_i == result_i[p].pa[PaW-1:LineOffW];
+          pass_moved_high_d[i] = other_fill[entry_thread[i]] && result_high_i[p].split
+              && fill_line_i == result_high_i[p].word[WordAddrW-1:BankW];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumThreads; t++) begin
+      wait_line_d[t] = wait_line_q[t];
+      if (head_start[t]) begin
+        wait_line_d[t] = record_late_q[t] ? fill_line_q : fill_line_i;
+      end
+      wait_moved_d[t] = (wait_moved_q[t] && !head_start[t])
+          || ((head_start[t] || head_hold_q[t]) && other_fill[t] && fill_line_i == wait_line_d[t]);
+
+      // Taken in the result cycle, from the kept word the pass used and the fills up to its
+      // read. A kept half is never the waited one.
+      head_crossing[t] = head_split_q[t] && head_high_q[t] != head_line_q[t];
+      wait_low[t] = wait_line_q[t] == head_line_q[t];
+      kept[t] = head_kept_low_i[t] || head_kept_high_i[t];
+      other_moved[t] = wait_low[t] ? pass_moved_high_q[head_index_q[t]]
+          : pass_moved_low_q[head_index_q[t]];
+
       retry_miss_d[t] = 1'b0;
       for (int unsigned p = 0; p < LoadPipes; p++) begin
         if (head_hold_q[t] && head_picked_q[t] && result_i[p].valid
@@ -1039,34 +1091,43 @@ module blsu_lq
           retry_miss_d[t] = result_i[p].reason inside {WaitMiss, WaitNoMshr};
         end
       end
-
-      retry_other_fill[t] = config_i.strict && fill_valid_i && !mshr_freed_i[t] && (head_start[t]
-          ? record_line_q[t] == fill_line_i || record_split_q[t] && record_high_q[t] == fill_line_i
-          : head_hold_q[t] && (head_line_q[t] == fill_line_i
-          || head_split_q[t] && head_high_q[t] == fill_line_i));
-      retry_moved_d[t] = (retry_moved_q[t] && !head_start[t]) || retry_other_fill[t];
+      retry_exempt_d[t] = wait_moved_q[t] || (head_crossing[t] && !kept[t] && other_moved[t]);
+      retry_may_miss_d[t] = head_crossing[t] && !kept[t];
 
       retry_missed_d[t] = retry_missed_q[t] && !head_gone[t]
           && !(head_start[t] && record_index_q[t] != head_index_q[t]);
-      if (head_result_q[t] && retry_miss_q[t] && !retry_moved_q[t]) retry_missed_d[t] = 1'b1;
+      if (head_result_q[t] && retry_miss_q[t] && !retry_exempt_q[t]) retry_missed_d[t] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_miss_q   <= '0;
-      retry_moved_q  <= '0;
-      retry_missed_q <= '0;
+      wait_moved_q      <= '0;
+      pass_moved_low_q  <= '0;
+      pass_moved_high_q <= '0;
+      retry_miss_q      <= '0;
+      retry_exempt_q    <= '0;
+      retry_may_miss_q  <= '0;
+      retry_missed_q    <= '0;
     end else begin
-      retry_miss_q   <= retry_miss_d;
-      retry_moved_q  <= retry_moved_d;
-      retry_missed_q <= retry_missed_d;
+      wait_moved_q      <= wait_moved_d;
+      pass_moved_low_q  <= pass_moved_low_d;
+      pass_moved_high_q <= pass_moved_high_d;
+      retry_miss_q      <= retry_miss_d;
+      retry_exempt_q    <= retry_exempt_d;
+      retry_may_miss_q  <= retry_may_miss_d;
+      retry_missed_q    <= retry_missed_d;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    fill_line_q <= fill_line_i;
+    wait_line_q <= wait_line_d;
+  end
+
   for (genvar t = 0; t < NumThreads; t++) begin : g_retry_assert
-    `BLSU_ASSERT(a_head_retry_bound, head_result_q[t] && retry_miss_q[t] && !retry_moved_q[t]
-                 && !head_gone[t] |-> head_split_q[t] && !retry_missed_q[t])
+    `BLSU_ASSERT(a_head_retry_bound, head_result_q[t] && retry_miss_q[t] && !retry_exempt_q[t]
+                 && !head_gone[t] |-> retry_may_miss_q[t] && !retry_missed_q[t])
     `BLSU_COVER(c_head_crossing_second_fill, head_result_q[t] && !retry_miss_q[t] && head_split_q[t]
                 && retry_missed_q[t])
   end
