@@ -755,7 +755,10 @@ Register           Content
   pipe 1 over ``kept_high_o`` that its half is kept. Neither pipe makes a miss
   request for a kept half.
 * The word goes when the load is written back or killed. The write is
-  qualified by the P3 kill, so a kill in the cycle of the write wins.
+  qualified by the P3 kill, so a kill in the cycle of the write wins. The kill
+  compares the stored ROB ID, which may be an earlier head's, so it is applied
+  ahead of the write, and a flush of younger ops in the write cycle leaves the
+  new word.
 
 The key has no allocation generation bit. Every kill of the load clears the
 word, the kill wins over a write in one cycle, and the load commits only after
@@ -772,9 +775,11 @@ word may be performed apart.
 The compare uses the P3 flops and the kept registers only, so it is ready early
 and adds one select level on each source word ahead of the 16-byte shift. The
 LQ assertion ``a_head_retry_bound`` checks the bound. A retry that reads within
-the hold misses at most once for a crossing head load and never for another
-head load, except in strict mode after a fill of the other thread for a line
-of the load.
+the hold misses at most once for a head load whose halves lie on two lines,
+never while a half is kept, and never for another head load. In strict mode a
+miss is also allowed after a fill of the other thread for the line it waits on,
+from that fill to the retry, or for the other line of a crossing load that keeps
+no half, from its last pass to the retry.
 
 Load pipes
 ~~~~~~~~~~

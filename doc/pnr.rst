@@ -110,7 +110,8 @@ estimated wires, so the margin covers the difference to the extracted ones.
 
 The report script extracts parasitics with OpenRCX, counts every signal net with
 two or more pins that has no wire, runs the flow's own routed-design check, and
-reports the worst setup and hold slack at both corners with propagated clocks.
+reports the worst setup and hold slack at both corners with propagated clocks,
+and the worst recovery and removal slack at the reset pins of the registers.
 The checker fails a run when it has 40,000 cells or more after synthesis, when a
 net is unrouted, when the router's last violation count is not zero, when a
 slack is negative, or when any of these figures is missing from the reports.
@@ -146,8 +147,10 @@ Output delay, min   50 ps        as for inputs
 Port reference      clock pin    port delays count from the clock's arrival
                     of a         at one of our own registers, since the
                     register     registers outside sit on the same clock tree
-``rst_ni``          false path   asserted asynchronously, released on a clock
-                                 edge outside the block
+``rst_ni``          port delays  released on a clock edge outside the block, so
+                    as above     its release is timed by the recovery and removal
+                                 checks of every asynchronously reset register,
+                                 and its paths through logic as data paths
 ==================  ===========  ==============================================
 
 Before the clock tree is built the reference changes nothing. The first layout
