@@ -83,7 +83,7 @@ def main():
     args = parser.parse_args()
 
     columns = ["cells", "nets", "unrouted", "drc"] + [f"{c} {k}" for k in CORNERS for c in CHECKS]
-    print(f"{'run':<12}" + "".join(f"{name:>11}" for name in columns) + "  result")
+    print(f"{'run':<12}" + "".join(f"{name:>12}" for name in columns) + "  result")
     failed = []
     for run in args.runs:
         try:
@@ -93,7 +93,7 @@ def main():
             failed.append(f"{run}: {error}")
             continue
         cells = "".join(
-            f"{figures[name]:>11.1f}" if isinstance(figures[name], float) else f"{figures[name]:>11}"
+            f"{figures[name]:>12.1f}" if isinstance(figures[name], float) else f"{figures[name]:>12}"
             for name in columns
         )
         print(f"{run:<12}{cells}  {'clean' if not failures else 'FAIL'}")

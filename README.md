@@ -71,7 +71,8 @@ independent of the other's.
 
 ## Measured results
 
-Measured by `make test`, targets from the requirements:
+Measured by `make test`, targets from the requirements. A figure that misses
+its target fails its run, and load-to-use is the slowest of the test's rounds:
 
 | Figure | Test | Result | Target |
 | --- | --- | --- | --- |
@@ -162,8 +163,9 @@ valid outputs through logic that synthesis merged with unreset payload flops.
 ## Known issues
 
 Failing runs, features not yet built and missed targets stand in one list,
-`dv/tests/known_issues.txt`, a line and a reason each. A listed run does not
-fail `make test`. In short:
+`dv/tests/known_issues.txt`, a line and a reason each. Each listed run names
+the failure it shows, and does not fail `make test` while it fails that way.
+Any other failure of it does. In short:
 
 - Four runs that passed before fail since the issue unit took its own mode
   register and the shared-mode head retry: `random_speculation` 1 and 4 (a
