@@ -14,5 +14,8 @@ export SKIP_REPORT_METRICS = 1
 export HOLD_SLACK_MARGIN = 10
 
 # The allocation unit and the load pipes have more pins than two-track spacing fits around
-# their small cores, so pins may sit on every track
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# their small cores, so pins may sit on every track. The miss table keeps two-track spacing,
+# because at one track its clock pin left two M5 spacing faults beside config pins that
+# detailed routing could not clear.
+PLACE_PINS_ARGS_blsu_miss :=
+export PLACE_PINS_ARGS = $(if $(filter blsu_miss,$(BLSU_UNIT)),$(PLACE_PINS_ARGS_blsu_miss),-min_distance 1 -min_distance_in_tracks)
