@@ -36,8 +36,8 @@ column comes from the synthesis step of ``make pnr``.
 ===========  ================  ================  ===============
 Unit         LQ 16, SQ 12      LQ 8, SQ 6        LQ 8, SQ 5
 ===========  ================  ================  ===============
-LQ           68,102            33,615            32,971
-SQ           76,686            40,447            34,851
+LQ           68,102            33,615            34,276
+SQ           76,686            40,447            33,282
 ===========  ================  ================  ===============
 
 Every other unit is far below the limit (the table under Results). An SQ of six
@@ -218,90 +218,57 @@ unknown outputs, which shows that the check can fail.
 Results
 -------
 
-The whole reduced block has 129,292 cells (15,800 um2) after ``make gls-synth``,
-against 212,281 at the earlier sizes, with 265.7 ps of setup slack at WC before
-placement (``make timing-unit`` on its netlist, ideal clocks). Its units, as
-kept by that synthesis, and the runs of ``make pnr``:
+Every run below was synthesized from the RTL that the repository holds now. The
+LQ's run predates a change of the LQ's assertions, which sit under ``ifndef
+SYNTHESIS`` and do not reach the netlist. The figures are from ``make
+pnr-report``, in ps with propagated clocks, and recovery and removal are the
+checks at the reset pins:
 
-==========  ======================  ============================================
-Run         Cells in the block      Result of ``make pnr`` and ``make pnr-report``
-            (``make gls-synth``)
-==========  ======================  ============================================
-lq          33,272                  not routed (stopped in global routing)
-sq          34,628                  not routed (stopped in global routing)
-csb         25,318                  not routed (stopped in detailed routing)
-issue       2,543                   clean
-csr         8,208                   clean
-atomic      5,946                   not routed (in detailed routing)
-storeset    4,015                   clean
-load_pipe0  4,218                   clean
-load_pipe1  4,330                   clean
-miss        4,300                   not routed (in detailed routing)
-sta_pipe    1,149                   clean
-alloc       1,117 (its two queues)  clean
-==========  ======================  ============================================
+==========  ======  ======  ========  ===  ========  =======  ========  =======  ========  =======  ========  =======
+Run         Cells   Nets    Unrouted  DRC  Setup WC  Hold WC  Recovery  Removal  Setup BC  Hold BC  Recovery  Removal
+                                                              WC        WC                          BC        BC
+==========  ======  ======  ========  ===  ========  =======  ========  =======  ========  =======  ========  =======
+lq          34,276  37,769  0         0    167.0     25.6     1,614.1   37.0     1,026.2   32.3     1,748.8   39.9
+issue       4,178   5,108   0         0    250.3     30.0     1,741.9   38.3     933.2     26.3     1,843.7   41.8
+csr         8,261   10,130  0         0    1,190.5   33.1     1,573.3   42.8     1,621.1   34.3     1,738.6   46.6
+atomic      8,059   9,502   0         0    765.1     38.2     1,895.8   38.2     1,166.2   37.4     1,950.6   41.4
+storeset    3,992   4,893   0         0    941.2     34.2     1,848.4   40.9     1,239.0   40.7     1,912.3   44.8
+load_pipe0  5,542   8,061   0         0    709.5     26.7     1,888.9   78.5     1,140.1   36.0     1,948.6   54.7
+load_pipe1  4,389   6,880   0         0    849.4     30.2     1,898.1   61.6     1,206.3   38.7     1,952.2   45.1
+miss        4,782   5,479   0         0    196.2     41.6     1,949.9   41.6     914.1     44.9     1,978.9   44.9
+sta_pipe    963     1,685   0         0    1,101.7   31.9     1,987.3   31.9     1,318.4   30.8     1,992.8   38.6
+alloc       1,321   1,588   0         0    836.9     38.5     1,812.3   51.6     1,189.7   43.7     1,897.0   50.5
+==========  ======  ======  ========  ===  ========  =======  ========  =======  ========  =======  ========  =======
 
-The routed runs, from ``make pnr-report`` (slack in ps, propagated clocks):
+The two load pipe runs are separate netlists. The kept word of a crossing head
+load exists only for ``PipeIndex`` 0, and the synthesized netlist of
+``load_pipe0`` has 770 lines that name ``keep_data_q`` where that of
+``load_pipe1`` has none.
 
-==========  =====  ======  ========  ===  ========  =======  ========  =======
-Run         Cells  Nets    Unrouted  DRC  Setup WC  Hold WC  Setup BC  Hold BC
-==========  =====  ======  ========  ===  ========  =======  ========  =======
-issue       4,180  5,085   0         0    250.9     31.5     930.6     27.7
-storeset    3,992  4,892   0         0    952.6     33.1     1,242.3   40.6
-sta_pipe    963    1,685   0         0    1,096.1   38.1     1,316.3   32.7
-alloc       1,321  1,588   0         0    836.9     38.5     1,189.7   43.7
-csr         8,261  10,131  0         0    1,187.4   36.6     1,619.1   35.5
-load_pipe0  4,313  6,798   0         0    877.1     36.4     1,212.7   41.5
-load_pipe1  4,313  6,798   0         0    877.1     36.4     1,212.7   41.5
-miss        4,450  4,979   0         0    225.0     73.1     917.7     45.6
-==========  =====  ======  ========  ===  ========  =======  ========  =======
+The runs shared one machine of 8 cores and 24 GB. Each ran on one to three
+cores (``PNR_CORES``), started as memory allowed rather than three at a time.
+With eleven runs at once the kernel stopped the LQ and SQ runs for memory in
+their first detailed routing, and both were run again from their global
+routing. The LQ's detailed routing took 70 minutes on three cores, with a peak
+of 11.0 GB, and reached no violation in its sixth iteration. The CSB run finished its first iteration
+of detailed routing with 12,715 violations after 36 minutes on two cores, and
+was stopped in the second to free memory for the LQ and CSR runs. The SQ and
+CSB runs have no routed figures:
 
-The whole-block synthesis keeps the allocation unit's own logic in
-``blsu_top``, which has 248 cells of its own there. Alone, at the earlier
-reduced sizes, the allocation unit had 2,674 cells, the issue unit 9,233 and
-the miss table 4,346 (``make synth-unit REDUCED=1``).
-
-We ran ``make pnr`` on a shared machine, where each run got about a third of a
-core per thread. What was run:
-
-* The CSB and SQ runs were started with the earlier port constraints (delays
-  from the ideal clock edge). Clock tree synthesis repaired their hold with
-  2,210 and 6,983 buffers and left no setup or hold violation at either corner
-  on estimated wires.
-* The LQ's first run, with the same constraints, stopped in clock tree
-  synthesis at the resizer's buffer limit with -166 ps of hold slack (see
-  Constraints). Its second run took the first run's floorplan and placement,
-  which the port constraints do not steer (placement is not timing driven),
-  and went on from clock tree synthesis with the present constraints. Clock
-  tree synthesis found no setup or hold violation to repair.
-* The CSB's global routing took about 50 minutes, and its repair after global
-  routing found no setup or hold violation on the global routes. Its detailed
-  routing had started at the last reading.
-* The LQ, SQ and CSB runs ended with the processes that ran them, before
-  they were routed.
-* The other nine runs were started later from the present sources, one core
-  each. The allocation unit and the load pipes first stopped in pin placement,
-  because two-track pin spacing does not fit their pins around their small
-  cores, so pins may now sit on every track (``PLACE_PINS_ARGS``). Seven runs
-  are routed and clean. The atomics unit and the miss table were still in
-  detailed routing when these notes were written. The two load pipe runs give
-  the same figures, and whether ``PipeIndex`` 1 reached the second run's
-  synthesis was not checked.
-* The LQ, SQ, CSB, atomics unit and miss table runs were started again from
-  the sources at the start of the latest changes, one core each beside a
-  full-size synthesis and several testbench builds. Each passed placement,
-  clock tree synthesis and global routing. The LQ, SQ and CSB runs were
-  stopped in the first iteration of detailed routing and the atomics unit's in
-  the second (2,181 violations after the first), to free the machine for the
-  CI run. The miss table's run routed with no violation after its fourth
-  iteration and is clean (the row ``miss`` above). It is of the miss table
-  before the line claim of atomics, which has since added the claim inputs.
+==========  ======  ===================================================
+Run         Cells   State
+==========  ======  ===================================================
+sq          33,282  placed, clock tree and global routing done,
+                    detailed routing stopped in its first iteration
+csb         25,098  placed, clock tree and global routing done,
+                    detailed routing stopped in its second iteration
+==========  ======  ===================================================
 
 The gate-level checks ran on a netlist of ``make gls-synth`` from the sources of
 commit 0ef4a60: 131,099 cells (16,033 um2), 11,076 of them flip-flops, with
 312.2 ps of setup slack at WC and no negative slack (``make timing-unit``, ideal
-clocks). The layout runs above were synthesized from earlier sources, and a
-netlist of later sources will differ.
+clocks). The layout runs above are of later sources, and a netlist of the
+present sources will differ.
 
 ==============================================  ==========================================
 Step                                            Result (first build, second build)

@@ -147,10 +147,12 @@ ASAP7, one run per unit instance (twelve runs), from `syn/pnr.mk` and the same
 `syn/constraint.sdc` as synthesis, at reduced sizes (LQ 8, SQ 5, CSB 2 lines
 per thread, 4 MSHRs, selected by `BLSU_REDUCED`) at which every unit has fewer
 than 40,000 cells. `make pnr-report` fails unless every run is routed with no
-router violation and no negative setup or hold slack at WC and BC. Eight
-runs are routed and clean (issue unit, CSR, store-set predictor, both load
-pipes, store-address pipe, allocation unit, miss table). The LQ, SQ, CSB and
-atomics unit runs were stopped in detailed routing and have no routed figures.
+router violation and no negative setup, hold, recovery or removal slack at WC
+and BC, with the reset port timed like every other input. Ten runs are
+routed and clean (LQ, issue unit, CSR, atomics unit, store-set predictor, both
+load pipes, miss table, store-address pipe, allocation unit), all from the
+present RTL. The SQ and CSB runs were stopped in detailed routing and have no
+routed figures.
 Paths between units are checked only against the port budgets of the SDC.
 
 `make gls-test` passes `csb_order` on the synthesized netlist of the whole
@@ -179,12 +181,17 @@ Any other failure of it does. In short:
 - Head loads: a strict-mode head load on a line that the other thread also
   fills has no cycle bound (J-3). The cache's two-busy limit counts per word,
   not per load (L-2), and a stale head mask can promote a reallocated entry
-  (L-5).
+  (L-5). A crossing head load whose retry finds one half busy and the other
+  missing keeps nothing, so a later retry may miss again (found by reading the
+  RTL, no run reaches it).
+- Checks looser than the interface: the retry bound lets a crossing head
+  load's first retry miss pass on either line, and the testbench's cache lets
+  a strict-mode request wait past the other thread's line claim.
 - Fair share: a re-miss with two lines in flight counts twice (F-5), a
   17-cycle atomic loop can lock onto the owed pick (F-6), and a head retry that
   finds the debt at 3 is not paid back (L-4).
 - Timing at 2,500 ps is not met at full size (see Timing).
-- Four of the twelve layout runs have no routed figures, and `make gls-reset`
+- Two of the twelve layout runs (SQ, CSB) have no routed figures, and `make gls-reset`
   fails on the netlist from X-pessimism (see Place and route).
 - The SQ count rule beside the operand drain hold was not worked through
   (K-1), and two new cover points (a line claim that runs to its bound, a
