@@ -250,7 +250,9 @@ cores (``PNR_CORES``), started as memory allowed rather than three at a time.
 With eleven runs at once the kernel stopped the LQ and SQ runs for memory in
 their first detailed routing, and both were run again from their global
 routing. The LQ's detailed routing took 70 minutes on three cores, with a peak
-of 11.0 GB, and reached no violation in its sixth iteration. The CSB run finished its first iteration
+of 11.0 GB, and reached no violation in its sixth iteration. The SQ's, on four
+cores, ended its first iteration with 13,936 violations and was stopped in its
+second. The CSB run finished its first iteration
 of detailed routing with 12,715 violations after 36 minutes on two cores, and
 was stopped in the second to free memory for the LQ and CSR runs. The SQ and
 CSB runs have no routed figures:
@@ -259,7 +261,7 @@ CSB runs have no routed figures:
 Run         Cells   State
 ==========  ======  ===================================================
 sq          33,282  placed, clock tree and global routing done,
-                    detailed routing stopped in its first iteration
+                    detailed routing stopped in its second iteration
 csb         25,098  placed, clock tree and global routing done,
                     detailed routing stopped in its second iteration
 ==========  ======  ===================================================

@@ -191,8 +191,8 @@ Any other failure of it does. In short:
   17-cycle atomic loop can lock onto the owed pick (F-6), and a head retry that
   finds the debt at 3 is not paid back (L-4).
 - Timing at 2,500 ps is not met at full size (see Timing).
-- Two of the twelve layout runs (SQ, CSB) have no routed figures, and `make gls-reset`
-  fails on the netlist from X-pessimism (see Place and route).
+- Two of the twelve layout runs (SQ, CSB) have no routed figures, and `make
+  gls-reset` fails on the netlist from X-pessimism (see Place and route).
 - The SQ count rule beside the operand drain hold was not worked through
   (K-1), and two new cover points (a line claim that runs to its bound, a
   kept word refused for a snoop cancel) are not hit by any run.
@@ -256,7 +256,8 @@ writes `coverage.dat` in the working folder unless
 CI aims at half an hour and must finish inside 120 minutes. `.ci/run` on a
 clean clone of commit bae9a23 with an empty `HOME`, on this 8-core machine
 with the default jobs and nothing else running, passed in 607 s (10
-minutes). Pinned to two cores (`taskset -c 6,7`,
+minutes). On a clean clone of commit ba75d82 with `JOBS=4 TB_JOBS=4`, beside
+one layout run on four cores, it passed in 2,293 s (38 minutes). Pinned to two cores (`taskset -c 6,7`,
 `JOBS=2 TB_JOBS=2`), passed in 4,245 s (71 minutes) on the sources of commit
 ea1c8ce, on a shared machine whose memory ran short during part of the build.
 The two-LSU testbench was the longest build then (27 minutes), and it is now
