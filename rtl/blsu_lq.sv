@@ -1035,11 +1035,11 @@ module blsu_lq
   lq_vec_t                     pass_moved_high_d, pass_moved_high_q;
   logic       [NumThreads-1:0] head_crossing;  // its halves lie on two lines
   logic       [NumThreads-1:0] wait_low;  // the first half's line is the waited line
-  logic       [NumThreads-1:0] kept;
+  logic       [NumThreads-1:0] other_kept;  // the half not on the waited line
   logic       [NumThreads-1:0] other_moved;
   logic       [NumThreads-1:0] retry_miss_d, retry_miss_q;
   logic       [NumThreads-1:0] retry_exempt_d, retry_exempt_q;
-  logic       [NumThreads-1:0] retry_may_miss_d, retry_may_miss_q;  // crossing, other half not kept
+  logic       [NumThreads-1:0] retry_may_miss_d, retry_may_miss_q;  // crossing, other half unkept
   logic       [NumThreads-1:0] retry_missed_d, retry_missed_q;  // a retry of this head missed before
 
   always_comb begin
@@ -1077,10 +1077,11 @@ module blsu_lq
           || ((head_start[t] || head_hold_q[t]) && other_fill[t] && fill_line_i == wait_line_d[t]);
 
       // Taken in the result cycle, from the kept word the pass used and the fills up to its
-      // read. A kept half is never the waited one.
+      // read. After a busy answer the half on the waited line can be the kept one, and the
+      // first miss then falls on the other line.
       head_crossing[t] = head_split_q[t] && head_high_q[t] != head_line_q[t];
       wait_low[t] = wait_line_q[t] == head_line_q[t];
-      kept[t] = head_kept_low_i[t] || head_kept_high_i[t];
+      other_kept[t] = wait_low[t] ? head_kept_high_i[t] : head_kept_low_i[t];
       other_moved[t] = wait_low[t] ? pass_moved_high_q[head_index_q[t]]
           : pass_moved_low_q[head_index_q[t]];
 
@@ -1091,8 +1092,8 @@ module blsu_lq
           retry_miss_d[t] = result_i[p].reason inside {WaitMiss, WaitNoMshr};
         end
       end
-      retry_exempt_d[t] = wait_moved_q[t] || (head_crossing[t] && !kept[t] && other_moved[t]);
-      retry_may_miss_d[t] = head_crossing[t] && !kept[t];
+      retry_exempt_d[t] = wait_moved_q[t] || (head_crossing[t] && !other_kept[t] && other_moved[t]);
+      retry_may_miss_d[t] = head_crossing[t] && !other_kept[t];
 
       retry_missed_d[t] = retry_missed_q[t] && !head_gone[t]
           && !(head_start[t] && record_index_q[t] != head_index_q[t]);
