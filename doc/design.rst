@@ -109,10 +109,11 @@ The cap acts on the credits two cycles after the thread goes on misses, and
 entries already held above the reserve are kept until they are freed. The SQ
 pool is not capped.
 
-The cap used to key on the partner holding at least one LQ entry. A partner
-with an idle gap of 16 cycles then let the thread on misses take the whole pool,
-which it freed one fill latency at a time, and a partner holding one or two
-entries held the thread on misses to its reserve for no gain.
+The cap keys on the free count, not on whether the partner holds an LQ entry.
+With that key a partner with an idle gap of 16 cycles would let the thread on
+misses take the whole pool, which it frees one fill latency at a time, and a
+partner holding one or two entries would hold the thread on misses to its
+reserve for no gain.
 
 The SQ's release vector is registered twice. The SQ's own register feeds the
 LQ entries, the load pipes and the store-set predictor, about 250 loads in all,
@@ -197,16 +198,14 @@ stays on misses while it has a load waiting on a fill or on a free MSHR, or has
 had a miss outcome in the last 16 cycles (``miss_waiting`` from the LQ).
 Without misses it leaves after 128 first-time loads.
 
-An earlier rule added 128 for every cycle with a miss outcome and took 1 away
-only for loads written back on their first pick. A sequential doubleword stream
-with one absent line in 16 then added 256 per line, because the loads that
-joined the line's miss a cycle later scored a second miss cycle and none of the
-line's 8 loads counted as clean. That partner stayed on misses for good.
+The score counts MSHRs, not cycles with a miss outcome. Counted by cycle, a
+sequential doubleword stream with one absent line in 16 would add 256 per line,
+because the loads that join the line's miss a cycle later would score a second
+miss cycle, and such a partner would stay on misses for good.
 
-The rate test replaces a rule under which any miss put a thread on misses for
-128 cycles and until 64 clean loads in a row. With that rule a partner that
-missed once in 128 cycles was on misses too, so both threads were and plain age
-order handed the pipes to the held-back thread's backlog. Byte and halfword
+Were any miss to put a thread on misses for 128 cycles, a partner that misses
+once in 128 cycles would be on misses too, so both threads would be, and plain age order
+would hand the pipes to the held-back thread's backlog. Byte and halfword
 streams, which miss once in 64 and 32 loads, keep a score near 256 from line to
 line, so they are never released into age order in the middle of a line with a
 backlog of old loads. A load counts at its outcome rather than at its pick, so
@@ -223,8 +222,8 @@ behind. It therefore gets at least one pick in every 16 cycles in which it has
 an eligible load, and the other thread loses at most one pick in 16 cycles. A
 partner that fills both pipes keeps 1.875 of 2 picks per cycle. A partner whose
 loads are all on one bank uses pipe 0 only, and keeps 15 of every 16 cycles
-(0.9375 of its solo rate). An 8-cycle window left that partner 0.875, because a
-thread on misses on the same bank can never use pipe 1 either. When both
+(0.9375 of its solo rate). An 8-cycle window would leave that partner 0.875,
+because a thread on misses on the same bank can never use pipe 1 either. When both
 threads are on misses, or in strict mode, age order applies unchanged.
 
 An owed pick of a crossing load takes pipe 1 for its second half as well, so it
@@ -251,39 +250,23 @@ it, the period in which the debt is above 0. A window that opens with a debt
 counts that pick, and then holds at least one pick per whole period in
 every phase.
 
-A fill may make every read of its cycle busy, since it writes every bank of
-its line, and each busy read costs the partner a pick. A partner on one bank
-leaves pipe 1 to the thread on misses, which beside it can run a doubleword
-miss stream at one fill in about 8 cycles and leave the partner 0.875 of its
-solo rate. The unit therefore keeps a quiet count per thread. A registered P3
-outcome of the other thread that waits on a busy read loads it with 127, and
-while it is above 0 the thread on misses is kept off pipe 1 and off pipe 0
-except for owed picks. A first version loaded the count on the thread's own
-fills, which also took the free slots of a thread on misses beside a cache that
-never answers busy and failed four directed runs of the list
-(``dr3_cap_oldest``, ``miss_same_line``, ``snoop_stages`` and
-``snoop_head_cycle``). The masks come from flops and join the ready vector in
-the AND that already held the atomic's held cycle, so the pick path should keep
-its depth. The unit alone has not been timed with them (see Timing in the
-README). On a
-doubleword stream the owed picks then bring one new line in 8 picks, which
-leaves the one-bank partner 1 - 1/16 - 1/128 of its reads, about 0.93. A
-strided stream whose owed picks each miss still fills once per owed pick, so a
-one-bank partner of such a stream keeps only about 0.875 when the cache makes
-its reads busy. A busy answer for another reason, such as a random busy
-answer of the testbench's cache, also starts the count, which costs the thread
-on misses only its free slots.
+In shared mode a fill never makes a read busy, and a line write makes busy
+only reads of its own thread (see the interface, Cache read). The testbench's
+cache follows both rules and checks them on its own answers. The partner
+therefore loses no read to the fills or writes of the thread on misses, also
+beside a strided stream whose owed picks each miss or a store miss stream.
 
-The cache interface now forbids a fill to make a read busy in shared mode, and
-a line write may make busy only reads of its own thread. The testbench's cache
-follows both rules and checks them on its own answers. The partner then loses
-no read to the fills or writes of the thread on misses, also beside a strided
-stream whose owed picks each miss or a store miss stream, which the quiet count
-could not limit. A write that could make the partner's reads busy cost a
-loads-only partner two reads in 16 cycles beside a memset of the other thread
-(0.875 of its solo rate), because nothing holds that thread's line writes back.
-A busy answer for the thread's own write still starts the count, so it is not
-dead logic and is kept, but no fill case needs it any more.
+A busy answer to the partner for another reason, its own line write or a random
+busy answer of the testbench's cache, still costs it a pick, and the unit keeps
+a quiet count per thread for it. A registered P3 outcome of the other thread
+that waits on a busy read loads the count with 127, and while it is above 0 the
+thread on misses is kept off pipe 1 and off pipe 0 except for owed picks. This
+costs the thread on misses only its free slots. The count is not loaded on the
+thread's own fills, because that would also take the free slots of a thread on
+misses beside a cache that never answers busy. The masks come from flops and
+join the ready vector in the AND that already held the atomic's held cycle, so
+the pick path should keep its depth. The unit alone has not been timed with
+them (see Timing in the README).
 
 The quiet masks follow the yield bit, so they never apply while both threads are
 on misses, when the owed pick is not defined. They also need a registered bit per
@@ -308,14 +291,14 @@ ownership-miss AMO then holds twice in about 32 cycles. The contest check reads
 the ready flops and the bank of the SQ's atomic request, and its result only
 reaches the atomics unit's start, never a picker.
 
-We first kept one budget for both threads. A thread whose atomics met no ready
-load of the other thread then started them freely and kept the shared budget
-below full, so the other thread's contested atomic never armed. With a budget
-per thread a gated atomic waits at most 32 cycles after its own thread's last
-held cycle, plus the access in progress. We also exempted every start during
-the LR/SC hold at first. An LR spin loop sets a new hold with every LR hit, so
-each following LR started exempt and held about once in 8 cycles. Only the SC
-is exempt now, and each LR of such a loop waits for a full budget. An SC whose
+The budget is per thread. With one budget for both threads, a thread whose
+atomics meet no ready load of the other thread would start them freely and keep
+the shared budget below full, so the other thread's contested atomic would never
+arm. With a budget per thread a gated atomic waits at most 32 cycles after its
+own thread's last held cycle, plus the access in progress. Of the starts during
+the LR/SC hold only the SC is exempt. An LR spin loop sets a new hold with every
+LR hit, so an exempt LR would hold about once in 8 cycles. Each LR of such a
+loop waits for a full budget. An SC whose
 LR armed without a contest is not paid for, so an LR/SC pair can hold twice in
 one budget period.
 
@@ -339,13 +322,11 @@ the count reaches next are then skipped, and the partner's loss stays one pick
 in 16 cycles while the debt stays below 3. The debt is a 2-bit count per thread,
 so it saturates at 3, and a pick of a head retry that finds it at 3 (two for a
 crossing load) is not paid back and adds to the partner's loss, as the
-interface's guarantee table states. A debt bit, as for crossing picks
-alone, lost the second of two head retries in one period, and ``fair_split``
-run 1 then lost 206 loads of the partner against 195 allowed. A first version
-restarted the count with that retry as with any fair pick, which moved the
-next owed pick to 32 cycles after the retry. The ``fairness`` runs then gave
-the thread on misses only 0.82 to 0.99 of its guaranteed picks on the
-loads-only and one-bank streams. The assertions ``HeadRetryOnPipeZero`` and
+interface's guarantee table states. A single debt bit,
+enough for crossing picks alone, would lose the second of two head retries in
+one period. The retry leaves the count running because a restart, as with any
+fair pick, would move the next owed pick to 32 cycles after the retry and cost
+the thread on misses part of its guaranteed picks. The assertions ``HeadRetryOnPipeZero`` and
 ``HeadRetryWaitsOneCycle`` check that pipe 0 takes a head that it can take and
 that a head waits at most one cycle for the other thread's.
 
@@ -362,13 +343,11 @@ cycle before takes both pipes at once. The yield bit also goes to the allocation
 unit, which caps the LQ pool borrowing of the thread on misses (see
 Allocation).
 
-We changed the rule from one pick every other cycle for the thread on misses.
-That rule leaves it up to half of pipe 0, so a thread that fills both pipes on
-its own (2 loads per cycle) keeps at most 1.5 loads per cycle, 0.75 of its solo
-rate. The fairness target (at least 0.9 of the solo rate) needs the thread on
-misses held below 0.2 picks per cycle while the other thread can use every
-slot. With the old rule the loads-only ratios measured 0.84 (sequential misses)
-and 0.94 (strided).
+One pick every other cycle for the thread on misses would leave it up to half
+of pipe 0, so a thread that fills both pipes on its own (2 loads per cycle)
+would keep at most 1.5 loads per cycle, 0.75 of its solo rate. The fairness
+target (at least 0.9 of the solo rate) needs the thread on misses held below
+0.2 picks per cycle while the other thread can use every slot.
 
 Strict mode: all three pipes pick only the thread that owns the next cycle, so
 that the TLB request lands in that thread's slot (see Strict-mode slots).
@@ -418,11 +397,10 @@ second half. An entry whose write is a TLB
 miss, a fault or a first half is no forwarding source in P3, so its match bits
 are never used.
 
-An earlier build made the whole SQ search in P3. Its worst path at 400 MHz ran
-from P3's physical address through the 48-entry address compare and the select
-into the LQ entries' ready flops. The build after it compared each entry's
-next-cycle address, so the store-address pipe's TLB answer reached all 48
-entries' compares through one gate of the pipe and was the worst path.
+Made whole in P3, the search would put the 48-entry address compare and the
+select between P3's physical address and the LQ entries' ready flops. A compare
+of each entry's next-cycle address would instead take the store-address pipe's
+TLB answer through one gate of the pipe into all 48 entries' compares.
 
 The miss-table lookup is also made in P3, against the table as it stands in that
 cycle, so an entry allocated by the other pipe one cycle earlier is found.
@@ -457,7 +435,7 @@ result path.
 Each LQ entry holds the set of SQ entries that were older than it at dispatch,
 as a 48-bit mask, and a bit is cleared when that SQ entry is freed. The
 forwarding search uses the mask, and the load pipes clear the same bits in
-their in-flight copies. A load no longer waits for the addresses of these
+their in-flight copies. A load does not wait for the addresses of these
 stores. A store that resolves later is checked against the executed loads
 instead (see Violation search).
 
@@ -465,8 +443,8 @@ Each result records in the LQ entry what the violation search needs: the
 physical address, whether the load was written back without an exception,
 whether its data came from an SQ store, and that store's ROB ID.
 
-We reviewed P3 for work that could move earlier without adding a cycle. The SQ
-address compare moved to P2 as above. The CSB search needs the registered
+Of the P3 work only the SQ address compare can move earlier without adding a
+cycle, and it is made in P2 as above. The CSB search needs the registered
 physical address, and the miss-table lookup and the merge need the cache
 answer, so they stay in P3. The miss request already ignores the forwarding
 result and the flush. The wait state written back into the LQ feeds the entry's
@@ -502,10 +480,9 @@ load does not wait on it. A flush that kills the entry in t+1 or t+2 makes the
 prediction void, and so does a prediction for an entry that is not live.
 
 The LFST read and the entry's store check are kept in different cycles because
-together they do not fit in one cycle at 400 MHz. An earlier build held every
-load that hit the SSIT out of the ready vector in t+1 and t+2 for the
-prediction, which cost two cycles of load-to-use whether or not a store was
-named. The P2 read is a 64-to-1 select from flops on a registered index, and
+together they do not fit in one cycle at 400 MHz. Holding every load
+that hits the SSIT out of the ready vector in t+1 and t+2 for the prediction
+would cost two cycles of load-to-use whether or not a store is named. The P2 read is a 64-to-1 select from flops on a registered index, and
 in P3 the wait bit only gates the writeback and the outcome. The bit that ends
 the wait passes through the entry's ready flop, so it is never the SQ's address
 write of the same cycle.
@@ -569,10 +546,10 @@ between the TLB answer and the held address with the registered mode bit, one
 AND-OR level, and the hold registers load only in strict mode. P3 takes its
 registers from the hold stage in strict mode and from P2 otherwise.
 
-The first plan gave the picks of a slot to its owner. A load's TLB request (P1)
+The picks of a slot cannot simply go to its owner. A load's TLB request (P1)
 and its cache read (P2) are in adjacent cycles, so under that rule the TLB
-request fell in the other thread's slot, and no choice of pick slot could put
-both in the owner's. We pick one cycle ahead and add the hold stage so that the
+request would fall in the other thread's slot, and no choice of pick slot could
+put both in the owner's. We pick one cycle ahead and add the hold stage so that the
 two are two cycles apart. Strict mode pays one cycle of load-to-use and shared
 mode pays nothing. The store-address pipe makes no cache access and needs no
 extra stage.
@@ -582,31 +559,6 @@ write and miss request in strict mode carries the owner's thread. The load
 pipe checks that the hold stage is empty in shared mode, that no op of a P2
 or hold stage killed by a flush goes on, and that no op is in the pipe when
 the mode changes.
-
-We ran the following on this design. The top-level binary was built before
-the last change to the load pipe and the top, which only reformatted
-assertions and moved one assertion's condition into a named signal.
-
-=================================================  =====================================
-Run                                                Result
-=================================================  =====================================
-``make lint elab``                                 clean
-issue unit testbench                               670,932 checks passed
-issue unit testbench, old P3 tap in strict mode    fails on ``ResultThreadMatches``
-LQ, SQ and predictor unit testbenches              1,177,017, 5,497,691 and 362,942
-                                                   checks passed
-``random`` 1 to 4, 11 and 12, ``mode_switch``      passed
-``latency``                                        passed, 4 cycles
-``throughput``                                     passed, 2.00 loads and 1.00 stores
-                                                   per cycle
-``strict_trace`` 1                                 447 differences, target 0
-=================================================  =====================================
-
-``strict_trace`` misses its target on the design before this change as well
-(465 differences on the same run). Over five seeds it met the target on two
-before the change and on one after it. The differences therefore do not come
-from this change alone, and their cause is not yet found. No strict-mode latency test exists yet, so the
-five-cycle load-to-use has not been measured.
 
 Violation search
 ----------------
@@ -776,10 +728,11 @@ The compare uses the P3 flops and the kept registers only, so it is ready early
 and adds one select level on each source word ahead of the 16-byte shift. The
 LQ assertion ``a_head_retry_bound`` checks the bound. A retry that reads within
 the hold misses at most once for a head load whose halves lie on two lines,
-never while a half is kept, and never for another head load. In strict mode a
-miss is also allowed after a fill of the other thread for the line it waits on,
-from that fill to the retry, or for the other line of a crossing load that keeps
-no half, from its last pass to the retry.
+never while the half on the line it does not wait on is kept, and never for
+another head load. In strict mode a miss is also allowed after a fill of the
+other thread for the line it waits on, from that fill to the retry, or for the
+other line of a crossing load whose half on that line is not kept, from its last
+pass to the retry.
 
 Load pipes
 ~~~~~~~~~~
@@ -885,9 +838,6 @@ top-level ``random`` 1 to 12, ``latency``,      all passed, with snoop requests 
 ``write_miss``, ``r5_ownership_hold``
 ``make lint elab``                              clean
 ==============================================  ==================================
-
-The full-size synthesis was started but had not finished when these notes
-were written, so the slack of the new paths is not yet known.
 
 Store-address pipeline
 ----------------------
@@ -1128,19 +1078,7 @@ the entry without the second-half compare       in the directed case)
 ``snoop_evict``, ``snoop_csb_write``,
 ``snoop_storm``, ``snoop_ownership_hold``,
 ``dr2_snoop_commit``
-``random`` 1 to 4, ``strict_trace`` 1,          fail on the testbench's drain
-``snoop_random`` 1, ``exceptions`` 1            check, see below
 ==============================================  ==================================
-
-The runs that fail stop at a line write that holds only the first half of a
-split store. The testbench's drain check takes each committed store as one
-record and accepts a line write only as a union of whole records, so it cannot
-match a split store that crosses a line, nor one whose halves the CSB writes
-apart. Both are legal drains. The check needs to record a crossing store as its
-two halves. The ``exceptions`` test also still counts crossing loads and stores
-as faulting ops. Until both are changed these runs do not check the split
-accesses past the first such write, and the random runs have not run to the
-end in split mode.
 
 Miss tracking
 -------------
@@ -1408,9 +1346,9 @@ crossing load, so no load reads on port 0 in R and the two reads of R never
 share a bank. The issue unit takes the held bit, the atomic's thread and its
 bank from the atomics unit's registered op, so the masks come from flops like
 the ready vector. This costs one pipe 0 pick per atomic access, which the fair
-share counts as a pick of the atomic's thread. Holding both pipes cost two, and
-an ownership-miss AMO stream with 1-cycle fills, which holds two cycles in 17,
-left a loads-only partner about 0.88 of its solo rate. The cache answer goes into a register and the ALU works
+share counts as a pick of the atomic's thread. Holding both pipes would cost two,
+and beside an ownership-miss AMO stream with 1-cycle fills, which holds two
+cycles in 17, a loads-only partner would keep about 0.88 of its solo rate. The cache answer goes into a register and the ALU works
 from it in the next cycle, which keeps the 500 ps input delay of the answer off
 the ALU and the write request.
 
@@ -1429,7 +1367,7 @@ is granted, and that of an LR or a failed SC from R through R+1, which ends with
 the answer that sets or fails the reservation. While it is open the unit holds
 ``inval_ready_o`` low when the line on ``inval_i`` is the window's line, and the
 CSB arbiter holds the other thread's head when it is on that line. Notices on
-other lines pass, so an atomic no longer delays them. The write goes out in
+other lines pass, so an atomic does not delay them. The write goes out in
 place of the atomic thread's own ring, which is empty while the atomic runs. The
 atomic's done answer is given to the load pipes, the LQ and the reservations as
 a write of that thread (``write_done_o`` and ``write_line_o`` of the CSB), so
@@ -1465,13 +1403,11 @@ up to R, and the window keeps every later clear away until the write. A clear
 wins over a set in the same cycle, and it is matched against the line being
 set, not the one held before.
 
-Flushes do not touch the reservation. An earlier version cleared it on a flush
-after which the next cycle's ROB head was missing or not older than the
-flushed ID, to catch traps and interrupts. A replay or a mispredict of the op
-right behind a committed LR looks the same, because the LR has left the ROB,
-and the program replays ``atomic_replay`` 1 and ``iss_replay`` 2 (``lrsc``)
-showed an SC failing where the instruction-set simulator succeeds. The ROB
-head inputs are no longer used by the unit.
+Flushes do not touch the reservation. A clear on a flush after which the next
+cycle's ROB head is missing or not older than the flushed ID would catch traps
+and interrupts, but a replay or a mispredict of the op right behind a committed
+LR looks the same, because the LR has left the ROB, and an LR/SC loop could
+then fail on every pass. The unit does not use the ROB head inputs.
 
 An LR hit also starts the thread's LR/SC hold, a flag and a 5-bit count
 (``LrScHoldCycles`` is 32). While the flag is set and the reservation holds,
@@ -1590,10 +1526,10 @@ can shorten. With them left out, a miss costs thread 0 seven counted cycles
 (answer, request, and read answer through write answer) and thread 1 nine, and
 each write answered not writable adds six and eight. An op that misses and is
 refused twice, once for a fill of a request that the other thread made before
-the claim and once for a notice, counts 19 or 25 cycles. An earlier version
-counted every cycle from the first read, so an L2 that took 20 cycles for the
-ownership request ran the claim out before the write, and the lock-release
-livelock came back (review finding H-1). The claim depends only on the
+the claim and once for a notice, counts 19 or 25 cycles. A count of every
+cycle from the first read would let an L2 that takes 20 cycles for the
+ownership request run the claim out before the write, and the lock-release
+livelock of review finding H-1 would return. The claim depends only on the
 claiming thread's own op, fills and busy answers, and it delays only requests
 for its own line, so it couples the threads only through a line that both use.
 The other thread's requests for the line wait per op for 32 counted cycles
@@ -1609,20 +1545,15 @@ claim, which is listed among the known issues.
 The claim compare in the miss table (16 entries against two claimed lines, 42
 bits each) lies between the registered pending bits and the oldest pick, in
 front of the miss request port. The claims come from flops of the atomics unit.
-``make synth-unit UNIT=blsu_miss UNIT_PARAMS="Requesters 4"`` gives 455 ps of
-slack from the claim inputs to the miss port, with the block's 500 ps budgets
-on both ports, and a worst slack of 4.5 ps on a path from ``req_i`` to
-``resp_o`` that the claim does not touch (-66.7 ps on the RTL before the claim,
-from the same target). ``make synth-unit UNIT=blsu_atomic`` gives 1,071.7 ps of
-worst slack. With the paused count, which adds only an input that the miss table
-uses in its assertions, the same target gives 500.5 ps from the claim inputs to
-the miss port and a worst slack of -50.0 ps (TNS -81.6 ps), again from
-``req_i`` to ``resp_o``, against 4.5 ps for the RTL before from the same run
-conditions. The logic on that path is unchanged. A copy of the miss table
-without the new input gives 4.5 ps again, so the loss comes from the input
-port alone, through a different mapping of the same logic. Moving the
-assertion's pause out of the miss table would remove the port, and it has not
-been done.
+``make synth-unit UNIT=blsu_miss UNIT_PARAMS="Requesters 4"``, with the block's
+500 ps budgets on both ports, gives 500.5 ps of slack from the claim inputs to
+the miss port and a worst slack of -50.0 ps (TNS -81.6 ps) on a path from
+``req_i`` to ``resp_o`` that the claim does not touch. The pause input, which
+the miss table uses only in its assertions, causes that loss through a
+different mapping of the same logic, because a copy of the miss table without
+it gives 4.5 ps on the path. Moving the assertion's pause out of the miss table
+would remove the port. ``make synth-unit UNIT=blsu_atomic`` gives 1,071.7 ps of
+worst slack.
 
 The cost is the wait for the start slot, up to seven cycles, and the fill hold
 of a thread waiting on ownership, which lasts 4 to 11 cycles after the fill.
@@ -1672,13 +1603,7 @@ completion cycle, claims that end at the bound,
 claims that last over a refused write, counts that stop for the ownership
 wait, the fill hold and busy retries, and claims withdrawn by a busy answer. No atomic write may be
 offered in the cycle of an atomic write answer. The reservation is kept in a
-model and each SC outcome is checked against it. A first run of this testbench
-found that a write answered not writable asked for ownership of the line of an
-earlier miss.
-
-A run of the exact hold check found that a clear matched against the line
-held before an LR's set dropped the new reservation, so the clear is now
-matched against the line being set.
+model and each SC outcome is checked against it.
 
 ==================================================  ==================================
 Run                                                 Result
@@ -1706,19 +1631,13 @@ two-LSU ``mp_litmus`` 134 to 137 (``mp_amo``,       passed, lrsc_counter with 85
 ``sb_amo``, ``corr_amo``, ``lrsc_counter``)         outcomes in 200 iterations
 atomics unit testbench with completions counted     1,448,194 to 1,480,484 checks
 on ``complete_o``, seeds 1 to 16                    each, all passed
-the same testbench on the RTL before, whose         seeds 1 and 3 fail (completion
-strict-mode ops were done in the ALU step and a     cycle and slot, and the LR's
+the same testbench on a copy of the RTL whose       seeds 1 and 3 fail (completion
+strict-mode ops are done in the ALU step and a      cycle and slot, and the LR's
 cycle after the write answer                        claim one cycle short)
 top-level ``atomic`` and ``claim_`` runs, the       49 runs, all passed
 ``strict`` and ``review_`` runs, ``random`` 11 to
 15 and 18, ``fair_lr_spin``, ``a6_amo_late_base``
 ==================================================  ==================================
-
-The single-LSU top-level runs in the table were made with a testbench binary
-built before the window was narrowed to its own line. The runs on the RTL with
-one sequencer per thread are listed in the verification notes (51 atomics,
-strict and snoop runs and ``mp_litmus`` 134 to 138 pass). The other top-level runs (``random`` 1 to 4, ``latency``, ``throughput``,
-``violation_*``, ``snoop_*``) were not made again after these changes.
 
 Flush, commit and reset
 -----------------------

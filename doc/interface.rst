@@ -485,9 +485,10 @@ Offset  Name              Bits    Reset     Meaning
 
 A written quota or cap outside its range is clamped to the nearest limit. The
 quota limit of 15 keeps at least one MSHR for the other thread. In the reduced
-build MSHR_QUOTA resets to 3 and takes 1 to 3, and REPLAY_CAP takes 1 to 8. A
-clear written to PREDICTOR bit 1 in the cycle of a violation request also drops
-that request's training. Counters are 32 bits and wrap. An event in the cycle
+build the MSHR_QUOTA fields are bits 2:0 and 10:8, reset to 3 and take 1 to 3,
+and the REPLAY_CAP fields are bits 3:0 and 11:8 and take 1 to 8. A clear
+written to PREDICTOR bit 1 in the cycle of a violation request also drops that
+request's training. Counters are 32 bits and wrap. An event in the cycle
 of a write that clears its counter, or in the cycle before it, may or may not
 be counted. Counter offsets within a thread's block:
 

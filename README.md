@@ -156,11 +156,11 @@ routed figures.
 Paths between units are checked only against the port budgets of the SDC.
 
 `make gls-test` passes `csb_order` on the synthesized netlist of the whole
-reduced block (131,099 cells) under Verilator with the reference model's
-checks, and fails when one gate is inverted (`make gls-fault`). `make
-gls-reset` fails on that netlist, because Icarus cannot resolve load pipe 1's
-valid outputs through logic that synthesis merged with unreset payload flops.
-`doc/pnr.rst` gives every figure.
+reduced block from the sources of commit 0ef4a60 (131,099 cells) under
+Verilator with the reference model's checks, and fails when one gate is
+inverted (`make gls-fault`). `make gls-reset` fails on that netlist, because
+Icarus cannot resolve load pipe 1's valid outputs through logic that synthesis
+merged with unreset payload flops. `doc/pnr.rst` gives every figure.
 
 ## Known issues
 
