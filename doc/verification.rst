@@ -2560,33 +2560,46 @@ of younger ops, and where the other thread moves its unkept line in strict
 mode. Each shows from the ports that it reached its case, and fails when it
 did not. Lines A and B below hold the load's first and second half.
 
-==================  ====================================================================
-Test                What it checks
-==================  ====================================================================
-head_kept_flush     Thread 0's load reads behind an ALU op at the ROB head, misses on A
-                    and hits on B. A notice then takes B, the load becomes the head, and
-                    its retry after the fill of A hits on A and misses on B. A directed
-                    flush of the four loads behind it falls 1 to 8 cycles after the fill
-                    of A, so in one round it falls in the P3 cycle of the retry. A notice
-                    then takes A, and B is filled. The load must make no miss request
-                    for A after that P3 cycle and must write back with the model's value
-                    by 6 cycles after the fill of B (5 in strict mode, run 2 with
-                    ``+strict``). The thread's last load that kept a half lies 160 ROB
-                    IDs back in every round. In the first round it is a head load that
-                    keeps its first half under a notice of that line, with the same
-                    checks
-head_strict_refill  Strict mode. Thread 1's load on a page that thread 0 maps as well
-                    reads behind an ALU op, hits on A and misses on B, and a notice
-                    taken 1 to 3 cycles after the read takes A. The load becomes the
-                    head, and its retry after thread 1's fill of B misses on A and is
-                    answered busy on B, so it keeps nothing and waits on A. Thread 0
-                    then misses on B, and its fill, which moves B to thread 0's ways,
-                    is placed from 6 cycles before thread 1's fill of A to 3 after it.
-                    The load must write back 5 cycles after thread 1's last fill of A or
-                    B, every value must match the model, and every assertion must hold
-                    to the end of the run. The run fails unless thread 0's fill falls
-                    between the busy retry and the fill of A in some round
-==================  ====================================================================
+======================  ====================================================================
+Test                    What it checks
+======================  ====================================================================
+head_kept_flush         Thread 0's load reads behind an ALU op at the ROB head, misses on A
+                        and hits on B. A notice then takes B, the load becomes the head, and
+                        its retry after the fill of A hits on A and misses on B. A directed
+                        flush of the four loads behind it falls 1 to 8 cycles after the fill
+                        of A, so in one round it falls in the P3 cycle of the retry. A notice
+                        then takes A, and B is filled. The load must make no miss request
+                        for A after that P3 cycle and must write back with the model's value
+                        by 6 cycles after the fill of B (5 in strict mode, run 2 with
+                        ``+strict``). The thread's last load that kept a half lies 160 ROB
+                        IDs back in every round. In the first round it is a head load that
+                        keeps its first half under a notice of that line, with the same
+                        checks
+head_strict_refill      Strict mode. Thread 1's load on a page that thread 0 maps as well
+                        reads behind an ALU op, hits on A and misses on B, and a notice
+                        taken 1 to 3 cycles after the read takes A. The load becomes the
+                        head, and its retry after thread 1's fill of B misses on A and is
+                        answered busy on B, so it keeps nothing and waits on A. Thread 0
+                        then misses on B, and its fill, which moves B to thread 0's ways,
+                        is placed from 6 cycles before thread 1's fill of A to 3 after it.
+                        The load must write back 5 cycles after thread 1's last fill of A or
+                        B, every value must match the model, and every assertion must hold
+                        to the end of the run. The run fails unless thread 0's fill falls
+                        between the busy retry and the fill of A in some round
+head_strict_busy_other  Strict mode. Thread 0's load reads behind an ALU op, misses on A and
+                        hits on B, and a notice with another hart's write takes B. The load
+                        becomes the head, and its retry after the fill of A is answered busy
+                        on B in the cycle of a younger load's fill, so it keeps A. A notice
+                        then takes A, and the next retry misses on B. From the second round
+                        thread 1 loads from B on a shared page, and its fill is placed from
+                        its first slot after the keeping retry to 3 cycles after thread 0's
+                        fill of B. The load must make no miss request for A after the keeping
+                        retry and must write back with the model's value 5 cycles after
+                        thread 0's first fill of B that no fill of thread 1 follows before
+                        the retry, and every assertion must hold to the end of the run. The
+                        run fails unless thread 1's fill falls before thread 0's fill of B in
+                        some round and between that fill and its retry in another
+======================  ====================================================================
 
 We ran the three runs of the list on the present RTL, on a top-level build
 without coverage. All three fail, and the known issues list them:
