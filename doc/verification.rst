@@ -2555,10 +2555,12 @@ started its counts after thread 1's first loads, and saw no contested start.
 Crossing head loads
 -------------------
 
-Two directed tests put a crossing head load where its kept half meets a flush
-of younger ops, and where the other thread moves its unkept line in strict
-mode. Each shows from the ports that it reached its case, and fails when it
-did not. Lines A and B below hold the load's first and second half.
+Four directed tests put a crossing head load where its kept half meets a flush
+of younger ops, where the other thread moves its unkept line in strict mode,
+and where its retry keeps the half on the filled line while the other half is
+answered busy, in either mode. Each shows from the ports that it reached its
+case, and fails when it did not. Lines A and B below hold the load's first and
+second half unless the row says otherwise.
 
 ======================  ====================================================================
 Test                    What it checks
@@ -2586,6 +2588,21 @@ head_strict_refill      Strict mode. Thread 1's load on a page that thread 0 map
                         B, every value must match the model, and every assertion must hold
                         to the end of the run. The run fails unless thread 0's fill falls
                         between the busy retry and the fill of A in some round
+head_busy_other         Shared mode. Here A is the line the load misses on first, which
+                        holds its first half in even rounds and its second in odd ones, and
+                        the split point moves every two of the 8 rounds. A store of thread 0
+                        to a line that is present but not writable waits in the CSB on its
+                        ownership fill. The load then reads behind an ALU op, misses on A
+                        and hits on B, and a notice takes B before the load is the head. The
+                        ownership fill is placed 2 cycles after the fill of A, so the CSB's
+                        retried write, whose mask covers the bank of B, falls in the cycle
+                        of the load's retry after that fill. The retry must be answered hit
+                        on A and busy on B, and the next one makes the load's first miss
+                        request for B. A notice then takes A, and B is filled. The load must
+                        make no miss request for A after the busy retry and must write back
+                        with the model's value by 6 cycles after the fill of B, and every
+                        assertion must hold to the end of the run. The run fails unless some
+                        round meets the busy answer
 head_strict_busy_other  Strict mode. Thread 0's load reads behind an ALU op, misses on A and
                         hits on B, and a notice with another hart's write takes B. The load
                         becomes the head, and its retry after the fill of A is answered busy
@@ -2601,29 +2618,37 @@ head_strict_busy_other  Strict mode. Thread 0's load reads behind an ALU op, mis
                         some round and between that fill and its retry in another
 ======================  ====================================================================
 
-We ran the three runs of the list on the present RTL, on a top-level build
-without coverage. All three fail, and the known issues list them:
+Every run of the list passes on a top-level build without coverage of the
+present RTL, and so do every ``snoop_head_*`` and ``review_head_*`` run,
+``d6_fill_notice`` and ``d8_head_flush``. In ``head_busy_other`` all 8 rounds
+reach the busy answer. In ``head_strict_busy_other`` all 10 rounds keep A
+beside a busy B, and thread 1's fill of B falls before thread 0's in 7 rounds
+and between thread 0's fill and its retry in 2, which take one more pass. Each
+run of the list also fails on the RTL before the change that it was written
+for:
 
-* ``head_kept_flush`` 1: rounds 0 to 2 pass. In round 3 the flush falls in
-  the P3 cycle of the retry (cycle 116), and the load makes a miss request
-  for A in cycle 126, five cycles after the fill of B.
-* ``head_kept_flush`` 2: rounds 0 to 3 pass. In round 4 the flush falls in the
-  P3 cycle (175), and the load is not written back 5 cycles after the fill of
-  B in cycle 180.
-* ``head_strict_refill`` 1: the LQ assertion ``a_head_retry_bound`` fails at
-  the end of cycle 49, in round 0, where thread 0's fill of B came in cycle 38
-  and thread 1's fill of A in cycle 43. With ``+verilator+noassert`` the run
-  passes. The fill of thread 0 falls before the fill of A in 6 of the 10
-  rounds, and in each round the load writes back 5 cycles after thread 1's
-  last fill.
-
-In a local build whose last keeping load lies 40 ROB IDs back, which is not
-part of the tree, both runs of ``head_kept_flush`` pass, and in the round with
-the flush in the keeping P3 cycle the load writes back 4 (shared) and 5
-(strict) cycles after the fill of B. On the build of the tree, ``random`` 2, 11
-and 12, ``strict_random`` 1 and 2, ``split_values`` 1 and 2, every
-``snoop_head_*`` and ``review_head_*`` run, ``d6_fill_notice`` and
-``d8_head_flush`` pass. The full list and the coverage build were not run.
+* ``head_kept_flush`` 1, on the parent of commit 622d7e1, whose kept word's
+  flush clear came after its write: rounds 0 to 2 pass. In round 3 the flush
+  falls in the P3 cycle of the retry (cycle 116), and the load makes a miss
+  request for A in cycle 126, five cycles after the fill of B.
+* ``head_kept_flush`` 2, on the same RTL: rounds 0 to 3 pass. In round 4 the
+  flush falls in the P3 cycle (175), and the load is not written back 5 cycles
+  after the fill of B in cycle 180.
+* ``head_strict_refill`` 1, on the parent of commit 34d2859, whose
+  ``a_head_retry_bound`` excused no strict-mode fill of the other thread: the
+  assertion fails at the end of cycle 49, in round 0, where thread 0's fill of
+  B came in cycle 38 and thread 1's fill of A in cycle 43. With
+  ``+verilator+noassert`` the run passes.
+* ``head_busy_other`` 1, on commit a587675, whose ``a_head_retry_bound`` took
+  any kept half as the other half kept: the assertion fails at the end of
+  cycle 37, in round 0, at the miss request for B after the retry of cycle 31
+  was answered hit on A and busy on B. With ``+verilator+noassert`` the run
+  passes, every round reaches the case and the load writes back 4 cycles after
+  the fill of B.
+* ``head_strict_busy_other`` 1, on the same RTL: the assertion fails at the end
+  of cycle 36, in round 0, at the miss request for B. With
+  ``+verilator+noassert`` the run passes with the same counts as on the present
+  RTL.
 
 Planned cases
 -------------

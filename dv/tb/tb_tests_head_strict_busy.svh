@@ -8,48 +8,15 @@
 // keeping retry to 3 cycles after thread 0's fill of B. The load must not ask for A again
 // and must write back 5 cycles after the first fill of B that no fill of thread 1 follows
 // before its retry.
-localparam int BusyRounds = 10;
-localparam int BusyPlan = 18;  // fill of A to thread 0's fill of B
-localparam int BusyEarliest = -13;  // thread 1's fill of B from the plan, in the second round
-
-typedef struct {
-  longint          cycle;
-  thread_t         thread;
-  longint unsigned pa;
-  cache_status_e   status;
-} busy_answer_t;
-
-busy_answer_t busy_answers[$];
-
-// Cache read answers, by the cycle of their read
-task automatic busy_answer_monitor();
-  bit read_last[LoadPipes];
-  cache_rd_req_t request_last[LoadPipes];
-  read_last = '{default: 0};
-  forever begin
-    @(cycle_done);
-    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
-      if (read_last[pipe]) begin
-        busy_answers.push_back('{cycle - 1, request_last[pipe].thread, longint'(request_last[pipe].pa),
-                                 cache_rd_resp_i[pipe].status});
-      end
-      read_last[pipe] = rst_ni && cache_rd_valid_o[pipe];
-      request_last[pipe] = cache_rd_o[pipe];
-    end
-  end
-endtask
+localparam int StrictBusyRounds = 10;
+localparam int StrictBusyPlan = 18;  // fill of A to thread 0's fill of B
+localparam int StrictBusyEarliest = -13;  // thread 1's fill of B from the plan, in the second round
 
 // The monitor logs an answer in the cycle after it, so the lookup waits until then.
 task automatic busy_answer_of(longint unsigned line, int thread, longint read, string what,
                               output cache_status_e status);
   while (cycle < read + 2) @(cycle_done);
-  foreach (busy_answers[index]) begin
-    if (busy_answers[index].cycle == read && int'(busy_answers[index].thread) == thread &&
-        (busy_answers[index].pa >> LineOffW) == line) begin
-      status = busy_answers[index].status;
-      return;
-    end
-  end
+  if (busy_answer_find(line, thread, read, status)) return;
   fail($sformatf("%0s: no answer to thread %0d's read of line %h in cycle %0d", what, thread, line << LineOffW, read));
 endtask
 
@@ -82,11 +49,11 @@ task automatic test_head_strict_busy_other();
   int kept_rounds;
   int before_rounds;
   int between_rounds;
-  longint unsigned shared[BusyRounds];
+  longint unsigned shared[StrictBusyRounds];
   tb_thread th;
   review_head_setup();
   env.set_split_crossing();
-  for (int round = 1; round < BusyRounds; round++) begin
+  for (int round = 1; round < StrictBusyRounds; round++) begin
     shared[round] = share_with_other(env.normal_pages[0][1] + longint'(4 * round + 3) * LineBytes) + 2 * WordBytes;
   end
   foreach (env.tlb.spaces[thread]) env.tlb.spaces[thread].prefill();
@@ -100,7 +67,7 @@ task automatic test_head_strict_busy_other();
   kept_rounds = 0;
   before_rounds = 0;
   between_rounds = 0;
-  for (int round = 0; round < BusyRounds; round++) begin
+  for (int round = 0; round < StrictBusyRounds; round++) begin
     longint unsigned va;
     longint unsigned younger_va;
     longint unsigned line[2];
@@ -126,7 +93,7 @@ task automatic test_head_strict_busy_other();
     tb_flight younger;
     tb_flight other;
     what = $sformatf("round %0d", round);
-    offset = BusyEarliest + 2 * (round - 1);
+    offset = StrictBusyEarliest + 2 * (round - 1);
     va = env.normal_pages[0][1] + longint'(4 * round + 2) * LineBytes + 60;
     younger_va = env.normal_pages[0][0] + longint'(round) * LineBytes + 3 * WordBytes;
     line[0] = line_pa(0, va);
@@ -185,7 +152,7 @@ task automatic test_head_strict_busy_other();
     // conflict would answer A busy as well.
     env.l1.thread_fill_not_before[0][younger_line] = fill_a + 4;
     env.l1.answer_busy(0, busy_pa);
-    plan = fill_a + BusyPlan;
+    plan = fill_a + StrictBusyPlan;
     env.l1.thread_fill_not_before[0][line[1]] = plan;
     if (round > 0) env.l1.thread_fill_not_before[1][line[1]] = plan + offset;
 
@@ -252,7 +219,7 @@ task automatic test_head_strict_busy_other();
     env.l1.thread_fill_not_before[0].delete(younger_line);
   end
   note($sformatf("%0d of %0d rounds kept A beside a busy B and missed on B, thread 1's fill of B fell before thread 0's in %0d and between thread 0's fill and its retry in %0d",
-                 kept_rounds, BusyRounds, before_rounds, between_rounds));
+                 kept_rounds, StrictBusyRounds, before_rounds, between_rounds));
   if (before_rounds == 0) fail("thread 1's fill of B never fell between the keeping retry and thread 0's fill of B");
   if (between_rounds == 0) fail("thread 1's fill of B never fell between thread 0's fill of B and its retry, so no round took one more pass");
   snoop_finish(1);

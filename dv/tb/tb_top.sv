@@ -384,6 +384,7 @@ module tb_top;
   `include "tb_tests_storeset.svh"
   `include "tb_tests_release.svh"
   `include "tb_tests_head.svh"
+  `include "tb_tests_head_busy.svh"
   `include "tb_tests_head_strict_busy.svh"
 
   initial begin : control

@@ -185,8 +185,10 @@ Any other failure of it does. In short:
   missing keeps nothing, so a later retry may miss again (found by reading the
   RTL, no run reaches it).
 - Checks looser than the interface: the retry bound lets a crossing head
-  load's first retry miss pass on either line, and the testbench's cache lets
-  a strict-mode request wait past the other thread's line claim.
+  load that keeps no half miss on either line at its first retry, and in
+  strict mode after the other thread moved its other line, and the
+  testbench's cache lets a strict-mode request wait past the other thread's
+  line claim.
 - Fair share: a re-miss with two lines in flight counts twice (F-5), a
   17-cycle atomic loop can lock onto the owed pick (F-6), and a head retry that
   finds the debt at 3 is not paid back (L-4).
