@@ -2650,6 +2650,20 @@ for:
   ``+verilator+noassert`` the run passes with the same counts as on the present
   RTL.
 
+``random`` 148 (strict profile, crossing loads, busy answers in 200 of 1,000
+reads, absent lines, evictions and L2 notices) stands for random strict-mode
+traffic of the same kind. On commit a587675 ``a_head_retry_bound`` stops it in
+cycle 6,632 at a retry miss of a crossing head load on its other line after a
+retry that kept the half on the line the load waited on, and on the present
+RTL it passes. Of 1,172 random runs over ``random`` (shared and strict),
+``strict_random``, ``split_values`` and ``snoop_random``, with and without
+``+split_crossing`` and the busy knobs, the assertion stopped 3 on commit
+a587675 and none on the present RTL. ``review_head_crossing`` with
+``+knob_read_busy=300`` stopped on it in 46 of 300 seeds on commit a587675 and
+in none on the present RTL. Its own writeback bound assumes a cache that never
+answers busy, so most of those runs fail that check on either RTL, and they
+are not part of the list.
+
 Planned cases
 -------------
 

@@ -188,7 +188,8 @@ Any other failure of it does. In short:
   load that keeps no half miss on either line at its first retry, and in
   strict mode after the other thread moved its other line, and the
   testbench's cache lets a strict-mode request wait past the other thread's
-  line claim.
+  line claim. The testbench's snoop monitor matches a crossing load by its
+  first line only, so some `snoop_random` seeds fail on a correct replay.
 - Fair share: a re-miss with two lines in flight counts twice (F-5), a
   17-cycle atomic loop can lock onto the owed pick (F-6), and a head retry that
   finds the debt at 3 is not paid back (L-4).
