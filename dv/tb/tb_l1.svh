@@ -33,6 +33,8 @@ typedef struct {
   int              pipe;
   thread_t         thread;
   longint unsigned pa;
+  bit              answered;  // the answer comes a cycle after the read
+  cache_status_e   status;
 } tb_read_log_t;
 
 typedef struct {
@@ -129,6 +131,7 @@ class tb_l1;
   tb_read_log_t read_log[$];
   tb_inval_log_t inval_log[$];
   bit keep_read_log;
+  int read_log_last[LoadPipes];  // entry of each pipe's read of the last cycle, or -1
   int reads;
   int read_misses;
   int fills;
@@ -344,6 +347,10 @@ class tb_l1;
         end
         count_busy(pipe);
         check_busy(pipe, fill_index >= 0);
+        if (read_log_last[pipe] >= 0) begin
+          read_log[read_log_last[pipe]].answered = 1;
+          read_log[read_log_last[pipe]].status = rd_resp[pipe].status;
+        end
       end
     end
 
@@ -581,6 +588,7 @@ class tb_l1;
       read_valid[pipe] = !in_reset && rd_valid[pipe];
       read_req[pipe] = rd_req[pipe];
       read_strict[pipe] = slot.strict;
+      read_log_last[pipe] = -1;
       if (!read_valid[pipe]) continue;
       if (!pa_owned(rd_req[pipe].pa, rd_req[pipe].thread)) begin
         fail($sformatf("cache read port %0d: thread %0d reads PA %h outside its pages", pipe,
@@ -601,6 +609,7 @@ class tb_l1;
         entry.pipe = pipe;
         entry.thread = rd_req[pipe].thread;
         entry.pa = rd_req[pipe].pa;
+        read_log_last[pipe] = read_log.size();
         read_log.push_back(entry);
       end
     end

@@ -15,37 +15,12 @@ localparam int BusyBound = 6;  // fill of B to the writeback, shared mode
 localparam int BusyOffset[4] = '{60, 57, 63, 62};  // first byte in the first line, per two rounds
 localparam mem_size_e BusySize[4] = '{SizeDouble, SizeDouble, SizeDouble, SizeWord};
 
-typedef struct {
-  longint          cycle;  // of the read
-  thread_t         thread;
-  longint unsigned pa;
-  cache_status_e   status;
-} busy_answer_t;
-
-busy_answer_t busy_answers[$];
-
-task automatic busy_answer_monitor();
-  bit read_last[LoadPipes];
-  cache_rd_req_t request_last[LoadPipes];
-  read_last = '{default: 0};
-  forever begin
-    @(cycle_done);
-    for (int pipe = 0; pipe < LoadPipes; pipe++) begin
-      if (read_last[pipe]) begin
-        busy_answers.push_back('{cycle - 1, request_last[pipe].thread, longint'(request_last[pipe].pa),
-                                 cache_rd_resp_i[pipe].status});
-      end
-      read_last[pipe] = rst_ni && cache_rd_valid_o[pipe];
-      request_last[pipe] = cache_rd_o[pipe];
-    end
-  end
-endtask
-
+// Answer to a read, from the cache's read log
 function automatic bit busy_answer_find(longint unsigned line, int thread, longint read, output cache_status_e status);
-  foreach (busy_answers[index]) begin
-    if (busy_answers[index].cycle == read && int'(busy_answers[index].thread) == thread &&
-        (busy_answers[index].pa >> LineOffW) == line) begin
-      status = busy_answers[index].status;
+  foreach (env.l1.read_log[index]) begin
+    if (env.l1.read_log[index].cycle == read && int'(env.l1.read_log[index].thread) == thread &&
+        (env.l1.read_log[index].pa >> LineOffW) == line && env.l1.read_log[index].answered) begin
+      status = env.l1.read_log[index].status;
       return 1;
     end
   end
@@ -81,7 +56,6 @@ task automatic test_head_busy_other();
   snoop_start();
   fork
     kept_monitor();
-    busy_answer_monitor();
   join_none
   th = env.core.threads[0];
   reached = 0;

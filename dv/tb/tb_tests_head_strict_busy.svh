@@ -12,7 +12,7 @@ localparam int StrictBusyRounds = 10;
 localparam int StrictBusyPlan = 18;  // fill of A to thread 0's fill of B
 localparam int StrictBusyEarliest = -13;  // thread 1's fill of B from the plan, in the second round
 
-// The monitor logs an answer in the cycle after it, so the lookup waits until then.
+// The cache answers a read in the next cycle, so the lookup waits until then.
 task automatic busy_answer_of(longint unsigned line, int thread, longint read, string what,
                               output cache_status_e status);
   while (cycle < read + 2) @(cycle_done);
@@ -60,7 +60,6 @@ task automatic test_head_strict_busy_other();
   snoop_start();
   fork
     kept_monitor();
-    busy_answer_monitor();
   join_none
   set_mode(1);
   th = env.core.threads[0];
