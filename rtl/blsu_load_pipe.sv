@@ -554,6 +554,9 @@ module blsu_load_pipe
   assign result_high_o.word = partner_i.word;
   assign result_high_o.forwarded = merge && partner_i.forwarded;
   assign result_high_o.source_rob_id = partner_i.source_rob_id;
+  // The result has one reason, the first half's when that half waits, so a busy second half
+  // is reported beside it
+  assign result_high_o.busy = merge && partner_i.reason == WaitBusy;
 
   // KEPT WORD UPDATE
   // A half is kept when the merged load waits on the other half. The word goes when the load

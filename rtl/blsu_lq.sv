@@ -699,7 +699,9 @@ module blsu_lq
     end
   end
 
-  // Hold per thread, ended in the cycle after a P3 result that is not busy
+  // Hold per thread, ended in the cycle after a P3 result that is not busy. A result is busy
+  // when either half was answered busy, also when the first half missed and the load now
+  // waits on that fill, which starts the hold again.
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
       head_gone[t] = !entry_live[head_index_q[t]] || entry_kill[head_index_q[t]];
@@ -720,7 +722,8 @@ module blsu_lq
         if (head_hold_q[t] && head_picked_q[t] && result_i[p].valid
             && result_i[p].index == head_index_q[t]) begin
           head_result_d[t] = 1'b1;
-          head_busy_d[t]   = result_i[p].outcome == LoadWait && result_i[p].reason == WaitBusy;
+          head_busy_d[t]   = result_i[p].outcome == LoadWait
+              && (result_i[p].reason == WaitBusy || result_high_i[p].busy);
         end
       end
 
@@ -1010,14 +1013,18 @@ module blsu_lq
   end
 
   // In strict mode the retry of a held head load is picked in the cycle after the fill, since
-  // no load of the other thread competes in that pick
+  // no load of the other thread competes in that pick. A busy answer to one half of a
+  // crossing load whose other half missed restarts the hold, and the load then waits on that
+  // fill, which starts the hold again.
   for (genvar t = 0; t < NumThreads; t++) begin : g_head_assert
     `BLSU_ASSERT(a_head_hold_bound, head_hold_q[t] |-> head_age_q[t] <= HeadAgeW'(HeadHoldCycles))
     `BLSU_ASSERT(a_head_retry_in_time,
-                 (config_i.strict && head_hold_q[t] && head_age_q[t] == HeadAgeW'(StrictRetryCycles))
-                 |-> head_result_q[t] || head_gone[t])
+                 (config_i.strict && head_hold_q[t] && head_age_q[t] == HeadAgeW'(StrictRetryCycles)
+                 && !entry_miss_wait[head_index_q[t]]) |-> head_result_q[t] || head_gone[t])
     `BLSU_ASSERT(a_head_record_one, !(record_valid_q[t] && record_late_q[t]))
     `BLSU_COVER(c_head_hold_started, head_start[t])
+    `BLSU_COVER(c_head_busy_half_miss,
+                head_hold_q[t] && head_result_q[t] && head_busy_q[t] && entry_miss_wait[head_index_q[t]])
   end
 
 `ifndef SYNTHESIS
@@ -1026,7 +1033,9 @@ module blsu_lq
   // it waits on one fill at a time, but never while that half is kept. In strict mode a fill
   // of the other thread moves a line out of the head's ways without a notice. A miss is then
   // left out after such a fill of the waited line from its fill on, or of the unkept other
-  // line from the load's last pass on, in either case up to the retry's read.
+  // line from the load's last pass on, in either case up to the retry's read. A hold that
+  // reaches its limit before the retry, after a busy answer while the load waits on its other
+  // line's fill, lets a notice take the line, so one more miss is allowed after it.
   logic       [NumThreads-1:0] other_fill;  // strict mode, a fill not of this thread
   line_addr_t                  fill_line_q;
   line_addr_t [NumThreads-1:0] wait_line_d, wait_line_q;  // line of the fill that started the hold
@@ -1041,6 +1050,7 @@ module blsu_lq
   logic       [NumThreads-1:0] retry_exempt_d, retry_exempt_q;
   logic       [NumThreads-1:0] retry_may_miss_d, retry_may_miss_q;  // crossing, other half unkept
   logic       [NumThreads-1:0] retry_missed_d, retry_missed_q;  // a retry of this head missed before
+  logic       [NumThreads-1:0] hold_lapsed;  // the hold ends at its limit with no retry
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
@@ -1095,7 +1105,9 @@ module blsu_lq
       retry_exempt_d[t] = wait_moved_q[t] || (head_crossing[t] && !other_kept[t] && other_moved[t]);
       retry_may_miss_d[t] = head_crossing[t] && !other_kept[t];
 
-      retry_missed_d[t] = retry_missed_q[t] && !head_gone[t]
+      hold_lapsed[t] = head_hold_q[t] && !head_start[t] && !head_gone[t]
+          && !(head_result_q[t] && !head_busy_q[t]) && head_age_q[t] == HeadAgeW'(HeadHoldCycles);
+      retry_missed_d[t] = retry_missed_q[t] && !head_gone[t] && !hold_lapsed[t]
           && !(head_start[t] && record_index_q[t] != head_index_q[t]);
       if (head_result_q[t] && retry_miss_q[t] && !retry_exempt_q[t]) retry_missed_d[t] = 1'b1;
     end
@@ -1131,6 +1143,7 @@ module blsu_lq
                  && !head_gone[t] |-> retry_may_miss_q[t] && !retry_missed_q[t])
     `BLSU_COVER(c_head_crossing_second_fill, head_result_q[t] && !retry_miss_q[t] && head_split_q[t]
                 && retry_missed_q[t])
+    `BLSU_COVER(c_head_hold_lapsed_wait, hold_lapsed[t] && entry_miss_wait[head_index_q[t]])
   end
 `endif
 

@@ -44,7 +44,9 @@ module blsu_lq_entry
     input pa_t                          result_pa_i,
     input logic                         result_forwarded_i,
     input rob_id_t                      result_source_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the busy bit serves only the head-load hold
     input load_result_high_t            result_high_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // VIOLATION SEARCH
     /* verilator lint_off UNUSEDSIGNAL */  // SQ index and store PC are for the queue

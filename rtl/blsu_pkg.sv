@@ -457,12 +457,14 @@ package blsu_pkg;
     xdata_t               data;  // source word in byte-lane position
   } load_half_t;
 
-  // Second half of a split load's result, for the violation search and snoop marks
+  // Second half of a split load's result, for the violation search, the snoop marks and the
+  // head-load hold
   typedef struct packed {
     logic                 split;
     word_addr_t           word;
     logic                 forwarded;
     rob_id_t              source_rob_id;
+    logic                 busy;  // the cache answered the second half busy
   } load_result_high_t;
 
   // Second half of a split store's address at S3
