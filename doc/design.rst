@@ -648,8 +648,12 @@ the head load's line over that gap.
   thread whose ways hold the line, so the hold never delays a line in the other
   thread's ways.
 * A pick of the held entry after the start sets a picked bit. The P3 result of
-  that pass is registered, and the hold ends in the cycle after it, unless the
-  answer was busy. A busy answer clears the bit and restarts the count. A result
+  that pass is registered, and the hold ends in the cycle after it, unless
+  either half was answered busy. A busy answer clears the bit and restarts the
+  count. The result carries one reason, the first half's when that half waits,
+  so the load pipe reports a busy second half in the result's high-half record
+  (``load_result_high_t``), and the LQ restarts the hold on either. When the
+  first half missed, the load waits on that fill, which starts the hold again. A result
   of a pass picked before the start never ends the hold, and a start wins over
   an end in one cycle. A kill of the entry ends the hold in the next cycle, or
   one cycle later when it falls in the cycle of the fill done, and the count at
@@ -664,7 +668,8 @@ the path from ``fill_valid_i`` and ``inval_i`` to ``inval_ready_o``.
 In strict mode the fill done comes in the thread's own slot f, the load is
 picked in f+1, reads in f+4 and reaches P3 in f+5, so the hold covers f to f+6.
 The count is 6 in f+6, and the assertion ``a_head_retry_in_time`` checks that
-the retry's result is seen then. A fill of the other thread for the same line
+the retry's result is seen then, except while the load waits on a miss after a
+busy answer to one half. A fill of the other thread for the same line
 in f+1 or f+3 moves the line out of the head's ways, and the retry misses and
 waits for another fill. The hold does not reach the other thread's miss
 requests, because in strict mode one thread's loads must not delay the other
@@ -732,7 +737,9 @@ never while the half on the line it does not wait on is kept, and never for
 another head load. In strict mode a miss is also allowed after a fill of the
 other thread for the line it waits on, from that fill to the retry, or for the
 other line of a crossing load whose half on that line is not kept, from its last
-pass to the retry.
+pass to the retry. A hold restarted by a busy answer that reaches its limit
+before the fill the load waits on allows one more miss, because a notice may
+take the busy half's line in between.
 
 Load pipes
 ~~~~~~~~~~

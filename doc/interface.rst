@@ -378,7 +378,12 @@ is the load that ``rob_head_i`` names in the cycle before the fill done f. Its
 retry is its first pick after f. Ready is low for the line from f through the
 cycle after the retry's P3 cycle, and through f+32 at the latest. When the
 retry is answered busy, the load's next pick is the retry, and the hold and its
-limit start again from the cycle after the busy answer. A start of the hold
+limit start again from the cycle after the busy answer. The retry of a
+crossing load is answered busy when either half is. When its other half
+misses, the load's next pick waits for that fill, and its fill done starts the
+hold again. If that fill done comes after the restarted hold's limit, a notice
+can take the busy half's line in between, and the retry after the fill may
+miss on that line. A start of the hold
 wins over an end in the same cycle. A flush of the load ends the hold in the
 next cycle, or one cycle later when it falls in the cycle of the fill done.
 When the fill done falls in the cycle of the load's own miss answer, the hold
