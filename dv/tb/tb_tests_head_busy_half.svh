@@ -17,8 +17,8 @@ localparam int BusyHalfBound = 6;  // fill to the writeback, shared mode
 localparam int BusyHalfOffset[BusyHalfRounds] = '{60, 57, 63, 62, 63, 61, 61, 57};  // first byte in A
 localparam mem_size_e BusyHalfSize[BusyHalfRounds] = '{SizeDouble, SizeDouble, SizeDouble, SizeWord, SizeHalf,
                                                         SizeDouble, SizeWord, SizeDouble};
-localparam int BusyHalfNotice[BusyHalfRounds] = '{0, 0, 1, 3, 0, 6, 0, 2};  // cycles after the busy answer's next cycle
-localparam int BusyHalfFill[BusyHalfRounds] = '{15, 6, 10, 20, 27, 30, 33, 40};  // fill of A from the same cycle
+localparam int BusyHalfNotice[BusyHalfRounds] = '{0, 0, 1, 3, 0, 6, 0, 2};  // from the cycle after the busy answer
+localparam int BusyHalfFill[BusyHalfRounds] = '{15, 6, 10, 20, 27, 30, 33, 40};  // fill of A, from the same cycle
 
 // First cycle in which the notice of B is presented
 longint unsigned busy_half_line;
