@@ -2571,6 +2571,7 @@ task automatic run_test();
       if (!found) run_head_busy_test(test_name, found);
       if (!found) run_head_strict_busy_test(test_name, found);
       if (!found) run_head_busy_half_test(test_name, found);
+      if (!found) run_head_strict_busy_half_test(test_name, found);
       if (!found) fail($sformatf("no test named %0s", test_name));
     end
   endcase

@@ -387,6 +387,7 @@ module tb_top;
   `include "tb_tests_head_busy.svh"
   `include "tb_tests_head_strict_busy.svh"
   `include "tb_tests_head_busy_half.svh"
+  `include "tb_tests_head_strict_busy_half.svh"
 
   initial begin : control
     int seed;
