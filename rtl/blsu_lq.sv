@@ -733,11 +733,12 @@ module blsu_lq
         head_hold_d[t] = 1'b1;
         head_age_d[t]  = HeadAgeW'(1);
       end else if (head_hold_q[t]) begin
-        if (head_gone[t] || (head_result_q[t] && !head_busy_q[t])
-            || head_age_q[t] == HeadAgeW'(HeadHoldCycles)) begin
+        if (head_gone[t] || (head_result_q[t] && !head_busy_q[t])) begin
           head_hold_d[t] = 1'b0;
         end else if (head_result_q[t]) begin
           head_age_d[t] = HeadAgeW'(1);
+        end else if (head_age_q[t] == HeadAgeW'(HeadHoldCycles)) begin
+          head_hold_d[t] = 1'b0;
         end else begin
           head_age_d[t] = head_age_q[t] + HeadAgeW'(1);
         end
@@ -1012,19 +1013,10 @@ module blsu_lq
     `BLSU_COVER(c_snoop_commit_skipped, |(snoop_q & of_thread[t] & entry_commit) && snoop_found[t])
   end
 
-  // In strict mode the retry of a held head load is picked in the cycle after the fill, since
-  // no load of the other thread competes in that pick. A busy answer to one half of a
-  // crossing load whose other half missed restarts the hold, and the load then waits on that
-  // fill, which starts the hold again.
   for (genvar t = 0; t < NumThreads; t++) begin : g_head_assert
     `BLSU_ASSERT(a_head_hold_bound, head_hold_q[t] |-> head_age_q[t] <= HeadAgeW'(HeadHoldCycles))
-    `BLSU_ASSERT(a_head_retry_in_time,
-                 (config_i.strict && head_hold_q[t] && head_age_q[t] == HeadAgeW'(StrictRetryCycles)
-                 && !entry_miss_wait[head_index_q[t]]) |-> head_result_q[t] || head_gone[t])
     `BLSU_ASSERT(a_head_record_one, !(record_valid_q[t] && record_late_q[t]))
     `BLSU_COVER(c_head_hold_started, head_start[t])
-    `BLSU_COVER(c_head_busy_half_miss,
-                head_hold_q[t] && head_result_q[t] && head_busy_q[t] && entry_miss_wait[head_index_q[t]])
   end
 
 `ifndef SYNTHESIS
@@ -1033,9 +1025,10 @@ module blsu_lq
   // it waits on one fill at a time, but never while that half is kept. In strict mode a fill
   // of the other thread moves a line out of the head's ways without a notice. A miss is then
   // left out after such a fill of the waited line from its fill on, or of the unkept other
-  // line from the load's last pass on, in either case up to the retry's read. A hold that
-  // reaches its limit before the retry, after a busy answer while the load waits on its other
-  // line's fill, lets a notice take the line, so one more miss is allowed after it.
+  // line from the load's last pass on, in either case up to the retry's read. A notice of an
+  // unkept line taken after a hold reached its limit allows one more miss. A retry answered
+  // with no free MSHR is checked but not counted, because the miss it reports is made again
+  // when an MSHR frees.
   logic       [NumThreads-1:0] other_fill;  // strict mode, a fill not of this thread
   line_addr_t                  fill_line_q;
   line_addr_t [NumThreads-1:0] wait_line_d, wait_line_q;  // line of the fill that started the hold
@@ -1047,10 +1040,15 @@ module blsu_lq
   logic       [NumThreads-1:0] other_kept;  // the half not on the waited line
   logic       [NumThreads-1:0] other_moved;
   logic       [NumThreads-1:0] retry_miss_d, retry_miss_q;
+  logic       [NumThreads-1:0] retry_granted_d, retry_granted_q;  // the miss has an MSHR
   logic       [NumThreads-1:0] retry_exempt_d, retry_exempt_q;
   logic       [NumThreads-1:0] retry_may_miss_d, retry_may_miss_q;  // crossing, other half unkept
   logic       [NumThreads-1:0] retry_missed_d, retry_missed_q;  // a retry of this head missed before
+  logic       [NumThreads-1:0] busy_wait_d, busy_wait_q;  // busy answer, the other half waits
+  logic       [NumThreads-1:0] restart_wait_d, restart_wait_q;  // hold restarted by such an answer
   logic       [NumThreads-1:0] hold_lapsed;  // the hold ends at its limit with no retry
+  logic       [NumThreads-1:0] lapse_open_d, lapse_open_q;  // from a lapse to the next start
+  logic       [NumThreads-1:0] lapse_notice;  // a notice of an unkept line after a lapse
 
   always_comb begin
     for (int unsigned t = 0; t < NumThreads; t++) begin
@@ -1096,20 +1094,32 @@ module blsu_lq
           : pass_moved_low_q[head_index_q[t]];
 
       retry_miss_d[t] = 1'b0;
+      retry_granted_d[t] = 1'b0;
+      busy_wait_d[t] = 1'b0;
       for (int unsigned p = 0; p < LoadPipes; p++) begin
         if (head_hold_q[t] && head_picked_q[t] && result_i[p].valid
             && result_i[p].index == head_index_q[t] && result_i[p].outcome == LoadWait) begin
           retry_miss_d[t] = result_i[p].reason inside {WaitMiss, WaitNoMshr};
+          retry_granted_d[t] = result_i[p].reason == WaitMiss;
+          busy_wait_d[t] = result_high_i[p].busy && result_i[p].reason != WaitBusy;
         end
       end
+
+      // The retry after such a busy answer comes when the other half's wait ends
+      restart_wait_d[t] = !head_start[t] && (head_result_q[t] ? busy_wait_q[t] : restart_wait_q[t]);
       retry_exempt_d[t] = wait_moved_q[t] || (head_crossing[t] && !other_kept[t] && other_moved[t]);
       retry_may_miss_d[t] = head_crossing[t] && !other_kept[t];
 
-      hold_lapsed[t] = head_hold_q[t] && !head_start[t] && !head_gone[t]
-          && !(head_result_q[t] && !head_busy_q[t]) && head_age_q[t] == HeadAgeW'(HeadHoldCycles);
-      retry_missed_d[t] = retry_missed_q[t] && !head_gone[t] && !hold_lapsed[t]
+      hold_lapsed[t] = head_hold_q[t] && !head_start[t] && !head_gone[t] && !head_result_q[t]
+          && head_age_q[t] == HeadAgeW'(HeadHoldCycles);
+      lapse_open_d[t] = !head_start[t] && !head_gone[t] && (lapse_open_q[t] || hold_lapsed[t]);
+      lapse_notice[t] = lapse_open_q[t] && inval_valid_i
+          && (!head_kept_low_i[t] && inval_i.line == head_line_q[t]
+          || head_split_q[t] && !head_kept_high_i[t] && inval_i.line == head_high_q[t]);
+
+      retry_missed_d[t] = retry_missed_q[t] && !head_gone[t] && !lapse_notice[t]
           && !(head_start[t] && record_index_q[t] != head_index_q[t]);
-      if (head_result_q[t] && retry_miss_q[t] && !retry_exempt_q[t]) retry_missed_d[t] = 1'b1;
+      if (head_result_q[t] && retry_granted_q[t] && !retry_exempt_q[t]) retry_missed_d[t] = 1'b1;
     end
   end
 
@@ -1119,6 +1129,10 @@ module blsu_lq
       pass_moved_low_q  <= '0;
       pass_moved_high_q <= '0;
       retry_miss_q      <= '0;
+      retry_granted_q   <= '0;
+      busy_wait_q       <= '0;
+      restart_wait_q    <= '0;
+      lapse_open_q      <= '0;
       retry_exempt_q    <= '0;
       retry_may_miss_q  <= '0;
       retry_missed_q    <= '0;
@@ -1127,6 +1141,10 @@ module blsu_lq
       pass_moved_low_q  <= pass_moved_low_d;
       pass_moved_high_q <= pass_moved_high_d;
       retry_miss_q      <= retry_miss_d;
+      retry_granted_q   <= retry_granted_d;
+      busy_wait_q       <= busy_wait_d;
+      restart_wait_q    <= restart_wait_d;
+      lapse_open_q      <= lapse_open_d;
       retry_exempt_q    <= retry_exempt_d;
       retry_may_miss_q  <= retry_may_miss_d;
       retry_missed_q    <= retry_missed_d;
@@ -1138,12 +1156,20 @@ module blsu_lq
     wait_line_q <= wait_line_d;
   end
 
+  // In strict mode the retry of a held head load is picked in the cycle after the fill, since
+  // no load of the other thread competes in that pick. After a busy answer to one half while
+  // the other half waits on a miss, a free MSHR or a store, the retry waits for that.
   for (genvar t = 0; t < NumThreads; t++) begin : g_retry_assert
+    `BLSU_ASSERT(a_head_retry_in_time,
+                 (config_i.strict && head_hold_q[t] && head_age_q[t] == HeadAgeW'(StrictRetryCycles)
+                 && !restart_wait_q[t]) |-> head_result_q[t] || head_gone[t])
+    `BLSU_COVER(c_head_busy_half_wait, head_hold_q[t] && restart_wait_q[t] && entry_miss_wait[head_index_q[t]])
     `BLSU_ASSERT(a_head_retry_bound, head_result_q[t] && retry_miss_q[t] && !retry_exempt_q[t]
                  && !head_gone[t] |-> retry_may_miss_q[t] && !retry_missed_q[t])
     `BLSU_COVER(c_head_crossing_second_fill, head_result_q[t] && !retry_miss_q[t] && head_split_q[t]
                 && retry_missed_q[t])
     `BLSU_COVER(c_head_hold_lapsed_wait, hold_lapsed[t] && entry_miss_wait[head_index_q[t]])
+    `BLSU_COVER(c_head_lapse_notice, lapse_notice[t])
   end
 `endif
 
