@@ -653,7 +653,8 @@ the head load's line over that gap.
   count. The result carries one reason, the first half's when that half waits,
   so the load pipe reports a busy second half in the result's high-half record
   (``load_result_high_t``), and the LQ restarts the hold on either. When the
-  first half missed, the load waits on that fill, which starts the hold again. A result
+  first half waits on a miss, that fill starts the hold again. A busy answer
+  in the cycle in which the count reaches 32 restarts the hold as well. A result
   of a pass picked before the start never ends the hold, and a start wins over
   an end in one cycle. A kill of the entry ends the hold in the next cycle, or
   one cycle later when it falls in the cycle of the fill done, and the count at
@@ -668,8 +669,10 @@ the path from ``fill_valid_i`` and ``inval_i`` to ``inval_ready_o``.
 In strict mode the fill done comes in the thread's own slot f, the load is
 picked in f+1, reads in f+4 and reaches P3 in f+5, so the hold covers f to f+6.
 The count is 6 in f+6, and the assertion ``a_head_retry_in_time`` checks that
-the retry's result is seen then, except while the load waits on a miss after a
-busy answer to one half. A fill of the other thread for the same line
+the retry's result is seen then, except after a busy answer to the second half
+while the first half waits on a miss, a free MSHR or a store. The issue unit's
+quiet count and the event counters follow the result's one reason, so such a
+pass counts as a wait of the first half. A fill of the other thread for the same line
 in f+1 or f+3 moves the line out of the head's ways, and the retry misses and
 waits for another fill. The hold does not reach the other thread's miss
 requests, because in strict mode one thread's loads must not delay the other
@@ -737,9 +740,10 @@ never while the half on the line it does not wait on is kept, and never for
 another head load. In strict mode a miss is also allowed after a fill of the
 other thread for the line it waits on, from that fill to the retry, or for the
 other line of a crossing load whose half on that line is not kept, from its last
-pass to the retry. A hold restarted by a busy answer that reaches its limit
-before the fill the load waits on allows one more miss, because a notice may
-take the busy half's line in between.
+pass to the retry. A notice of an unkept line of the load taken after its hold
+reached its limit allows one more miss. A retry answered with no free MSHR is
+checked but not counted, because it makes the same miss again once an MSHR
+frees.
 
 Load pipes
 ~~~~~~~~~~

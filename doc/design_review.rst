@@ -36,6 +36,8 @@ with the findings J-1 to J-8.
 A twelfth reading covered the issue unit's own mode register, the
 shared-mode head-load retry ahead of every other load with its debt, and the
 cache's busy rules, with the findings L-1 to L-5.
+A thirteenth reading covered the restart of the head-load hold on a busy
+second half and its assertions, with the findings M-1 to M-9.
 
 .. list-table::
    :header-rows: 1
@@ -1289,4 +1291,76 @@ cache's busy rules, with the findings L-1 to L-5.
        ``random_speculation`` runs 1 and 4 failed on a build with that change,
        and whether the change caused the failures was not settled. Listed as a
        known issue.
+     - None.
+   * - M-1
+     - A crossing head load's retry is answered no free MSHR on its first half and
+       busy on its second, which restarts the hold. Its next retry misses on the same
+       first line with an MSHR, and ``a_head_retry_bound`` counted both answers as
+       two misses.
+     - medium
+     - Fixed in the check. A retry answered with no free MSHR is checked but not
+       counted, because it makes the same miss again. The looser count is listed under
+       the known issue check-head-retry-first-miss.
+     - None. No run reaches the case.
+   * - M-2
+     - In strict mode the first half waits on a store (partial CSB cover) or on a
+       free MSHR while the second half is answered busy. The restarted hold reaches 6
+       cycles with no result, and ``a_head_retry_in_time`` fails on a legal case.
+     - medium
+     - Fixed in the check, which leaves out a hold restarted by a busy answer to the
+       second half while the first half waits on anything.
+     - None. No run reaches the case.
+   * - M-3
+     - The interface gave the strict-mode writeback 6 cycles after a busy answer and
+       the shared-mode pick by f+2 after it, which cannot hold when the other half
+       waits, and said the next pick waits for a fill also when the first half was
+       the busy one.
+     - low
+     - Fixed in the interface. Both bounds apply to a busy answer that leaves no
+       half waiting on anything else, and the restart text names the waits of the
+       first half.
+     - Text only.
+   * - M-4
+     - ``a_head_retry_in_time`` skipped every hold whose head waited on a miss at
+       the count of 6, so a hold started by a fill of another MSHR would pass.
+     - medium
+     - Fixed in the check, which now uses a flag set by the busy answer and cleared
+       by the next start or result.
+     - ``head_strict_busy_half``, whose busy answers set the flag (cover point ``c_head_busy_half_wait``).
+   * - M-5
+     - ``a_head_retry_bound`` allowed one more miss after every hold that reached
+       its limit, whether or not a notice then took a line of the load.
+     - low
+     - Fixed in the check. Only a notice of an unkept line of the load taken after
+       the lapse allows one more miss (cover point ``c_head_lapse_notice``).
+     - The past-limit rounds of ``head_busy_half`` and ``head_strict_busy_half``.
+   * - M-6
+     - A busy answer registered in the cycle in which the hold's count reaches 32
+       ended the hold, where the interface restarts the hold and its limit after
+       every busy answer.
+     - medium
+     - Fixed in the LQ. The busy restart is tested ahead of the limit. The LQ was
+       laid out again.
+     - None. No run times a busy answer to that cycle.
+   * - M-7
+     - In shared mode the head's mask stays set through a restarted hold, so the
+       head goes ahead from its first ready cycle after the fill rather than from the
+       second cycle after it.
+     - low
+     - Fixed in the interface, which states it. It only orders a ready head ahead
+       of the other loads.
+     - Text only.
+   * - M-8
+     - The busy bit of the second half is set for every split load, also one that
+       crosses a word but not a line.
+     - low
+     - Left as is. Both halves then lie on one line, which the hold covers
+       either way.
+     - None.
+   * - M-9
+     - The issue unit's quiet count and the event counters look only at the
+       result's reason, so a busy second half beside a waiting first half counts as
+       a wait of the first half.
+     - low
+     - Stated in the design notes.
      - None.

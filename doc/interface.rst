@@ -378,12 +378,12 @@ is the load that ``rob_head_i`` names in the cycle before the fill done f. Its
 retry is its first pick after f. Ready is low for the line from f through the
 cycle after the retry's P3 cycle, and through f+32 at the latest. When the
 retry is answered busy, the load's next pick is the retry, and the hold and its
-limit start again from the cycle after the busy answer. The retry of a
-crossing load is answered busy when either half is. When its other half
-misses, the load's next pick waits for that fill, and its fill done starts the
-hold again. If that fill done comes after the restarted hold's limit, a notice
-can take the busy half's line in between, and the retry after the fill may
-miss on that line. A start of the hold
+limit start again from the cycle after the busy answer. The retry of a split
+load is answered busy when either half is. When the first half waits on a
+miss, a free MSHR or a store while the second half is answered busy, the next
+pick comes when that wait ends, and a fill done that ends it starts the hold
+again. If the wait outlasts the restarted hold's limit, a notice can take the
+busy half's line in between, and a later retry may miss on that line. A start of the hold
 wins over an end in the same cycle. A flush of the load ends the hold in the
 next cycle, or one cycle later when it falls in the cycle of the fill done.
 When the fill done falls in the cycle of the load's own miss answer, the hold
@@ -610,8 +610,8 @@ no stream of notices can make the retry miss. The retry of a head load reads
 the cache 3 cycles after the fill done in shared mode when it is picked at once,
 and 4 cycles after it in strict mode. A retry that hits writes back in the next
 cycle, so the head load writes back 4 (shared) or 5 (strict) cycles after the
-fill done. A retry answered busy writes back 6 cycles after the busy answer
-in strict mode. A head load that misses therefore reaches its value at its
+fill done. A retry answered busy on a half while no half waits on anything
+else writes back 6 cycles after the busy answer in strict mode. A head load that misses therefore reaches its value at its
 first retry that is not answered busy and does not miss in the TLB, provided
 that the retry reads within the hold. In strict mode it always does, whatever
 the other thread does.
@@ -637,7 +637,8 @@ known issues).
 In shared mode
 the held head load goes ahead of every other load on both load pipes until its
 retry is picked (see Partition modes). Counted from the fill done f, or from the
-cycle after a busy answer, the retry is picked by f+2, by f+3 when the other
+cycle after a busy answer that leaves no half waiting on anything else, the
+retry is picked by f+2, by f+3 when the other
 thread's head load is retried in the same cycle, and one cycle later for each
 held pick cycle of the atomics unit in between. The head load then writes back
 by f+6 plus those held cycles, and its retry reads within the hold unless the
@@ -1024,7 +1025,9 @@ when the thread goes on or off misses.
 
 In shared mode a head load in its hold (see Invalidation) goes ahead of every
 other load on both pipes, whatever the miss state of either thread, from the
-second cycle after the fill done until its retry is picked. An owed pick that
+second cycle after the fill done until its retry is picked. After a busy answer
+that restarts the hold while the first half waits, the head goes ahead from its
+first cycle of being ready again. An owed pick that
 meets the other thread's head load on pipe 0 comes one cycle later. A retry of
 the thread on misses that takes pipe 0 from a load of the other thread while no
 pick is owed stands for the next owed pick, and for the next two when it

@@ -219,8 +219,7 @@ Results
 -------
 
 Every run below was synthesized from the RTL that the repository holds now. The
-LQ's run predates a change of the LQ's assertions, which sit under ``ifndef
-SYNTHESIS`` and do not reach the netlist. The figures are from ``make
+figures are from ``make
 pnr-report``, in ps with propagated clocks, and recovery and removal are the
 checks at the reset pins:
 
@@ -228,13 +227,13 @@ checks at the reset pins:
 Run         Cells   Nets    Unrouted  DRC  Setup WC  Hold WC  Recovery  Removal  Setup BC  Hold BC  Recovery  Removal
                                                               WC        WC                          BC        BC
 ==========  ======  ======  ========  ===  ========  =======  ========  =======  ========  =======  ========  =======
-lq          34,276  37,769  0         0    167.0     25.6     1,614.1   37.0     1,026.2   32.3     1,748.8   39.9
+lq          34,551  38,007  0         0    248.6     28.8     1,708.2   41.1     986.3     32.5     1,799.5   47.8
 issue       4,178   5,108   0         0    250.3     30.0     1,741.9   38.3     933.2     26.3     1,843.7   41.8
 csr         8,261   10,130  0         0    1,190.5   33.1     1,573.3   42.8     1,621.1   34.3     1,738.6   46.6
 atomic      8,059   9,502   0         0    765.1     38.2     1,895.8   38.2     1,166.2   37.4     1,950.6   41.4
 storeset    3,992   4,893   0         0    941.2     34.2     1,848.4   40.9     1,239.0   40.7     1,912.3   44.8
-load_pipe0  5,542   8,061   0         0    709.5     26.7     1,888.9   78.5     1,140.1   36.0     1,948.6   54.7
-load_pipe1  4,389   6,880   0         0    849.4     30.2     1,898.1   61.6     1,206.3   38.7     1,952.2   45.1
+load_pipe0  5,601   8,120   0         0    717.7     35.9     1,913.7   76.7     1,143.9   37.0     1,965.2   57.2
+load_pipe1  4,324   6,819   0         0    816.1     32.5     1,897.5   64.3     1,186.0   41.9     1,953.3   49.2
 miss        4,782   5,479   0         0    196.2     41.6     1,949.9   41.6     914.1     44.9     1,978.9   44.9
 sta_pipe    963     1,685   0         0    1,101.7   31.9     1,987.3   31.9     1,318.4   30.8     1,992.8   38.6
 alloc       1,321   1,588   0         0    836.9     38.5     1,812.3   51.6     1,189.7   43.7     1,897.0   50.5
@@ -242,8 +241,17 @@ alloc       1,321   1,588   0         0    836.9     38.5     1,812.3   51.6    
 
 The two load pipe runs are separate netlists. The kept word of a crossing head
 load exists only for ``PipeIndex`` 0, and the synthesized netlist of
-``load_pipe0`` has 770 lines that name ``keep_data_q`` where that of
+``load_pipe0`` has 771 lines that name ``keep_data_q`` where that of
 ``load_pipe1`` has none.
+
+The LQ and both load pipe runs were made after the load pipes began to report a
+busy second half in their result. Each load pipe run took 30 minutes on one
+core, and the LQ run took 41 minutes on four cores from synthesis to its routed
+block. Load pipe 1's worst setup path at WC
+(816.1 ps) runs from ``sq_found_i`` to ``load_wb_o``, port to port, and does
+not pass through the new bit. That run has 33.3 ps less setup slack at WC than
+the layout before it, and the LQ has 39.9 ps less at BC. The known issues list
+this.
 
 The runs shared one machine of 8 cores and 24 GB. Each ran on one to three
 cores (``PNR_CORES``), started as memory allowed rather than three at a time.

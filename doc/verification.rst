@@ -1983,7 +1983,8 @@ Unit                 Cover points
                      ``c_snoop_head_kept`` ``c_snoop_l2`` ``c_snoop_eviction``
                      ``c_snoop_write`` ``c_violation`` ``c_violation_dropped``
                      ``c_violation_several`` ``c_operand_drop`` ``c_head_hold_started``
-                     ``c_head_crossing_second_fill``
+                     ``c_head_crossing_second_fill`` ``c_head_busy_half_wait``
+                     ``c_head_hold_lapsed_wait`` ``c_head_lapse_notice``
 ``blsu_lq_entry``    ``c_drain_end`` ``c_kill_flight`` ``c_kill_wait`` ``c_store_wait_end``
                      ``c_kill_marked``
 ``blsu_sq``          ``c_xfer_second_half``
@@ -2555,9 +2556,10 @@ started its counts after thread 1's first loads, and saw no contested start.
 Crossing head loads
 -------------------
 
-Four directed tests put a crossing head load where its kept half meets a flush
+Six directed tests put a crossing head load where its kept half meets a flush
 of younger ops, where the other thread moves its unkept line in strict mode,
-and where its retry keeps the half on the filled line while the other half is
+where its retry keeps the half on the filled line while the other half is
+answered busy, and where its retry misses on one half while the filled half is
 answered busy, in either mode. Each shows from the ports that it reached its
 case, and fails when it did not. Lines A and B below hold the load's first and
 second half unless the row says otherwise.
@@ -2616,6 +2618,25 @@ head_strict_busy_other  Strict mode. Thread 0's load reads behind an ALU op, mis
                         the retry, and every assertion must hold to the end of the run. The
                         run fails unless thread 1's fill falls before thread 0's fill of B in
                         some round and between that fill and its retry in another
+head_busy_half          Shared mode, 8 rounds. Here A holds the first half and is present,
+                        B is absent. The load reads behind an ALU op, hits on A and misses
+                        on B, and a notice takes A. A CSB store's retried write, placed 2
+                        cycles after the fill of B, makes the retry after that fill miss on
+                        A and be answered busy on B. A notice of B is presented 0 to 6
+                        cycles after the busy answer, and the fill of A is placed 6 to 40
+                        cycles after it. The notice must be taken exactly in the cycle the
+                        hold allows (after the next retry's P3, or after the restarted
+                        hold's limit in the one round whose fill of A comes later), B must
+                        not be asked for again except in that round, and the load must
+                        write back with the model's value by 6 cycles after the last fill
+head_strict_busy_half   Strict mode, 8 rounds, the same case with the busy answer on B from
+                        the fill of a younger load of the thread in the retry's read cycle.
+                        The fill of A comes 11 to 25 cycles after the busy answer in six
+                        rounds, where the retry must hit on both lines, the notice of B must
+                        wait for the hold and the load must write back exactly 5 cycles
+                        after the fill of A. In two rounds it comes 39 and 47 cycles after,
+                        where the notice may be taken after the limit, B may be asked for
+                        once more, and the load must write back 5 cycles after the fill of B
 ======================  ====================================================================
 
 Every run of the list passes on a top-level build without coverage of the
@@ -2649,6 +2670,17 @@ for:
   of cycle 36, in round 0, at the miss request for B. With
   ``+verilator+noassert`` the run passes with the same counts as on the present
   RTL.
+* ``head_busy_half`` 1, on commit c723289, whose hold ended with a retry whose
+  first half missed and whose second half was busy: ``a_head_retry_bound``
+  fails at the end of cycle 53, in round 0, at the second miss request for B.
+  With ``+verilator+noassert`` the test's own check fails in round 0, because
+  the notice of B presented in cycle 33 is taken in cycle 34 where cycle 54 is
+  due. With the checks turned into notes, rounds 0 to 6 each also show the
+  second miss on B and a writeback 13 to 17 cycles after the fill of A.
+* ``head_strict_busy_half`` 1, on the same RTL: ``a_head_retry_bound`` fails at
+  the end of cycle 46, in round 0. With ``+verilator+noassert`` the test fails
+  in cycle 55, because the retry in cycle 44 hit on A and missed on B after the
+  notice of B was taken in cycle 32.
 
 ``random`` 148 (strict profile, crossing loads, busy answers in 200 of 1,000
 reads, absent lines, evictions and L2 notices) stands for random strict-mode
@@ -2663,6 +2695,17 @@ a587675 and none on the present RTL. ``review_head_crossing`` with
 in none on the present RTL. Its own writeback bound assumes a cache that never
 answers busy, so most of those runs fail that check on either RTL, and they
 are not part of the list.
+
+Random traffic does not reach the busy second half beside a missing first
+half. Of 1,450 random runs on each of commit c723289 and commit 99092c6 (the
+restart on a busy second half, before the checks were narrowed), over
+``random`` in both modes with crossing loads, busy answers, bank conflicts,
+absent lines, evictions and L2 notices, ``strict_random``, ``split_values`` and
+``review_head_crossing`` with busy answers, every run gave the same result on
+both, and no head-load assertion fired. The first 20 seeds of each family on a
+build with cover points hit no restart of the hold while the load waited, and
+only about 0.6% of the random memory ops cross a line. The two directed tests
+above stand for the case.
 
 Planned cases
 -------------

@@ -331,7 +331,7 @@ endtask
 
 // HEAD-LOAD HOLD
 localparam longint ReviewNever = 64'h7FFF_FFFF_FFFF;
-localparam int ReviewHoldCycles = 32;  // last held cycle f+31
+localparam int ReviewHoldCycles = 32;  // held through f+32
 
 function automatic void review_head_setup();
   knobs.quiet_core();

@@ -181,9 +181,7 @@ Any other failure of it does. In short:
 - Head loads: a strict-mode head load on a line that the other thread also
   fills has no cycle bound (J-3). The cache's two-busy limit counts per word,
   not per load (L-2), and a stale head mask can promote a reallocated entry
-  (L-5). A crossing head load whose retry finds one half busy and the other
-  missing keeps nothing, so a later retry may miss again (found by reading the
-  RTL, no run reaches it).
+  (L-5).
 - Checks looser than the interface: the retry bound lets a crossing head
   load that keeps no half miss on either line at its first retry, and in
   strict mode after the other thread moved its other line, and the
@@ -195,7 +193,9 @@ Any other failure of it does. In short:
   finds the debt at 3 is not paid back (L-4).
 - Timing at 2,500 ps is not met at full size (see Timing).
 - Two of the twelve layout runs (SQ, CSB) have no routed figures, and `make
-  gls-reset` fails on the netlist from X-pessimism (see Place and route).
+  gls-reset` fails on the netlist from X-pessimism (see Place and route). The
+  last layout of load pipe 1 is clean with less setup slack than the one
+  before it (816.1 ps against 849.4 ps at WC).
 - The SQ count rule beside the operand drain hold was not worked through
   (K-1), and two new cover points (a line claim that runs to its bound, a
   kept word refused for a snoop cancel) are not hit by any run.
